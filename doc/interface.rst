@@ -1,0 +1,611 @@
+Wakatipu-LBIST interface specification
+======================================
+
+Wakatipu-LBIST drives the 1,024 scan chains of the accelerator's PE array. It runs
+pseudo-random logic BIST sessions from an APB4 register slave or its own scheduler,
+compacts every partition's response into a 32-bit MISR, and compares the 16 identical
+PE clusters against each other cycle by cycle to name a failing cluster. This document
+specifies what is seen at the ports and registers of both builds, fully enough to
+verify from. The constant tables (ring generator, phase shifter, compactor columns and
+MISR polynomial) are given in the appendix "Constant tables" and are part of this
+specification.
+
+Everything except the TAP runs on ``clk_core`` (480 MHz). Shifting runs at one quarter
+of that rate by gating one core pulse in four.
+
+Partitions and chains
+---------------------
+
+=========================  ========  ==========  =====================================
+partition                  index p   chains      chain number at the scan ports
+=========================  ========  ==========  =====================================
+PE cluster c (0 to 15)     c         60          60c + k, k = 0 to 59
+shared                     16        64          960 + k, k = 0 to 63
+=========================  ========  ==========  =====================================
+
+A chain's cells are numbered from the scan-out end: cell 0 drives the chain's scan-out
+port and cell Lc-1 is fed from its scan-in port, where Lc (1 to 256) is the chain's
+length. The session shift length L (register ``SHIFT_LENGTH``) must be at least the
+longest chain. The 60 chains of every cluster are the *cluster class*. Chain k of every
+cluster receives the same stimulus bit, is masked by the same mask bit and feeds the
+same compactor column.
+
+Integration rules
+~~~~~~~~~~~~~~~~~
+
+The block relies on these properties of the accelerator and its integration.
+
+* ``rst_core_n`` also resets the accelerator, so a core reset in mid-session leaves no
+  partition in scan state.
+* Every cluster has the same scan structure (chain lengths, cell order and the cells
+  that capture unknown values).
+* Every cluster input that comes from the shared partition or another cluster passes
+  through an isolation cell on one of the cluster's own chains. Every shared-partition
+  input that comes from a cluster passes through an isolation cell on a shared chain.
+  While ``lbist_part_iso[p]`` is high, the isolation cells of partition p drive the
+  partition's logic from their scan value and ignore the outside value.
+* Register-file and buffer macros block their writes while
+  ``lbist_part_macro_wblock[p]`` is high and drive known values on their outputs while
+  ``lbist_part_macro_hold[p]`` is high.
+* The accelerator raises ``acc_lbist_quiesce_ack`` only while ``lbist_acc_quiesce_req``
+  is high, and drops it within 16 core cycles after the request falls.
+* A session destroys every scan cell. The functional reset at the end of the session
+  restores the flops to their reset values, and the driver must reload the
+  accelerator's configuration before the next job. Macro contents are kept.
+
+Ports
+-----
+
+All ports of the in-system build are in the core clock domain unless marked
+asynchronous. Reset values hold while ``rst_core_n`` is low and until the first clock
+edge that changes them.
+
+wkl_lbist_insys
+~~~~~~~~~~~~~~~
+
+Parameters: ``ACC_OUT_WIDTH`` (default 32) and ``ACC_IN_WIDTH`` (default 32) size the
+wrapper cells. ``ACC_OUT_CONTROL_MASK`` marks the accelerator outputs that are control
+bits, ``ACC_OUT_SAFE_VALUE`` gives their value while held, and ``ACC_IN_IDLE_VALUE``
+gives the values forced on the accelerator's inputs while held.
+
+================================  =====  ======  ===============  ==============================================
+port                              dir    width   reset value      meaning
+================================  =====  ======  ===============  ==============================================
+clk_core                          in     1                        core clock, 480 MHz
+rst_core_n                        in     1                        asynchronous assert, synchronized release
+pll_lock                          in     1                        asynchronous, PLL locked
+soc_lbist_abort                   in     1                        asynchronous, abort request level
+apb_psel                          in     1                        APB4
+apb_penable                       in     1                        APB4
+apb_pwrite                        in     1                        APB4
+apb_paddr                         in     12                       APB4, byte address
+apb_pwdata                        in     32                       APB4
+apb_pstrb                         in     4                        APB4
+apb_pprot                         in     3                        APB4, ignored
+apb_pready                        out    1       0                1 whenever the core is out of reset
+apb_prdata                        out    32      0                APB4
+apb_pslverr                       out    1       0                APB4
+lbist_chain_scan_in               out    1024    0                stimulus to chain scan-in
+chain_lbist_scan_out              in     1024                     chain scan-out (cell 0)
+lbist_part_clk                    out    17      running          partition clock, gated from clk_core
+lbist_part_se                     out    17      0                partition scan enable
+lbist_part_rst_n                  out    17      1                partition functional reset, active low
+lbist_part_iso                    out    17      0                partition input isolation
+lbist_part_macro_hold             out    17      0                macro outputs held at known values
+lbist_part_macro_wblock           out    17      0                macro writes blocked
+lbist_clu_pe_clk_force            out    16      0                cluster data-gating clocks forced on
+lbist_acc_quiesce_req             out    1       0                quiesce request
+acc_lbist_quiesce_ack             in     1                        quiesce acknowledge
+acc_wrap_out                      in     OUT                      accelerator SoC-facing outputs
+wrap_soc_out                      out    OUT     acc_wrap_out     wrapped outputs to the SoC
+soc_wrap_in                       in     IN                       SoC inputs to the accelerator
+wrap_acc_in                       out    IN      soc_wrap_in      wrapped inputs to the accelerator
+lbist_soc_busy                    out    1       0                a session is in progress
+lbist_soc_fence                   out    16      0                cluster fence mask (register FENCE)
+lbist_soc_irq                     out    1       0                interrupt, level
+lbist_soc_alarm                   out    4       0                one per error class, bit order as ERROR
+================================  =====  ======  ===============  ==============================================
+
+The partition clocks leave through latch-based clock gates on ``clk_core``. A rising
+edge of ``lbist_part_clk[p]`` always coincides with a rising edge of ``clk_core``. Every
+partition-facing output resets to its functional value (clock running, scan enable
+low, reset released, isolation and macro controls off, wrappers transparent, quiesce
+request low).
+
+wkl_lbist_hybrid
+~~~~~~~~~~~~~~~~
+
+The hybrid build has every port of the in-system build and these in addition.
+
+==================  =====  ======  ===========  ===========================================
+port                dir    width   reset value  meaning
+==================  =====  ======  ===========  ===========================================
+tck                 in     1                    TAP clock, 50 MHz
+trst_n              in     1                    TAP reset, asynchronous, active low
+tms                 in     1                    TAP, sampled on rising tck
+tdi                 in     1                    TAP, sampled on rising tck
+tdo                 out    1       0            TAP, changes on falling tck
+tdo_en              out    1       0            high in Shift-IR and Shift-DR
+tester_lbist_chan   in     16                   tester input channels
+lbist_tester_chan   out    16      0            tester output channels
+lbist_tester_strobe out    1       0            marks the core cycle that samples the inputs
+==================  =====  ======  ===========  ===========================================
+
+The hybrid build is specified in section "Hybrid build" and is not yet implemented.
+
+Resets
+------
+
+``rst_core_n`` resets the whole core domain. Its release is synchronized inside the
+block, so the first core cycle after reset is the second rising edge of ``clk_core``
+after ``rst_core_n`` rises. The APB slave accepts a transfer in that cycle. A core reset
+in any session phase ends the session without a result: no counter, error class or
+fence bit changes, and every partition-facing output returns at once to its reset value
+(the accelerator is reset by the same signal). Registers return to their reset values.
+
+In the hybrid build, ``trst_n`` or the Test-Logic-Reset state resets the TAP alone. A
+TAP reset never changes a core register or a running session. A core reset alone leaves
+the TAP state machine and its data registers as they are. The crossing rules for these
+cases are given in section "Hybrid build".
+
+APB slave
+---------
+
+The slave is APB4 on a 4 KB window (``apb_paddr[11:0]``, word aligned, the two low bits
+ignored). ``apb_pready`` is low while the core is in reset (including the two cycles of
+synchronized release) and high otherwise, so no transfer completes during reset and
+every other access takes exactly two cycles. A
+write takes effect at the clock edge that ends its access phase, and a read returns the
+value that the register holds in the access phase. ``apb_pslverr`` is high in the access
+phase of an access that fails, and a failed write changes nothing. The slave signals an
+error for:
+
+* an unmapped address (read or write),
+* a write to a read-only register,
+* a write to a locked register while a session runs, or in the cycle that a session
+  starts (section "Locking"),
+* a ``CTRL`` write that asks for a start that is refused (section "Starting a session").
+
+``apb_pstrb`` selects the bytes written. Bytes with a clear strobe keep their value, and
+for write-1-to-clear and write-only registers their bits count as written with 0.
+Reads of write-only registers return 0 without error. ``apb_pprot`` is ignored.
+
+Register map
+------------
+
+Access types: RO read-only, RW read-write, W1C write 1 to clear, WO write-only (reads
+return 0). The L column marks registers that are locked during a session.
+
+=======  ====================  ======  ===  =============  ================================================
+offset   name                  access  L    reset          fields
+=======  ====================  ======  ===  =============  ================================================
+0x000    ID                    RO           0x574B4C01     block identifier
+0x004    BUILD                 RO           see fields     [0] hybrid build, [15:8] partitions (17), [31:16] chains (1024)
+0x008    CTRL                  WO                          [0] START, [1] ABORT
+0x00C    STATUS                RO           0x0            see below
+0x010    ERROR                 W1C          0x0            [0] SIGNATURE, [1] PARITY, [2] WATCHDOG, [3] ABORT
+0x014    IRQ_STATUS            W1C          0x0            [0] DONE
+0x018    IRQ_ENABLE            RW           0x0            [3:0] error classes as ERROR, [4] DONE
+0x01C    FENCE                 W1C          0x0            [15:0] fenced clusters
+0x020    PATTERNS              RW      L    0x00000FFF     [15:0] number of patterns N minus 1
+0x024    SHIFT_LENGTH          RW      L    0x000000FF     [7:0] shift length L minus 1
+0x028    CLOCK_CFG             RW      L    0x00000208     [4:0] SETTLE, [8] SINGLE_PULSE, [9] PE_FORCE_CAPTURE, [13:12] LOW_TOGGLE
+0x02C    RESEED_CFG            RW      L    0x0            [7:0] R, intervals between reseeds, 0 for never
+0x030    COMPARE_ENABLE        RW      L    0x0000FFFF     [15:0] clusters in the compare and golden check
+0x034    CAPTURE_ENABLE        RW      L    0x0001FFFF     [16:0] partitions that receive capture pulses
+0x038    MACRO_BOUND           RW      L    0x0001FFFF     [16:0] partitions whose macro outputs are held in capture
+0x03C    CHECK_CFG             RW      L    0x00000001     [0] GOLDEN_ENABLE
+0x040    QUIESCE_TIMEOUT       RW      L    0x00001000     [19:0] core cycles to wait for the acknowledge
+0x044    WATCHDOG_LIMIT        RW      L    0x00001000     [19:0] core cycles without progress, 0 disables
+0x048    SCHED_PERIOD          RW           0x0            [31:0] scheduler period in core cycles, 0 disables
+0x050    COUNTER_CLEAR         WO                          [0] RUN, [1] FAIL, [2] ABORT, [3] SKIP
+0x054    COUNT_RUN             RO           0x0            sessions started
+0x058    COUNT_FAIL            RO           0x0            sessions ended with result fail
+0x05C    COUNT_ABORT           RO           0x0            sessions ended with result aborted
+0x060    COUNT_SKIP            RO           0x0            scheduler starts skipped
+0x064    PROGRESS              RO           0x0            [15:0] pattern being loaded, [31:16] intervals voted
+0x068    FAIL_STATUS           RO           0x0            [6:0] FIFO entries, [31:16] entries dropped (saturating)
+0x06C    FAIL_ENTRY_LO         RO           0x0            head entry, see below
+0x070    FAIL_ENTRY_HI         RO           0x0            head entry, a read pops
+0x074    HIST_INDEX            RW           0x0            [6:0] history entry to read
+0x078    HIST_DATA_LO          RO           0x0            majority cluster signature of entry HIST_INDEX
+0x07C    HIST_DATA_HI          RO           0x0            shared signature of entry HIST_INDEX
+0x080    HIST_STATUS           RO           0x0            [7:0] entries recorded (0 to 128), [8] UNRECORDED
+0x084    HIST_NO_MAJORITY0..3  RO           0x0            4 registers, bit j of register i flags entry 32i + j
+0x094    ERR_INJECT            WO                          [4:0] parity bit index, [31] FLIP
+0x098    PARITY_STATUS         RO           0x0            [17:0] parity error per protected word
+0x100    FIRST_FAIL0..15       RO           0x0            16 registers, [31] VALID, [23:8] pattern, [7:0] shift cycle
+0x140    VOTE_FAIL0..15        RO           0x0            16 registers, [31] VALID, [9:0] first failing interval
+0x180    SIGNATURE0..16        RO           0x0            17 registers, current MISR of partition p
+0x200    SEED0..7              RW      L    0x0            8 seeds of two words, LO at 0x200 + 8s, HI at 0x204 + 8s
+0x240    GOLDEN_CLUSTER        RW      L    0x0            golden cluster signature
+0x244    GOLDEN_SHARED         RW      L    0x0            golden shared signature
+0x300    STATIC_MASK_CLU0..1   RW      L    0x0            cluster-class chains 0 to 31, 32 to 59 ([27:0])
+0x308    STATIC_MASK_SHR0..1   RW      L    0x0            shared chains 0 to 31, 32 to 63
+0x340    WINDOW0..15           RW      L    0x0            16 mask window entries, see below
+=======  ====================  ======  ===  =============  ================================================
+
+Every other offset is unmapped. Bits not named in a field read as 0 and ignore writes.
+
+STATUS
+~~~~~~
+
+=======  ================  ==============================================================
+bits     field             meaning
+=======  ================  ==============================================================
+[0]      BUSY              a session is in progress (phase not IDLE)
+[4:1]    PHASE             session phase, table below
+[6:5]    RESULT            result of the last session: 0 none, 1 pass, 2 fail, 3 aborted
+[8]      ABORT_PIN         synchronized ``soc_lbist_abort`` is high
+[9]      PLL_UNLOCKED      synchronized ``pll_lock`` is low
+[10]     PARITY_ERROR      a protected word has a parity error (PARITY_STATUS nonzero)
+[11]     FIFO_OVERFLOW     a fail entry was dropped in the current or last session
+[12]     NO_MAJORITY       a no-majority cycle or interval occurred in the current or last session
+[13]     UNRECORDED        an interval of 128 or more occurred in the current or last session
+[14]     START_ALLOWED     a start would be accepted now
+=======  ================  ==============================================================
+
+Bits 11 to 13 clear when a session starts. RESULT keeps its value until the next session
+ends.
+
+Session phases
+~~~~~~~~~~~~~~
+
+=====  ========  ===================================================================
+code   phase     what happens
+=====  ========  ===================================================================
+0      IDLE      functional operation
+1      QUIESCE   quiesce request high, waiting for the acknowledge
+2      HOLD      wrappers hold, isolation and macro write block on
+3      SWITCH    functional clocks stop, scan enable rises and settles
+4      SEED      PRPG loaded with seed 0, MISRs and comparator cleared
+5      SHIFT     a shift pass
+6      CAPTURE   a capture window
+7      CHECK     last interval vote and golden signature checks
+8      RESTORE   scan enable falls, functional clocks resume, ordered functional reset
+9      RELEASE   wrappers and isolation released, request dropped, waiting for the acknowledge to fall
+=====  ========  ===================================================================
+
+Fail entry
+~~~~~~~~~~
+
+``FAIL_ENTRY_LO`` and ``FAIL_ENTRY_HI`` show the head of the 64-entry fail FIFO. Reading
+``FAIL_ENTRY_HI`` pops the head when the FIFO is not empty. Software reads LO first and
+then HI.
+
+===============  =======  ==================================================================
+register         bits     field
+===============  =======  ==================================================================
+FAIL_ENTRY_LO    [15:0]   MISMATCH, compactor bit positions in which the cluster differs
+                          from the majority, or the positions that had a tie
+FAIL_ENTRY_LO    [23:16]  SHIFT, shift cycle
+FAIL_ENTRY_LO    [27:24]  CLUSTER
+FAIL_ENTRY_LO    [28]     NO_MAJORITY, the entry reports a cycle without a majority
+FAIL_ENTRY_LO    [31]     VALID, the FIFO was not empty
+FAIL_ENTRY_HI    [15:0]   PATTERN, the pattern whose response was unloading
+FAIL_ENTRY_HI    [31]     VALID, the FIFO was not empty (the read popped)
+===============  =======  ==================================================================
+
+A read of either register while the FIFO is empty returns 0. A pop in the same cycle as
+a push by the comparator always takes effect, and so does the push, also when the FIFO
+is full (the push takes the slot that the pop frees). When the FIFO is empty, the push
+takes effect and the read returns 0 without a pop.
+
+Mask window entry
+~~~~~~~~~~~~~~~~~
+
+=======  ========  =========================================================
+bits     field     meaning
+=======  ========  =========================================================
+[0]      VALID     the entry masks
+[1]      CLASS     0 cluster class, 1 shared partition
+[7:2]    CHAIN     chain within the class (a cluster-class chain above 59 masks nothing)
+[15:8]   FIRST     first shift cycle masked
+[23:16]  LAST      last shift cycle masked (an entry with LAST below FIRST masks nothing)
+=======  ========  =========================================================
+
+Configuration fields
+~~~~~~~~~~~~~~~~~~~~
+
+``CLOCK_CFG.SETTLE`` is the scan-enable settle time S in core cycles. A written value is
+stored saturated to the range 1 to 20 and reads back as stored. ``SINGLE_PULSE`` selects
+a single capture pulse instead of the launch-capture pair. ``PE_FORCE_CAPTURE`` keeps the
+cluster PE clocks forced on in capture windows too. ``LOW_TOGGLE`` selects the toggle
+rate of the low-toggle mode: 0 off, 1 one half, 2 one quarter, 3 one eighth.
+
+``PATTERNS`` holds N - 1 (N from 1 to 65,536) and ``SHIFT_LENGTH`` holds L - 1 (L from 1
+to 256).
+
+Protected words and parity
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The 16 seed words and the two golden signatures are protected by one even-parity bit
+each, computed whenever the word is written. Protected word i is ``SEED(i/2)`` LO for
+even i and HI for odd i (i = 0 to 15), 16 is ``GOLDEN_CLUSTER`` and 17 is
+``GOLDEN_SHARED``. ``PARITY_STATUS[i]`` is high while word i and its parity bit disagree.
+Any bit of ``PARITY_STATUS`` is a standing parity error (``STATUS.PARITY_ERROR``).
+
+A write to ``ERR_INJECT`` with ``FLIP`` set inverts the stored parity bit of word INDEX
+(0 to 17, a larger index does nothing). It is accepted at any time, also during a
+session, so that the parity error mechanism can be tested. Rewriting the word recomputes
+its parity and clears the error.
+
+Locking
+~~~~~~~
+
+Registers marked L are locked from the cycle a session starts until the session is back
+in IDLE. A write to a locked register during that time fails with ``apb_pslverr`` and
+has no effect. A write that lands in the same cycle as a start from another source (the
+scheduler or the TAP) is locked in the same way, so the session always uses the values
+that were there before it started.
+
+Session
+-------
+
+Starting a session
+~~~~~~~~~~~~~~~~~~
+
+A session is started by writing ``CTRL.START``, by the scheduler, or in the hybrid build
+by a TAP register write. A start is accepted only when all of these hold, and
+``STATUS.START_ALLOWED`` shows their conjunction:
+
+* the phase is IDLE,
+* the synchronized abort pin is low and the synchronized ``pll_lock`` is high,
+* there is no standing parity error,
+* ``CHECK_CFG.GOLDEN_ENABLE`` is set or at least three clusters are set in
+  ``COMPARE_ENABLE``.
+
+A ``CTRL`` write with ``START`` set that is not accepted fails with ``apb_pslverr``. This
+includes a write with both ``START`` and ``ABORT`` set, because an abort wins over a start
+in the same cycle. A start accepted in cycle t shows ``BUSY`` from cycle t+1 on and
+increments ``COUNT_RUN``. When a TAP or APB start and a scheduler start meet in one cycle,
+the session starts once and the scheduler's attempt counts as skipped.
+
+``CTRL.ABORT`` while idle does nothing. ``CTRL.START`` while busy (including during
+RESTORE and RELEASE) fails and changes nothing.
+
+Phases
+~~~~~~
+
+A session walks through QUIESCE, HOLD, SWITCH and SEED once. It then runs N + 1 shift
+passes (SHIFT) with a capture window (CAPTURE) between consecutive passes, then CHECK,
+RESTORE and RELEASE, and returns to IDLE.
+
+QUIESCE raises ``lbist_acc_quiesce_req`` and waits for ``acc_lbist_quiesce_ack``. If the
+acknowledge has not arrived after ``QUIESCE_TIMEOUT`` cycles, the request is withdrawn,
+the session goes to RELEASE with a watchdog error and result aborted, and nothing else
+has been switched. HOLD engages the wrappers, sets ``lbist_part_iso`` and
+``lbist_part_macro_wblock`` on every partition. SWITCH stops the functional clocks and
+raises scan enable. SEED loads seed 0 into the PRPG and clears the MISRs, the
+comparator's first-fail registers, vote results, the fail FIFO, the drop counter and the
+history.
+
+Pass p (p = 0 to N) unloads the response of pattern p - 1 and loads pattern p. Pass 0
+unloads the functional state, which is not compacted into the MISRs or compared. Pass N
+loads stimulus that is never captured.
+
+RESTORE brings every partition back to functional operation:
+
+1. scan enable falls (if it is high) and settles for S cycles with no clock pulse,
+2. every ``lbist_part_rst_n`` is asserted, and then the functional clocks run again,
+3. after 8 functional clock cycles the shared partition's reset is released, and
+   cluster c's reset is released 4 (c + 1) cycles after that,
+4. the PE clock force, macro hold and macro write block are already off by then.
+
+RELEASE releases the wrappers, clears ``lbist_part_iso`` and drops the quiesce request,
+then waits until the acknowledge is low. The result is then posted, ``BUSY`` falls, and
+``IRQ_STATUS.DONE`` is set.
+
+Shift period
+~~~~~~~~~~~~
+
+During SHIFT every partition with a scan enable high receives one clock pulse every four
+core cycles. Let a shift pulse fall on core edge P. The block changes
+``lbist_chain_scan_in`` only on edge P - 2 of each period, so scan-in is stable from two
+cycles before to two cycles after every shift pulse. The block samples
+``chain_lbist_scan_out`` at edge P - 1, which is after the previous pulse and before this
+one. Shift cycle k (k = 0 to L - 1) of a pass therefore observes cell k of every chain
+of length greater than k, and the stimulus bit that the block drives in shift cycle k
+ends in cell k - (L - Lc) of a chain of length Lc, when that index is not negative.
+
+For a chain shorter than L, shift cycle k with k of at least Lc observes the stimulus bit
+that was driven in shift cycle k - Lc of the same pass. These bits are known, so they need
+no mask.
+
+Capture window
+~~~~~~~~~~~~~~
+
+Let the last shift pulse of a pass fall on edge P, and S be the settle value.
+
+=================  ==========================================================
+edge               event at the ports
+=================  ==========================================================
+P + 1              ``lbist_part_se`` falls on every partition
+P + 1 + S          launch pulse on every partition set in ``CAPTURE_ENABLE``
+P + 2 + S          capture pulse on the same partitions (not in single-pulse mode)
+P + 3 + S          ``lbist_part_se`` rises (P + 2 + S in single-pulse mode)
+P + 3 + 2S         first shift pulse of the next pass (P + 2 + 2S in single-pulse mode)
+=================  ==========================================================
+
+``lbist_part_macro_hold[p]`` is high from P + 1 to the edge on which scan enable rises,
+for partitions set in ``MACRO_BOUND``. ``lbist_clu_pe_clk_force`` is high while scan
+enable is high, and during capture windows too when ``PE_FORCE_CAPTURE`` is set. A
+partition clear in ``CAPTURE_ENABLE`` receives no pulse in the window, so its chains
+unload the stimulus that was loaded.
+
+The window adds 2S - 1 core cycles to the four of an ordinary shift period. The launch
+and capture pulses are an atomic pair: once the launch pulse is committed, the capture
+pulse follows, and an abort takes effect after it.
+
+No clock pulse reaches a partition while its scan enable is high and has been high for
+fewer than S cycles, or is low and has been low for fewer than S cycles, except that
+the first S cycles after reset are functional.
+
+Stimulus
+~~~~~~~~
+
+The PRPG is a 64-bit ring generator with state x and transition x' = A x, where row i of
+A is ``PRPG_NEXT_MASK[i]``. The phase shifter forms cluster-class output k as the parity
+of x AND ``PS_CLUSTER_MASK[k]`` and shared output k as the parity of x AND
+``PS_SHARED_MASK[k]``.
+
+In SEED, x is loaded with seed 0 (``SEED0`` HI in bits 63 to 32, LO in 31 to 0), the
+reseed count j is set to 0, and every low-toggle hold bit is cleared to 0. Then for
+every pass p and every shift cycle k in order:
+
+1. Before shift cycle 0 of pass p, with 0 < p < N, R > 0 and p a multiple of 64R, j is
+   incremented and x is loaded with seed j mod 8. This happens in the capture window
+   that precedes pass p and costs no cycles.
+2. The toggle enable is 1 when ``LOW_TOGGLE`` is 0. Otherwise it is x[63] for a rate of
+   one half, x[63] AND x[62] for one quarter, and x[63] AND x[62] AND x[61] for one
+   eighth.
+3. When the toggle enable is 1, every hold bit takes the phase shifter output. The
+   stimulus of shift cycle k is the hold bits: cluster-class bit k' goes to chain
+   60c + k' of every cluster c and shared bit k' to chain 960 + k'.
+4. x advances once: x = A x.
+
+Response path
+~~~~~~~~~~~~~
+
+For every pass p of 1 or more and every shift cycle k, each partition takes its observed
+scan-out bits, clears the bits of masked chains, and compacts them into a 16-bit word.
+Bit j of the word is the parity of the unmasked scan-out bits of the chains whose
+compactor column has bit j set (``COMPACTOR_CLUSTER_COLUMN`` for cluster chains,
+``COMPACTOR_SHARED_COLUMN`` for shared chains). Each partition's MISR, cleared to 0 in
+SEED, then takes the word d:
+
+  m' = {m[30:0], 0} XOR (m[31] ? MISR_POLY : 0) XOR {16'h0, d}
+
+A chain is masked in shift cycle k when its static mask bit is set, or when a valid
+window entry of its class names it and FIRST <= k <= LAST. The same masks apply in every
+pass. A cycle with every chain masked is legal and gives a word of 0, which still steps
+the MISR.
+
+``SIGNATURE[p]`` reads partition p's MISR at any time.
+
+Cross-cluster compare
+~~~~~~~~~~~~~~~~~~~~~
+
+For every pass p of 1 or more and every shift cycle k, the comparator takes the 16
+cluster words. Let E be the set of clusters in ``COMPARE_ENABLE``. For every bit position
+j it counts the clusters in E with bit j set. If E has fewer than three clusters, or
+any position has a tie (count equal to half of E), the cycle has no majority: one entry
+with ``NO_MAJORITY`` set, ``CLUSTER`` 0 and ``MISMATCH`` holding the tied positions (all
+ones when E has fewer than three clusters) is pushed, and nothing is attributed.
+Otherwise each position's majority value is the value held by more than half of E, and
+every cluster in E that differs from the majority in any position fails the cycle.
+
+Every failing cluster gets one entry (cluster, mismatch vector, shift cycle k, pattern
+p - 1). Entries are pushed at up to one per core cycle in ascending cluster order, so at
+most four entries per shift cycle. Entries that do not fit in those four slots, or that
+meet a full FIFO, are dropped and counted in ``FAIL_STATUS``. A failing cluster whose
+``FIRST_FAIL`` register is not yet valid records pattern p - 1 and shift cycle k there,
+whether or not its entry was pushed.
+
+Intervals and history
+~~~~~~~~~~~~~~~~~~~~~
+
+Interval i contains patterns 64i to 64i + 63. An interval ends when the last shift cycle
+of its last pattern has entered the MISRs, or of pattern N - 1 when that comes first.
+At that moment the 17 MISR values are taken as the interval's snapshot, and the MISRs
+keep running.
+
+The comparator then votes the 16 cluster snapshots. Over the clusters in E, a signature
+held by more than half of them is the majority. A cluster in E whose snapshot differs
+from the majority fails the interval and, if its ``VOTE_FAIL`` register is not yet valid,
+records i there. With fewer than three clusters in E, or no signature held by more than
+half, the interval has no majority and nothing is attributed.
+
+Interval i below 128 is written to history entry i as the majority cluster signature
+(0 when there is no majority) and the shared snapshot, and bit i of
+``HIST_NO_MAJORITY`` is set when there was no majority. ``HIST_STATUS`` counts the
+entries written. An interval of 128 or more is not recorded and sets
+``HIST_STATUS.UNRECORDED``. A write to ``HIST_INDEX`` reads the entry into
+``HIST_DATA_LO`` and ``HIST_DATA_HI``, which hold it from the second cycle after the
+write, so any later access sees it.
+
+Result
+~~~~~~
+
+In CHECK, after the last interval's vote, and when ``GOLDEN_ENABLE`` is set, the final
+signature of every cluster in E is compared with ``GOLDEN_CLUSTER`` and the shared
+signature with ``GOLDEN_SHARED``. A cluster fails the session when it failed a cycle
+compare, an interval vote or the golden check. The session result is fail when a cluster
+failed or the shared signature differs from its golden value, and pass otherwise. A
+failed session sets ``ERROR.SIGNATURE`` and increments ``COUNT_FAIL``. Every cluster
+that failed is set in ``FENCE``, also when the session is aborted after the failure was
+seen. ``FENCE`` drives ``lbist_soc_fence`` and is cleared only by software.
+
+Abort
+-----
+
+An abort is requested by ``CTRL.ABORT``, by the abort pin, by ``pll_lock`` falling, by the
+watchdog, or by a standing parity error. The pin, a low ``pll_lock`` and a standing
+parity error are levels: while one is present a start is refused and a session in any
+phase aborts. The watchdog counts core cycles since the last phase change or completed
+shift pass and aborts when the count reaches a nonzero ``WATCHDOG_LIMIT``.
+
+An abort is accepted in every phase from QUIESCE to CHECK. In QUIESCE and HOLD the
+steps are undone in reverse order: the wrappers are released and the request is
+withdrawn at once, and the session waits in RELEASE until the acknowledge is low. From
+SWITCH on, the session goes through RESTORE. In a capture window whose launch pulse has
+been committed, the capture pulse follows first. An abort in RESTORE or RELEASE changes
+nothing.
+
+An aborted session has result aborted, sets ``ERROR.ABORT``, and increments
+``COUNT_ABORT``. A watchdog abort also sets ``ERROR.WATCHDOG`` and a parity abort
+``ERROR.PARITY``. Cluster failures seen before the abort are fenced.
+
+The block reaches the functional-safe state within 192 core cycles after the abort:
+every partition clock running functionally, scan enable low, isolation, macro and PE
+force controls off, every partition reset released, wrappers transparent, and quiesce
+request and acknowledge low. The count starts at the core edge that ends the APB access
+of a ``CTRL.ABORT`` write, at the first core edge that sees the abort pin high or
+``pll_lock`` low, at the edge on which the watchdog count reaches its limit, or at the
+edge that ends the ``ERR_INJECT`` write or the cycle in which the parity error appears.
+The bound assumes the accelerator's 16-cycle acknowledge rule. Its worst case is an
+abort in SHIFT at the maximum settle: 3 cycles to reach the ports, 20 settle, 8 reset
+hold, 68 cycles of staggered release, a few cycles for the wrappers and request, 16 for
+the acknowledge, and the synchronizer's 2 cycles.
+
+Errors, interrupt and alarms
+----------------------------
+
+``ERROR`` bits are sticky and cleared by writing 1. ``lbist_soc_alarm[i]`` equals
+``ERROR[i]``. ``IRQ_STATUS.DONE`` is set when a session ends in any result.
+``lbist_soc_irq`` is high while any bit of ``ERROR`` or ``IRQ_STATUS`` is set whose
+``IRQ_ENABLE`` bit is set. Fail-FIFO overflow, no majority and an unrecorded interval are
+status, not errors.
+
+Scheduler
+---------
+
+While ``SCHED_PERIOD`` is nonzero the scheduler counts core cycles and attempts a start
+every ``SCHED_PERIOD`` cycles. A write to ``SCHED_PERIOD`` restarts the count, so the
+first attempt comes ``SCHED_PERIOD`` cycles after the write. An attempt that is not
+accepted (section "Starting a session") increments ``COUNT_SKIP``.
+
+Counters
+--------
+
+``COUNT_RUN``, ``COUNT_FAIL``, ``COUNT_ABORT`` and ``COUNT_SKIP`` are 32 bits and wrap.
+``COUNTER_CLEAR`` sets the counters whose bit is written 1 to 0. A clear in the same
+cycle as an increment clears.
+
+Hybrid build
+------------
+
+This section holds the rules that the hybrid build must follow. It is not yet
+implemented.
+
+* The TAP has BYPASS, IDCODE, a register-access TDR and a status TDR. Update-DR of a
+  register access raises a four-phase request into the core. After a core reset, the
+  core ignores a TAP request until it has seen it low, and the TCK side is told of the
+  reset and completes a pending access with a reset status, so no access is executed
+  twice or invented.
+* Output channel j is the XOR of compactor bit j over the shared partition and the
+  clusters set in a channel cluster-enable register. With an odd number of clusters
+  enabled, a defect common to every cluster stays visible.
+* A compressed-mode setting turns cluster input isolation off, so that interconnect
+  patterns test the wires into the clusters through their real paths.
+* In compressed mode the MISRs, the comparator, the vote and the fence mask are held off.

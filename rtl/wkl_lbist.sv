@@ -1,0 +1,378 @@
+// Wakatipu-LBIST core, shared by both builds
+//
+// The sequencer walks a session through its phases and the clock controller times
+// every shift period and capture window. Stimulus comes from one ring generator through
+// the phase shifter, broadcast to all clusters. Each partition's response is masked,
+// compacted and signed in its own MISR, and the comparator votes the 16 clusters.
+
+module wkl_lbist
+  import wkl_pkg::*;
+#(
+    parameter bit HYBRID = 1'b0,
+    parameter int unsigned ACC_OUT_WIDTH = 32,
+    parameter int unsigned ACC_IN_WIDTH = 32,
+    parameter logic [ACC_OUT_WIDTH-1:0] ACC_OUT_CONTROL_MASK = '0,
+    parameter logic [ACC_OUT_WIDTH-1:0] ACC_OUT_SAFE_VALUE = '0,
+    parameter logic [ACC_IN_WIDTH-1:0] ACC_IN_IDLE_VALUE = '0
+) (
+    input  logic                         clk_core,
+    input  logic                         rst_core_n,
+    input  logic                         pll_lock,
+    input  logic                         soc_lbist_abort,
+    // APB4
+    input  logic                         apb_psel,
+    input  logic                         apb_penable,
+    input  logic                         apb_pwrite,
+    input  logic [   REG_ADDR_WIDTH-1:0] apb_paddr,
+    input  logic [   REG_DATA_WIDTH-1:0] apb_pwdata,
+    input  logic [   REG_STRB_WIDTH-1:0] apb_pstrb,
+    input  logic [                  2:0] apb_pprot,
+    output logic                         apb_pready,
+    output logic [   REG_DATA_WIDTH-1:0] apb_prdata,
+    output logic                         apb_pslverr,
+    // Scan chains
+    output logic [       NUM_CHAINS-1:0] lbist_chain_scan_in,
+    input  logic [       NUM_CHAINS-1:0] chain_lbist_scan_out,
+    // Partition controls
+    output logic [   NUM_PARTITIONS-1:0] lbist_part_clk,
+    output logic [   NUM_PARTITIONS-1:0] lbist_part_se,
+    output logic [   NUM_PARTITIONS-1:0] lbist_part_rst_n,
+    output logic [   NUM_PARTITIONS-1:0] lbist_part_iso,
+    output logic [   NUM_PARTITIONS-1:0] lbist_part_macro_hold,
+    output logic [   NUM_PARTITIONS-1:0] lbist_part_macro_wblock,
+    output logic [     NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force,
+    // Accelerator handshake and wrapper cells
+    output logic                         lbist_acc_quiesce_req,
+    input  logic                         acc_lbist_quiesce_ack,
+    input  logic [    ACC_OUT_WIDTH-1:0] acc_wrap_out,
+    output logic [    ACC_OUT_WIDTH-1:0] wrap_soc_out,
+    input  logic [     ACC_IN_WIDTH-1:0] soc_wrap_in,
+    output logic [     ACC_IN_WIDTH-1:0] wrap_acc_in,
+    // Reporting
+    output logic                         lbist_soc_busy,
+    output logic [     NUM_CLUSTERS-1:0] lbist_soc_fence,
+    output logic                         lbist_soc_irq,
+    output logic [NUM_ERROR_CLASSES-1:0] lbist_soc_alarm
+);
+
+  // Reset and asynchronous inputs
+  logic rst_n;
+  logic sync_pll_lock;
+  logic sync_abort_pin;
+
+  wkl_reset_sync u_reset_sync (
+      .clk        (clk_core),
+      .rst_async_n(rst_core_n),
+      .rst_sync_n (rst_n)
+  );
+
+  wkl_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_sync_pll_lock (
+      .clk     (clk_core),
+      .rst_n   (rst_n),
+      .async_in(pll_lock),
+      .sync_out(sync_pll_lock)
+  );
+
+  wkl_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_sync_abort_pin (
+      .clk     (clk_core),
+      .rst_n   (rst_n),
+      .async_in(soc_lbist_abort),
+      .sync_out(sync_abort_pin)
+  );
+
+  // Register access
+  reg_req_t apb_regs_req;
+  reg_rsp_t regs_apb_rsp;
+  reg_req_t tap_regs_req;
+  reg_rsp_t regs_tap_rsp;
+
+  wkl_apb u_apb (
+      .clk         (clk_core),
+      .rst_n       (rst_n),
+      .apb_psel    (apb_psel),
+      .apb_penable (apb_penable),
+      .apb_pwrite  (apb_pwrite),
+      .apb_paddr   (apb_paddr),
+      .apb_pwdata  (apb_pwdata),
+      .apb_pstrb   (apb_pstrb),
+      .apb_pprot   (apb_pprot),
+      .apb_pready  (apb_pready),
+      .apb_prdata  (apb_prdata),
+      .apb_pslverr (apb_pslverr),
+      .apb_regs_req(apb_regs_req),
+      .regs_apb_rsp(regs_apb_rsp)
+  );
+
+  if (HYBRID) begin : g_hybrid
+    // The TAP and its crossing join here with the hybrid build
+    initial $fatal(1, "wkl_lbist: the hybrid build is not implemented");
+  end else begin : g_insys
+    assign tap_regs_req = '0;
+  end
+
+  // Configuration and status
+  cfg_t regs_cfg;
+  logic regs_seq_start;
+  logic regs_seq_abort;
+  logic regs_seq_parity_error;
+  logic regs_seq_hist_read;
+  logic [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index;
+  logic regs_cmp_fifo_pop;
+  report_write_t regs_report_write;
+  seq_status_t seq_regs_status;
+  cmp_status_t cmp_regs_status;
+  report_status_t report_regs_status;
+  logic report_seq_sched_start;
+  signature_t [NUM_PARTITIONS-1:0] misr_signature;
+
+  wkl_regs #(
+      .HYBRID(HYBRID)
+  ) u_regs (
+      .clk                    (clk_core),
+      .rst_n                  (rst_n),
+      .apb_regs_req           (apb_regs_req),
+      .regs_apb_rsp           (regs_apb_rsp),
+      .tap_regs_req           (tap_regs_req),
+      .regs_tap_rsp           (regs_tap_rsp),
+      .sync_abort_pin         (sync_abort_pin),
+      .sync_pll_lock          (sync_pll_lock),
+      .report_regs_sched_start(report_seq_sched_start),
+      .seq_regs_status        (seq_regs_status),
+      .cmp_regs_status        (cmp_regs_status),
+      .report_regs_status     (report_regs_status),
+      .misr_regs_signature    (misr_signature),
+      .regs_cfg               (regs_cfg),
+      .regs_seq_start         (regs_seq_start),
+      .regs_seq_abort         (regs_seq_abort),
+      .regs_seq_parity_error  (regs_seq_parity_error),
+      .regs_seq_hist_read     (regs_seq_hist_read),
+      .regs_seq_hist_index    (regs_seq_hist_index),
+      .regs_cmp_fifo_pop      (regs_cmp_fifo_pop),
+      .regs_report_write      (regs_report_write)
+  );
+
+  // Session sequencer
+  seq_occ_t seq_occ;
+  occ_seq_t occ_seq;
+  sample_t occ_sample;
+  tag_t seq_resp_tag;
+  phase_e seq_phase;
+  logic seq_prpg_load;
+  prpg_t seq_prpg_seed;
+  logic seq_session_clear;
+  tag_t misr_seq_tag;
+  snapshot_t seq_cmp_snapshot;
+  vote_t cmp_seq_vote;
+  cluster_mask_t cmp_seq_failed;
+  logic cmp_seq_busy;
+  quiesce_seq_t quiesce_seq;
+  session_event_t seq_report_event;
+
+  wkl_seq u_seq (
+      .clk                   (clk_core),
+      .rst_n                 (rst_n),
+      .regs_cfg              (regs_cfg),
+      .regs_seq_start        (regs_seq_start),
+      .regs_seq_abort        (regs_seq_abort),
+      .report_seq_sched_start(report_seq_sched_start),
+      .sync_abort_pin        (sync_abort_pin),
+      .sync_pll_lock         (sync_pll_lock),
+      .regs_seq_parity_error (regs_seq_parity_error),
+      .seq_occ               (seq_occ),
+      .occ_seq               (occ_seq),
+      .occ_sample            (occ_sample),
+      .seq_resp_tag          (seq_resp_tag),
+      .seq_phase             (seq_phase),
+      .seq_prpg_load         (seq_prpg_load),
+      .seq_prpg_seed         (seq_prpg_seed),
+      .seq_session_clear     (seq_session_clear),
+      .misr_seq_tag          (misr_seq_tag),
+      .misr_seq_signature    (misr_signature),
+      .seq_cmp_snapshot      (seq_cmp_snapshot),
+      .cmp_seq_vote          (cmp_seq_vote),
+      .cmp_seq_failed        (cmp_seq_failed),
+      .cmp_seq_busy          (cmp_seq_busy),
+      .quiesce_seq           (quiesce_seq),
+      .regs_seq_hist_read    (regs_seq_hist_read),
+      .regs_seq_hist_index   (regs_seq_hist_index),
+      .seq_regs_status       (seq_regs_status),
+      .seq_report_event      (seq_report_event),
+      .lbist_soc_busy        (lbist_soc_busy)
+  );
+
+  // Clock controller
+  logic occ_prpg_advance;
+
+  wkl_occ u_occ (
+      .clk                   (clk_core),
+      .rst_n                 (rst_n),
+      .regs_cfg              (regs_cfg),
+      .seq_occ               (seq_occ),
+      .occ_seq               (occ_seq),
+      .occ_prpg_advance      (occ_prpg_advance),
+      .occ_sample            (occ_sample),
+      .lbist_part_clk        (lbist_part_clk),
+      .lbist_part_se         (lbist_part_se),
+      .lbist_part_macro_hold (lbist_part_macro_hold),
+      .lbist_clu_pe_clk_force(lbist_clu_pe_clk_force)
+  );
+
+  // Stimulus
+  prpg_t prpg_state;
+  compact_t decomp_prpg_inject;
+  logic decomp_prpg_clear;
+  logic decomp_compressed_mode;
+
+  if (!HYBRID) begin : g_no_decomp
+    assign decomp_prpg_inject = '0;
+    assign decomp_prpg_clear = 1'b0;
+    assign decomp_compressed_mode = 1'b0;
+  end
+
+  wkl_prpg u_prpg (
+      .clk               (clk_core),
+      .rst_n             (rst_n),
+      .seq_prpg_load     (seq_prpg_load),
+      .seq_prpg_seed     (seq_prpg_seed),
+      .occ_prpg_advance  (occ_prpg_advance),
+      .decomp_prpg_clear (decomp_prpg_clear),
+      .decomp_prpg_inject(decomp_prpg_inject),
+      .prpg_state        (prpg_state)
+  );
+
+  wkl_phase_shifter u_phase_shifter (
+      .clk                   (clk_core),
+      .rst_n                 (rst_n),
+      .regs_cfg              (regs_cfg),
+      .seq_session_clear     (seq_session_clear),
+      .occ_prpg_advance      (occ_prpg_advance),
+      .decomp_compressed_mode(decomp_compressed_mode),
+      .prpg_state            (prpg_state),
+      .lbist_chain_scan_in   (lbist_chain_scan_in)
+  );
+
+  // X-control
+  cluster_chains_t xctl_cluster_mask;
+  shared_chains_t  xctl_shared_mask;
+
+  wkl_xctl u_xctl (
+      .clk              (clk_core),
+      .rst_n            (rst_n),
+      .regs_cfg         (regs_cfg),
+      .seq_resp_tag     (seq_resp_tag),
+      .xctl_cluster_mask(xctl_cluster_mask),
+      .xctl_shared_mask (xctl_shared_mask)
+  );
+
+  // Compactors and MISRs, one per partition
+  compact_t [NUM_PARTITIONS-1:0] compactor_word;
+  tag_t [NUM_PARTITIONS-1:0] compactor_tag;
+  tag_t [NUM_PARTITIONS-1:0] misr_tag;
+
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_partition
+    localparam bit IsShared = (partition == SHARED_PARTITION);
+    localparam int unsigned Chains = IsShared ? SHARED_CHAINS : CLUSTER_CHAINS;
+    localparam int unsigned ChainBase = partition * CLUSTER_CHAINS;
+
+    logic [Chains-1:0] part_scan_out;
+    logic [Chains-1:0] part_mask;
+
+    assign part_scan_out = chain_lbist_scan_out[ChainBase+:Chains];
+
+    if (IsShared) begin : g_shared_mask
+      assign part_mask = xctl_shared_mask;
+    end else begin : g_cluster_mask
+      assign part_mask = xctl_cluster_mask;
+    end
+
+    wkl_compactor #(
+        .SHARED(IsShared),
+        .CHAINS(Chains)
+    ) u_compactor (
+        .clk           (clk_core),
+        .rst_n         (rst_n),
+        .seq_resp_tag  (seq_resp_tag),
+        .part_scan_out (part_scan_out),
+        .xctl_mask     (part_mask),
+        .compactor_word(compactor_word[partition]),
+        .compactor_tag (compactor_tag[partition])
+    );
+
+    wkl_misr u_misr (
+        .clk              (clk_core),
+        .rst_n            (rst_n),
+        .seq_session_clear(seq_session_clear),
+        .compactor_word   (compactor_word[partition]),
+        .compactor_tag    (compactor_tag[partition]),
+        .misr_signature   (misr_signature[partition]),
+        .misr_tag         (misr_tag[partition])
+    );
+  end
+
+  assign misr_seq_tag = misr_tag[SHARED_PARTITION];
+
+  // Cross-cluster comparator
+  wkl_cmp u_cmp (
+      .clk              (clk_core),
+      .rst_n            (rst_n),
+      .regs_cfg         (regs_cfg),
+      .seq_session_clear(seq_session_clear),
+      .compactor_word   (compactor_word[NUM_CLUSTERS-1:0]),
+      .compactor_tag    (compactor_tag[0]),
+      .seq_cmp_snapshot (seq_cmp_snapshot),
+      .cmp_seq_vote     (cmp_seq_vote),
+      .cmp_seq_failed   (cmp_seq_failed),
+      .cmp_seq_busy     (cmp_seq_busy),
+      .regs_cmp_fifo_pop(regs_cmp_fifo_pop),
+      .cmp_regs_status  (cmp_regs_status)
+  );
+
+  // Quiesce, wrappers and restore
+  wkl_quiesce #(
+      .ACC_OUT_WIDTH       (ACC_OUT_WIDTH),
+      .ACC_IN_WIDTH        (ACC_IN_WIDTH),
+      .ACC_OUT_CONTROL_MASK(ACC_OUT_CONTROL_MASK),
+      .ACC_OUT_SAFE_VALUE  (ACC_OUT_SAFE_VALUE),
+      .ACC_IN_IDLE_VALUE   (ACC_IN_IDLE_VALUE)
+  ) u_quiesce (
+      .clk                    (clk_core),
+      .rst_n                  (rst_n),
+      .seq_phase              (seq_phase),
+      .occ_functional         (occ_seq.functional),
+      .quiesce_seq            (quiesce_seq),
+      .lbist_acc_quiesce_req  (lbist_acc_quiesce_req),
+      .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),
+      .acc_wrap_out           (acc_wrap_out),
+      .wrap_soc_out           (wrap_soc_out),
+      .soc_wrap_in            (soc_wrap_in),
+      .wrap_acc_in            (wrap_acc_in),
+      .lbist_part_rst_n       (lbist_part_rst_n),
+      .lbist_part_iso         (lbist_part_iso),
+      .lbist_part_macro_wblock(lbist_part_macro_wblock)
+  );
+
+  // Reporting and scheduler
+  wkl_report u_report (
+      .clk                   (clk_core),
+      .rst_n                 (rst_n),
+      .seq_report_event      (seq_report_event),
+      .seq_start_allowed     (seq_regs_status.start_allowed),
+      .regs_seq_start        (regs_seq_start),
+      .regs_seq_abort        (regs_seq_abort),
+      .regs_report_write     (regs_report_write),
+      .report_seq_sched_start(report_seq_sched_start),
+      .report_regs_status    (report_regs_status),
+      .lbist_soc_irq         (lbist_soc_irq),
+      .lbist_soc_alarm       (lbist_soc_alarm),
+      .lbist_soc_fence       (lbist_soc_fence)
+  );
+
+endmodule

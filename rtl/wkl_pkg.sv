@@ -1,0 +1,283 @@
+// Wakatipu-LBIST shared widths, structs and enums
+
+package wkl_pkg;
+
+  // Partitions and chains
+  localparam int unsigned NUM_CLUSTERS = 16;
+  localparam int unsigned NUM_PARTITIONS = 17;
+  localparam int unsigned SHARED_PARTITION = 16;
+  localparam int unsigned CLUSTER_CHAINS = 60;
+  localparam int unsigned SHARED_CHAINS = 64;
+  localparam int unsigned NUM_CHAINS = NUM_CLUSTERS * CLUSTER_CHAINS + SHARED_CHAINS;
+  localparam int unsigned SHARED_CHAIN_BASE = NUM_CLUSTERS * CLUSTER_CHAINS;
+  localparam int unsigned MAX_CHAIN_LENGTH = 256;
+
+  // Counters and datapath widths
+  localparam int unsigned SHIFT_WIDTH = 8;
+  localparam int unsigned PATTERN_WIDTH = 16;
+  localparam int unsigned INTERVAL_PATTERNS = 64;
+  localparam int unsigned INTERVAL_WIDTH = PATTERN_WIDTH - $clog2(INTERVAL_PATTERNS);
+  localparam int unsigned CLUSTER_WIDTH = $clog2(NUM_CLUSTERS);
+  localparam int unsigned COMPACT_WIDTH = 16;
+  localparam int unsigned MISR_WIDTH = 32;
+  localparam int unsigned PRPG_WIDTH = 64;
+  localparam int unsigned NUM_SEEDS = 8;
+  localparam int unsigned SEED_INDEX_WIDTH = $clog2(NUM_SEEDS);
+  localparam int unsigned RESEED_WIDTH = 8;
+  localparam int unsigned NUM_WINDOWS = 16;
+  localparam int unsigned FAIL_FIFO_DEPTH = 64;
+  localparam int unsigned FAIL_COUNT_WIDTH = $clog2(FAIL_FIFO_DEPTH + 1);
+  localparam int unsigned DROP_COUNT_WIDTH = 16;
+  localparam int unsigned HIST_DEPTH = 128;
+  localparam int unsigned HIST_INDEX_WIDTH = $clog2(HIST_DEPTH);
+  localparam int unsigned HIST_WIDTH = 2 * MISR_WIDTH;
+  localparam int unsigned TIMER_WIDTH = 20;
+  localparam int unsigned COUNTER_WIDTH = 32;
+  localparam int unsigned NUM_ERROR_CLASSES = 4;
+  localparam int unsigned NUM_PROTECTED_WORDS = 18;
+  localparam int unsigned PROTECTED_INDEX_WIDTH = 5;
+
+  // Clocking and restore timing
+  localparam int unsigned SHIFT_PERIOD = 4;
+  localparam int unsigned SETTLE_WIDTH = 5;
+  localparam int unsigned SETTLE_MIN = 1;
+  localparam int unsigned SETTLE_MAX = 20;
+  localparam int unsigned SETTLE_DEFAULT = 8;
+  localparam int unsigned RESET_HOLD_CYCLES = 8;
+  localparam int unsigned RESET_STAGGER_CYCLES = 4;
+  localparam int unsigned ACK_RELEASE_CYCLES = 16;
+  localparam int unsigned ABORT_BOUND_CYCLES = 192;
+
+  // Register bus
+  localparam int unsigned REG_ADDR_WIDTH = 12;
+  localparam int unsigned REG_DATA_WIDTH = 32;
+  localparam int unsigned REG_STRB_WIDTH = REG_DATA_WIDTH / 8;
+
+  typedef logic [SHIFT_WIDTH-1:0] shift_t;
+  typedef logic [PATTERN_WIDTH-1:0] pattern_t;
+  typedef logic [INTERVAL_WIDTH-1:0] interval_t;
+  typedef logic [CLUSTER_WIDTH-1:0] cluster_t;
+  typedef logic [COMPACT_WIDTH-1:0] compact_t;
+  typedef logic [MISR_WIDTH-1:0] signature_t;
+  typedef logic [PRPG_WIDTH-1:0] prpg_t;
+  typedef logic [NUM_CLUSTERS-1:0] cluster_mask_t;
+  typedef logic [NUM_PARTITIONS-1:0] partition_mask_t;
+  typedef logic [CLUSTER_CHAINS-1:0] cluster_chains_t;
+  typedef logic [SHARED_CHAINS-1:0] shared_chains_t;
+
+  // Session phases, as read in STATUS.PHASE
+  typedef enum logic [3:0] {
+    PHASE_IDLE    = 4'd0,
+    PHASE_QUIESCE = 4'd1,
+    PHASE_HOLD    = 4'd2,
+    PHASE_SWITCH  = 4'd3,
+    PHASE_SEED    = 4'd4,
+    PHASE_SHIFT   = 4'd5,
+    PHASE_CAPTURE = 4'd6,
+    PHASE_CHECK   = 4'd7,
+    PHASE_RESTORE = 4'd8,
+    PHASE_RELEASE = 4'd9
+  } phase_e;
+
+  typedef enum logic [1:0] {
+    RESULT_NONE    = 2'd0,
+    RESULT_PASS    = 2'd1,
+    RESULT_FAIL    = 2'd2,
+    RESULT_ABORTED = 2'd3
+  } result_e;
+
+  typedef enum logic [1:0] {
+    TOGGLE_OFF     = 2'd0,
+    TOGGLE_HALF    = 2'd1,
+    TOGGLE_QUARTER = 2'd2,
+    TOGGLE_EIGHTH  = 2'd3
+  } low_toggle_e;
+
+  // Error classes, bit positions in ERROR and lbist_soc_alarm
+  localparam int unsigned ERROR_SIGNATURE = 0;
+  localparam int unsigned ERROR_PARITY = 1;
+  localparam int unsigned ERROR_WATCHDOG = 2;
+  localparam int unsigned ERROR_ABORT = 3;
+  typedef logic [NUM_ERROR_CLASSES-1:0] error_t;
+
+  // Mask window entry, laid out as register WINDOWn[23:0]
+  typedef struct packed {
+    shift_t     last;
+    shift_t     first;
+    logic [5:0] chain;
+    logic       shared_class;
+    logic       valid;
+  } window_t;
+
+  // Session configuration, held by the register file and locked during a session
+  typedef struct packed {
+    pattern_t                  patterns_m1;
+    shift_t                    shift_length_m1;
+    logic [SETTLE_WIDTH-1:0]   settle;
+    logic                      single_pulse;
+    logic                      pe_force_capture;
+    low_toggle_e               low_toggle;
+    logic [RESEED_WIDTH-1:0]   reseed_interval;
+    cluster_mask_t             compare_enable;
+    partition_mask_t           capture_enable;
+    partition_mask_t           macro_bound;
+    logic                      golden_enable;
+    logic [TIMER_WIDTH-1:0]    quiesce_timeout;
+    logic [TIMER_WIDTH-1:0]    watchdog_limit;
+    cluster_chains_t           static_mask_cluster;
+    shared_chains_t            static_mask_shared;
+    window_t [NUM_WINDOWS-1:0] windows;
+    prpg_t [NUM_SEEDS-1:0]     seeds;
+    signature_t                golden_cluster;
+    signature_t                golden_shared;
+  } cfg_t;
+
+  // Response tag, carried with every scan-out sample down the response path
+  typedef struct packed {
+    logic     valid;
+    logic     compare;       // pass 1 or later, compacted and compared
+    logic     last_shift;    // shift cycle L-1
+    logic     interval_end;  // last shift cycle of pattern 64i+63 or of pattern N-1
+    pattern_t pattern;       // pattern whose response is unloading
+    shift_t   shift;
+  } tag_t;
+
+  // Scan-out sample strobe from the clock controller
+  typedef struct packed {
+    logic   valid;
+    logic   last;
+    shift_t shift;
+  } sample_t;
+
+  // Fail FIFO entry
+  typedef struct packed {
+    logic     no_majority;
+    cluster_t cluster;
+    compact_t mismatch;
+    shift_t   shift;
+    pattern_t pattern;
+  } fail_entry_t;
+
+  typedef struct packed {
+    logic     valid;
+    pattern_t pattern;
+    shift_t   shift;
+  } first_fail_t;
+
+  typedef struct packed {
+    logic      valid;
+    interval_t interval;
+  } vote_fail_t;
+
+  // Internal register bus
+  typedef struct packed {
+    logic                      valid;
+    logic                      write;
+    logic [REG_ADDR_WIDTH-1:0] addr;
+    logic [REG_DATA_WIDTH-1:0] wdata;
+    logic [REG_STRB_WIDTH-1:0] wstrb;
+  } reg_req_t;
+
+  typedef struct packed {
+    logic                      ready;  // request taken this cycle
+    logic [REG_DATA_WIDTH-1:0] rdata;
+    logic                      error;
+  } reg_rsp_t;
+
+  // Sequencer to clock controller
+  typedef struct packed {
+    logic test_mode;  // functional clocks stopped, scan enable up and settled
+    logic run;        // run passes and capture windows
+    logic last_pass;  // the pass now running is pass N
+  } seq_occ_t;
+
+  // Clock controller to sequencer
+  typedef struct packed {
+    logic ready;       // test mode, scan enable settled high, no pass running
+    logic pass_start;  // pulse, first stimulus advance of a pass
+    logic pass_end;    // pulse, last stimulus advance of a pass
+    logic capture;     // inside a capture window
+    logic done;        // after the last pass, scan enable settled low, clocks stopped
+    logic functional;  // functional clocks running and scan enable settled low
+  } occ_seq_t;
+
+  // Quiesce unit to sequencer
+  typedef struct packed {
+    logic acked;     // request and acknowledge both high
+    logic held;      // wrappers hold, isolation and macro write block on
+    logic restored;  // every partition reset released in order
+    logic released;  // wrappers transparent, request and acknowledge low
+  } quiesce_seq_t;
+
+  // Interval snapshot, sequencer to comparator
+  typedef struct packed {
+    logic                          valid;
+    interval_t                     interval;
+    signature_t [NUM_CLUSTERS-1:0] cluster_signature;
+  } snapshot_t;
+
+  // Interval vote result, comparator to sequencer
+  typedef struct packed {
+    logic       valid;
+    interval_t  interval;
+    logic       no_majority;
+    signature_t majority;
+  } vote_t;
+
+  // Session events, sequencer to reporting
+  typedef struct packed {
+    logic          start;
+    logic          done;
+    result_e       result;
+    error_t        errors;
+    cluster_mask_t failed_clusters;
+  } session_event_t;
+
+  // Software writes forwarded to reporting
+  typedef struct packed {
+    error_t                     error_clear;
+    logic                       done_clear;
+    logic                       irq_enable_write;
+    logic [NUM_ERROR_CLASSES:0] irq_enable;
+    cluster_mask_t              fence_clear;
+    logic                       sched_period_write;
+    logic [31:0]                sched_period;
+    logic [3:0]                 counter_clear;
+  } report_write_t;
+
+  typedef struct packed {
+    error_t                     errors;
+    logic                       done;
+    logic [NUM_ERROR_CLASSES:0] irq_enable;
+    cluster_mask_t              fence;
+    logic [31:0]                sched_period;
+    logic [COUNTER_WIDTH-1:0]   count_run;
+    logic [COUNTER_WIDTH-1:0]   count_fail;
+    logic [COUNTER_WIDTH-1:0]   count_abort;
+    logic [COUNTER_WIDTH-1:0]   count_skip;
+  } report_status_t;
+
+  typedef struct packed {
+    phase_e                phase;
+    logic                  busy;
+    result_e               result;
+    logic                  start_allowed;
+    pattern_t              load_pattern;
+    logic [15:0]           intervals_voted;
+    logic [7:0]            hist_count;
+    logic                  hist_unrecorded;
+    logic [HIST_DEPTH-1:0] hist_no_majority;
+    logic [HIST_WIDTH-1:0] hist_data;
+  } seq_status_t;
+
+  typedef struct packed {
+    fail_entry_t                    head;
+    logic [FAIL_COUNT_WIDTH-1:0]    count;
+    logic [DROP_COUNT_WIDTH-1:0]    dropped;
+    logic                           overflow;
+    logic                           no_majority;
+    first_fail_t [NUM_CLUSTERS-1:0] first_fail;
+    vote_fail_t [NUM_CLUSTERS-1:0]  vote_fail;
+  } cmp_status_t;
+
+endpackage
