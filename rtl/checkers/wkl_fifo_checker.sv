@@ -1,0 +1,86 @@
+// Bound checker for wkl_fifo
+module wkl_fifo_checker #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 8,
+    localparam int unsigned CountWidth = $clog2(DEPTH + 1),
+    localparam int unsigned PointerWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    push,
+    input logic                    pop,
+    input logic                    full,
+    input logic                    empty,
+    input logic [  CountWidth-1:0] count_q,
+    input logic [PointerWidth-1:0] write_pointer_q,
+    input logic [PointerWidth-1:0] read_pointer_q,
+    input logic [       WIDTH-1:0] pop_data
+);
+
+  localparam int unsigned FullCount = DEPTH;
+
+  // Reference acceptance from the ports and the count alone
+  logic expected_pop;
+  logic expected_push;
+  int unsigned expected_count_next;
+  int unsigned pointer_distance;
+  int unsigned count_modulo;
+
+  assign expected_pop = pop && (count_q != 0);
+  assign expected_push = push && ((count_q != CountWidth'(FullCount)) || expected_pop);
+  assign expected_count_next = int'(count_q) + int'(expected_push) - int'(expected_pop);
+  assign pointer_distance = (write_pointer_q >= read_pointer_q) ?
+      int'(write_pointer_q) - int'(read_pointer_q) :
+      int'(write_pointer_q) + DEPTH - int'(read_pointer_q);
+  assign count_modulo = (int'(count_q) == FullCount) ? 0 : int'(count_q);
+
+  // Count bounds and flags
+  count_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count_q) <= FullCount);
+
+  full_flag_a :
+  assert property (@(posedge clk) disable iff (!rst_n) full == (int'(count_q) == FullCount));
+
+  empty_flag_a :
+  assert property (@(posedge clk) disable iff (!rst_n) empty == (count_q == 0));
+
+  pointers_match_count_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pointer_distance == count_modulo);
+
+  // Count update, overflow and underflow
+  count_update_a :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> int'(count_q) == $past(
+      expected_count_next
+  ));
+
+  no_overflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n) full && push && !pop |=> full);
+
+  no_underflow_a :
+  assert property (@(posedge clk) disable iff (!rst_n) empty && pop && !push |=> empty);
+
+  // Head entry holds until popped
+  head_stable_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !empty && !pop |=> $stable(pop_data));
+
+  // Handshake inputs known out of reset
+  controls_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push, pop}));
+
+endmodule
+
+bind wkl_fifo wkl_fifo_checker #(
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
+) fifo_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .push           (push),
+    .pop            (pop),
+    .full           (full),
+    .empty          (empty),
+    .count_q        (count_q),
+    .write_pointer_q(write_pointer_q),
+    .read_pointer_q (read_pointer_q),
+    .pop_data       (pop_data)
+);
