@@ -1,0 +1,145 @@
+# Wakatipu-LBIST build and test targets
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+.DEFAULT_GOAL := ci
+
+# Tools
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+IVERILOG ?= iverilog
+VVP ?= vvp
+PYTHON3 ?= python3
+
+BUILD_DIR := build
+VENV := $(BUILD_DIR)/venv
+PYTHON := $(VENV)/bin/python
+RESULTS_DIR := $(BUILD_DIR)/results
+
+# Shipped builds and their file lists
+BUILDS := wkl_lbist_insys
+FILELIST_wkl_lbist_insys := rtl/wkl_insys.f
+
+LINT_WAIVERS := rtl/lint/verilator_waivers.vlt
+CHECKER_FILES := $(sort $(wildcard rtl/checkers/*.sv))
+
+# Verilator settings for every simulation
+# Tests start from random flop and memory contents. The C++ build uses two jobs
+# and the compiler's default target, never -march=native.
+VERILATOR_SIM_FLAGS := --assert -x-initial unique -x-assign unique -j 2 $(LINT_WAIVERS)
+VERILATOR_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
+TEST_TIMEOUT := 900
+
+# Generated constant tables
+TABLES_GENERATOR := scripts/gen_tables.py
+TABLES_OUTPUT := rtl/wkl_tables_pkg.sv
+
+.PHONY: ci lint elab test tables venv synth mutants clean
+
+ci:
+	$(MAKE) --no-print-directory -k lint elab test
+
+# Lint
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@test -f "$(FILELIST_$*)" || { echo "FAIL lint $*: file list '$(FILELIST_$*)' is missing"; exit 1; }
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $* -f $(FILELIST_$*) $(CHECKER_FILES)
+	$(SLANG) -q -Werror --top $* -f $(FILELIST_$*) $(CHECKER_FILES)
+	@echo "PASS lint $*"
+
+# Elaboration
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@test -f "$(FILELIST_$*)" || { echo "FAIL elab $*: file list '$(FILELIST_$*)' is missing"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/elab
+	ELAB_TOP=$* ELAB_FILELIST=$(FILELIST_$*) ELAB_DIR=$(BUILD_DIR)/elab TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl \
+	  || { tail -n 30 $(BUILD_DIR)/elab/$*.log; echo "FAIL elab $*"; exit 1; }
+	@echo "PASS elab $*"
+
+# Python environment
+venv: $(VENV)/.installed
+
+$(VENV)/.installed: scripts/requirements.txt
+	rm -rf $(VENV)
+	$(PYTHON3) -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet --disable-pip-version-check -r scripts/requirements.txt
+	touch $@
+
+# Constant tables, regenerated in place
+tables: venv
+	@test -f $(TABLES_GENERATOR) || { echo "FAIL tables: $(TABLES_GENERATOR) is missing"; exit 1; }
+	$(PYTHON) $(TABLES_GENERATOR) $(TABLES_OUTPUT)
+
+# Tests
+# Every test is a target test-NAME that exits non-zero on failure and prints a
+# line starting with PASS when it passes. scripts/run_tests.sh runs them in the
+# order below and prints the summary.
+GF2_TESTS := check_gf2
+
+test-check_gf2: venv
+	@test -f scripts/check_gf2.py || { echo "FAIL check_gf2: scripts/check_gf2.py is missing"; exit 1; }
+	$(PYTHON) scripts/check_gf2.py
+
+# Unit tests of the wrappers
+FIFO_SOURCES := rtl/wkl_fifo.sv rtl/checkers/wkl_fifo_checker.sv dv/unit/wkl_fifo_tb.sv
+REGFILE_SOURCES := rtl/wkl_regfile_1r1w.sv rtl/checkers/wkl_regfile_checker.sv dv/unit/wkl_regfile_tb.sv
+CLOCK_GATE_SOURCES := rtl/wkl_clock_gate.sv dv/unit/wkl_clock_gate_tb.sv
+
+# $(1) test name, $(2) testbench top, $(3) options, $(4) sources
+define verilator_unit_test
+UNIT_TESTS += $(1)
+test-$(1):
+	@mkdir -p $(BUILD_DIR)/$(1)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary --timing --Mdir $(BUILD_DIR)/$(1) \
+	  --top-module $(2) $(3) $(4)
+	$(BUILD_DIR)/$(1)/V$(2) $(VERILATOR_RUN_FLAGS)
+endef
+
+UNIT_TESTS :=
+$(eval $(call verilator_unit_test,unit_fifo_64x8,wkl_fifo_tb,-GDEPTH=64 -GWIDTH=8,$(FIFO_SOURCES)))
+$(eval $(call verilator_unit_test,unit_fifo_5x3,wkl_fifo_tb,-GDEPTH=5 -GWIDTH=3,$(FIFO_SOURCES)))
+$(eval $(call verilator_unit_test,unit_fifo_1x4,wkl_fifo_tb,-GDEPTH=1 -GWIDTH=4,$(FIFO_SOURCES)))
+$(eval $(call verilator_unit_test,unit_regfile_16x8,wkl_regfile_tb,-GDEPTH=16 -GWIDTH=8,$(REGFILE_SOURCES)))
+$(eval $(call verilator_unit_test,unit_regfile_24x20,wkl_regfile_tb,-GDEPTH=24 -GWIDTH=20,$(REGFILE_SOURCES)))
+$(eval $(call verilator_unit_test,unit_regfile_128x64,wkl_regfile_tb,-GDEPTH=128 -GWIDTH=64,$(REGFILE_SOURCES)))
+$(eval $(call verilator_unit_test,unit_regfile_128x64_macro,wkl_regfile_tb,-GDEPTH=128 -GWIDTH=64 -DWKL_ASAP7,$(REGFILE_SOURCES) dv/models/fakeregfile_128x64.v))
+$(eval $(call verilator_unit_test,unit_clock_gate,wkl_clock_gate_tb,,$(CLOCK_GATE_SOURCES)))
+
+# The clock gate also runs in Icarus, which shows an X on the gated clock.
+UNIT_TESTS += unit_clock_gate_icarus
+test-unit_clock_gate_icarus:
+	@mkdir -p $(BUILD_DIR)/unit_clock_gate_icarus
+	$(IVERILOG) -g2012 -o $(BUILD_DIR)/unit_clock_gate_icarus/sim.vvp -s wkl_clock_gate_tb $(CLOCK_GATE_SOURCES)
+	$(VVP) -n $(BUILD_DIR)/unit_clock_gate_icarus/sim.vvp
+
+# Top-level tests
+# dv/tests.mk sets TOP_TESTS to the test names and gives a rule test-NAME for
+# each one. Once the in-system top exists, a missing dv/tests.mk is a failure.
+TOP_TESTS :=
+ifneq ($(wildcard dv/tests.mk),)
+include dv/tests.mk
+else ifneq ($(wildcard rtl/wkl_lbist_insys.sv),)
+TOP_TESTS := top_level_tests
+test-top_level_tests:
+	@echo "FAIL top_level_tests: dv/tests.mk is missing"
+	@exit 1
+endif
+
+ALL_TESTS := $(GF2_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
+
+test:
+	@MAKE="$(MAKE)" RESULTS_DIR=$(RESULTS_DIR) TEST_TIMEOUT=$(TEST_TIMEOUT) \
+	  scripts/run_tests.sh $(ALL_TESTS)
+
+# Not built yet
+synth mutants:
+	@echo "$@: not yet built"
+	@exit 1
+
+clean:
+	rm -rf $(BUILD_DIR)
