@@ -1,0 +1,258 @@
+// Verilator harness around wkl_lbist_insys: clocks, APB, accelerator and chains
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "env.h"
+#include "test_registry.h"
+
+class VerilatedContext;
+class VerilatedFstC;
+class Vwkl_lbist_insys;
+
+namespace wkl {
+
+// Accelerator behaviour around the quiesce handshake
+struct AccelConfig {
+  // Cycles from the request rising to the acknowledge rising, drawn per request
+  int ack_delay_min = 1;
+  int ack_delay_max = 24;
+  // Never acknowledge (quiesce timeout tests)
+  bool ack_never = false;
+  // Cycles the acknowledge stays high after the request falls, drawn from 0..ack_hold_max.
+  // The integration rule allows at most 15.
+  int ack_hold_max = 15;
+};
+
+struct HarnessOptions {
+  // 0 takes the test's seed
+  uint64_t seed = 0;
+  uint64_t cycle_limit = 6'000'000;
+  // Idle cycles between APB transfers, drawn from 0..apb_max_gap
+  int apb_max_gap = 2;
+  AccelConfig accel;
+  // Waveform, needs a build with TB_TRACE=1; +trace on the command line also sets it
+  bool trace = false;
+};
+
+// Output and input values seen at one rising edge of clk_core. Partition and cluster
+// vectors are bit masks, bit p for partition p.
+struct PortSnapshot {
+  uint64_t cycle = 0;
+  bool rst_core_n = false;
+  // Partitions whose clock pulsed at this edge
+  uint32_t part_pulse = 0;
+  // Values before the edge, as the partitions' flops see them
+  uint32_t part_se_before = 0;
+  uint32_t part_iso_before = 0;
+  uint32_t part_wblock_before = 0;
+  uint32_t part_rst_n_before = 0;
+  // Values after the edge
+  uint32_t part_se = 0;
+  uint32_t part_rst_n = 0;
+  uint32_t part_iso = 0;
+  uint32_t part_macro_hold = 0;
+  uint32_t part_macro_wblock = 0;
+  uint32_t pe_clk_force = 0;
+  bool quiesce_req = false;
+  bool quiesce_ack = false;
+  bool busy = false;
+  bool irq = false;
+  uint32_t fence = 0;
+  uint32_t alarm = 0;
+  bool pready = false;
+  uint32_t prdata = 0;
+  bool pslverr = false;
+  uint32_t acc_wrap_out = 0;
+  uint32_t wrap_soc_out = 0;
+  uint32_t soc_wrap_in = 0;
+  uint32_t wrap_acc_in = 0;
+};
+
+// One APB4 transfer. start_cycle 0 starts after a random idle gap, otherwise the setup
+// phase is sampled at exactly that edge (cycle() counts edges).
+struct ApbTransfer {
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t data = 0;
+  uint32_t strb = 0xF;
+  uint64_t start_cycle = 0;
+  // Results
+  bool done = false;
+  bool error = false;
+  uint32_t rdata = 0;
+  uint64_t setup_edge = 0;
+  uint64_t end_edge = 0;
+};
+using ApbHandle = std::shared_ptr<ApbTransfer>;
+
+class Harness;
+
+// Accelerator next to the block: answers the quiesce handshake, drives changing values
+// into the wrappers and counts every breach of the integration and session rules.
+class AcceleratorModel {
+ public:
+  AcceleratorModel(const AccelConfig& config, uint64_t seed);
+
+  void configure(const AccelConfig& config) { config_ = config; }
+  const AccelConfig& config() const { return config_; }
+
+  // Rule breaches seen since the last reset or clear, the first 64 with their text
+  int errors() const { return errors_; }
+  const std::vector<std::string>& messages() const { return messages_; }
+  void clear_errors();
+
+  bool ack() const { return ack_; }
+  uint64_t requests() const { return requests_; }
+  // Pulses seen per partition since the last reset or clear
+  uint64_t shift_pulses(int partition) const { return shift_pulses_[partition]; }
+  uint64_t capture_pulses(int partition) const { return capture_pulses_[partition]; }
+  // Core edge of the last release of each partition's reset (0 if none)
+  uint64_t reset_release_cycle(int partition) const { return release_cycle_[partition]; }
+
+  // The functional-safe state at the last edge: every partition clock pulsed, scan
+  // enable, isolation, macro and PE force controls low, resets released, wrappers
+  // transparent, quiesce request and acknowledge low
+  bool functional_safe() const { return functional_safe_; }
+  // First edge of the current unbroken run of functional-safe edges (0 if not safe)
+  uint64_t safe_since() const { return safe_since_; }
+
+ private:
+  friend class Harness;
+  void reset();
+  // Called after every rising edge with the ports seen there
+  void observe(const PortSnapshot& ports, uint32_t acc_wrap_out_next, uint32_t soc_wrap_in_next);
+  void error(uint64_t cycle, const std::string& text);
+
+  AccelConfig config_;
+  std::mt19937_64 random_;
+  int errors_ = 0;
+  std::vector<std::string> messages_;
+  bool ack_ = false;
+  bool request_seen_ = false;
+  int ack_countdown_ = -1;
+  int release_countdown_ = -1;
+  uint64_t requests_ = 0;
+  bool functional_safe_ = false;
+  uint64_t safe_since_ = 0;
+  // Session tracking
+  std::array<bool, env::kPartitions> in_test_{};
+  std::array<uint64_t, env::kPartitions> shift_pulses_{};
+  std::array<uint64_t, env::kPartitions> capture_pulses_{};
+  std::array<uint64_t, env::kPartitions> release_cycle_{};
+  std::array<int, env::kPartitions> reset_pulses_{};
+  bool hold_valid_ = false;
+  uint32_t held_out_ = 0;
+  std::vector<uint32_t> session_outputs_;
+  uint32_t part_rst_n_last_ = 0x1FFFF;
+  uint32_t released_mask_ = 0;
+  bool restore_seen_ = false;
+};
+
+class Harness {
+ public:
+  Harness(const TestContext& test, const env::ChainSetup& setup = env::uniform_setup(256),
+          const HarnessOptions& options = {});
+  ~Harness();
+  Harness(const Harness&) = delete;
+  Harness& operator=(const Harness&) = delete;
+
+  // Design and time
+  Vwkl_lbist_insys& dut() { return *dut_; }
+  uint64_t cycle() const { return cycle_; }
+  uint64_t seed() const { return seed_; }
+  void set_cycle_limit(uint64_t limit) { cycle_limit_ = limit; }
+
+  // rst_core_n low for the given cycles, then high. The accelerator model and the chains
+  // are reset too. Returns just after rst_core_n rises, before the next edge.
+  void reset(int cycles = 4);
+  // Reset pin level without cycles, for resets inside callbacks or transfers
+  void set_reset(bool asserted);
+  // Core cycles, each one rising edge
+  void step(uint64_t cycles = 1);
+  // Steps until condition holds after an edge; false after max_cycles without it
+  bool step_until(const std::function<bool(const Harness&)>& condition, uint64_t max_cycles);
+
+  // PLL and abort pin
+  void drop_lock();
+  void relock();
+  bool pll_locked() const { return pll_lock_; }
+  void set_abort_pin(bool level);
+
+  // APB4. Blocking calls run cycles until the transfer ends.
+  bool write(uint32_t addr, uint32_t data, uint32_t strb = 0xF);
+  uint32_t read(uint32_t addr, bool* error = nullptr);
+  // Queued transfers run in order while step() runs
+  ApbHandle queue_write(uint32_t addr, uint32_t data, uint32_t strb = 0xF, uint64_t start_cycle = 0);
+  ApbHandle queue_read(uint32_t addr, uint64_t start_cycle = 0);
+  void wait(const ApbHandle& transfer);
+  bool apb_idle() const { return !apb_active_ && apb_queue_.empty(); }
+  void set_apb_max_gap(int cycles) { apb_max_gap_ = cycles; }
+
+  // Per-cycle hook, called after every edge once the chains and ports are updated.
+  // It may change pins and queue transfers for the next edge, but must not step.
+  int add_callback(std::function<void(Harness&)> callback);
+  void remove_callback(int id);
+
+  // Ports at the last edge
+  const PortSnapshot& ports() const { return last_; }
+
+  // Accelerator and chains
+  AcceleratorModel& accel() { return accel_; }
+  const env::ChainSetup& setup() const { return setup_; }
+  // Changes faults or the whole setup between sessions (chains take their reset values)
+  void set_setup(const env::ChainSetup& setup);
+  void add_fault(const env::Fault& fault) { setup_.faults.push_back(fault); }
+  void clear_faults() { setup_.faults.clear(); }
+  const env::PartitionState& chains(int partition) const { return chains_[partition]; }
+  env::PartitionState& chains(int partition) { return chains_[partition]; }
+
+ private:
+  void edge();
+  void drive_scan_out(int partition);
+  void apb_before_edge();
+  void apb_after_edge();
+  void start_trace(const std::string& name);
+
+  const TestContext& test_;
+  uint64_t seed_;
+  std::mt19937_64 random_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vwkl_lbist_insys> dut_;
+  std::unique_ptr<VerilatedFstC> trace_;
+  uint64_t cycle_ = 0;
+  uint64_t cycle_limit_;
+  uint64_t time_ = 0;
+
+  bool pll_lock_ = true;
+  bool abort_pin_ = false;
+  bool reset_asserted_ = false;
+
+  env::ChainSetup setup_;
+  std::array<env::PartitionState, env::kPartitions> chains_{};
+  env::XSource x_source_;
+  std::array<bool, env::kPartitions> in_test_{};
+
+  AcceleratorModel accel_;
+  PortSnapshot last_;
+
+  std::deque<ApbHandle> apb_queue_;
+  ApbHandle apb_current_;
+  bool apb_active_ = false;
+  bool apb_access_phase_ = false;
+  int apb_gap_ = 0;
+  int apb_max_gap_;
+
+  std::vector<std::pair<int, std::function<void(Harness&)>>> callbacks_;
+  int next_callback_id_ = 1;
+  bool in_callback_ = false;
+};
+
+}  // namespace wkl
