@@ -1,0 +1,544 @@
+// Register file
+//
+// We serve one request per cycle, the APB request first and a waiting TAP request in a
+// cycle without one. The response comes combinationally from the registered address and
+// a write takes effect at the end of the cycle. Configuration words are held here and
+// locked while a session runs, seeds and goldens carry an even parity bit each, and the
+// registers of the other units are read from their status ports or forwarded as writes.
+
+module wkl_regs
+  import wkl_pkg::*;
+#(
+    parameter bit HYBRID = 1'b0
+) (
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  reg_req_t                              apb_regs_req,
+    output reg_rsp_t                              regs_apb_rsp,
+    input  reg_req_t                              tap_regs_req,
+    output reg_rsp_t                              regs_tap_rsp,
+    input  logic                                  sync_abort_pin,
+    input  logic                                  sync_pll_lock,
+    input  logic                                  report_regs_sched_start,
+    input  seq_status_t                           seq_regs_status,
+    input  cmp_status_t                           cmp_regs_status,
+    input  report_status_t                        report_regs_status,
+    input  signature_t     [  NUM_PARTITIONS-1:0] misr_regs_signature,
+    output cfg_t                                  regs_cfg,
+    output logic                                  regs_seq_start,
+    output logic                                  regs_seq_abort,
+    output logic                                  regs_seq_parity_error,
+    output logic                                  regs_seq_hist_read,
+    output logic           [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
+    output logic                                  regs_cmp_fifo_pop,
+    output report_write_t                         regs_report_write
+);
+
+  localparam int unsigned WordAddrWidth = REG_ADDR_WIDTH - 2;
+  typedef logic [WordAddrWidth-1:0] word_addr_t;
+  typedef logic [REG_DATA_WIDTH-1:0] word_t;
+
+  // Word addresses, from the byte offsets of the register map
+  function automatic word_addr_t word_at(logic [REG_ADDR_WIDTH-1:0] offset);
+    return word_addr_t'(offset >> 2);
+  endfunction
+
+  localparam word_addr_t AddrId = word_at(12'h000);
+  localparam word_addr_t AddrBuild = word_at(12'h004);
+  localparam word_addr_t AddrCtrl = word_at(12'h008);
+  localparam word_addr_t AddrStatus = word_at(12'h00C);
+  localparam word_addr_t AddrError = word_at(12'h010);
+  localparam word_addr_t AddrIrqStatus = word_at(12'h014);
+  localparam word_addr_t AddrIrqEnable = word_at(12'h018);
+  localparam word_addr_t AddrFence = word_at(12'h01C);
+  localparam word_addr_t AddrPatterns = word_at(12'h020);
+  localparam word_addr_t AddrWatchdogLimit = word_at(12'h044);
+  localparam word_addr_t AddrSchedPeriod = word_at(12'h048);
+  localparam word_addr_t AddrCounterClear = word_at(12'h050);
+  localparam word_addr_t AddrCountRun = word_at(12'h054);
+  localparam word_addr_t AddrCountFail = word_at(12'h058);
+  localparam word_addr_t AddrCountAbort = word_at(12'h05C);
+  localparam word_addr_t AddrCountSkip = word_at(12'h060);
+  localparam word_addr_t AddrProgress = word_at(12'h064);
+  localparam word_addr_t AddrFailStatus = word_at(12'h068);
+  localparam word_addr_t AddrFailEntryLo = word_at(12'h06C);
+  localparam word_addr_t AddrFailEntryHi = word_at(12'h070);
+  localparam word_addr_t AddrHistIndex = word_at(12'h074);
+  localparam word_addr_t AddrHistDataLo = word_at(12'h078);
+  localparam word_addr_t AddrHistDataHi = word_at(12'h07C);
+  localparam word_addr_t AddrHistStatus = word_at(12'h080);
+  localparam word_addr_t AddrHistNoMajority0 = word_at(12'h084);
+  localparam word_addr_t AddrHistNoMajority3 = word_at(12'h090);
+  localparam word_addr_t AddrErrInject = word_at(12'h094);
+  localparam word_addr_t AddrParityStatus = word_at(12'h098);
+  localparam word_addr_t AddrFirstFail0 = word_at(12'h100);
+  localparam word_addr_t AddrFirstFail15 = word_at(12'h13C);
+  localparam word_addr_t AddrVoteFail0 = word_at(12'h140);
+  localparam word_addr_t AddrVoteFail15 = word_at(12'h17C);
+  localparam word_addr_t AddrSignature0 = word_at(12'h180);
+  localparam word_addr_t AddrSignature16 = word_at(12'h1C0);
+  localparam word_addr_t AddrSeed0Lo = word_at(12'h200);
+  localparam word_addr_t AddrGoldenShared = word_at(12'h244);
+  localparam word_addr_t AddrStaticMask0 = word_at(12'h300);
+  localparam word_addr_t AddrStaticMask3 = word_at(12'h30C);
+  localparam word_addr_t AddrWindow0 = word_at(12'h340);
+  localparam word_addr_t AddrWindow15 = word_at(12'h37C);
+
+  // Fixed values
+  localparam word_t IdValue = 32'h574B_4C01;
+  localparam word_t BuildValue = {16'(NUM_CHAINS), 8'(NUM_PARTITIONS), 7'd0, HYBRID};
+
+  // Settings words from PATTERNS to WATCHDOG_LIMIT, in address order
+  localparam int unsigned NumSettings = 10;
+  localparam int unsigned SettingsIndexWidth = $clog2(NumSettings);
+  localparam int unsigned SettingPatterns = 0;
+  localparam int unsigned SettingShiftLength = 1;
+  localparam int unsigned SettingClock = 2;
+  localparam int unsigned SettingReseed = 3;
+  localparam int unsigned SettingCompare = 4;
+  localparam int unsigned SettingCapture = 5;
+  localparam int unsigned SettingMacroBound = 6;
+  localparam int unsigned SettingCheck = 7;
+  localparam int unsigned SettingQuiesceTimeout = 8;
+  localparam int unsigned SettingWatchdog = 9;
+
+  localparam word_t [NumSettings-1:0] SettingsBits = {
+    32'h000F_FFFF,
+    32'h000F_FFFF,
+    32'h0000_0001,
+    32'h0001_FFFF,
+    32'h0001_FFFF,
+    32'h0000_FFFF,
+    32'h0000_00FF,
+    32'h0000_331F,
+    32'h0000_00FF,
+    32'h0000_FFFF
+  };
+
+  localparam word_t [NumSettings-1:0] SettingsReset = {
+    32'h0000_1000,
+    32'h0000_1000,
+    32'h0000_0001,
+    32'h0001_FFFF,
+    32'h0001_FFFF,
+    32'h0000_FFFF,
+    32'h0000_0000,
+    32'h0000_0208,
+    32'h0000_00FF,
+    32'h0000_0FFF
+  };
+
+  localparam int unsigned NumStaticMasks = 4;
+  localparam word_t [NumStaticMasks-1:0] StaticMaskBits = {
+    32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0FFF_FFFF, 32'hFFFF_FFFF
+  };
+  localparam int unsigned WindowBits = $bits(window_t);
+
+  localparam logic [SETTLE_WIDTH-1:0] SettleMin = SETTLE_WIDTH'(SETTLE_MIN);
+  localparam logic [SETTLE_WIDTH-1:0] SettleMax = SETTLE_WIDTH'(SETTLE_MAX);
+
+  function automatic word_t merge_bytes(word_t old_value, word_t new_value, word_t byte_mask);
+    return (old_value & ~byte_mask) | (new_value & byte_mask);
+  endfunction
+
+  // Request selection
+  logic apb_served;
+  logic tap_served;
+  logic access_valid;
+  logic access_write;
+  word_addr_t word_addr;
+  word_t write_data;
+  word_t write_mask;
+  logic [REG_STRB_WIDTH-1:0] write_strobe;
+
+  assign apb_served   = apb_regs_req.valid;
+  assign tap_served   = HYBRID && tap_regs_req.valid && !apb_regs_req.valid;
+  assign access_valid = apb_served || tap_served;
+
+  always_comb begin
+    if (tap_served) begin
+      access_write = tap_regs_req.write;
+      word_addr    = tap_regs_req.addr[REG_ADDR_WIDTH-1:2];
+      write_data   = tap_regs_req.wdata;
+      write_strobe = tap_regs_req.wstrb;
+    end else begin
+      access_write = apb_regs_req.write;
+      word_addr    = apb_regs_req.addr[REG_ADDR_WIDTH-1:2];
+      write_data   = apb_regs_req.wdata;
+      write_strobe = apb_regs_req.wstrb;
+    end
+  end
+
+  for (genvar byte_index = 0; byte_index < REG_STRB_WIDTH; byte_index++) begin : g_write_mask
+    assign write_mask[8*byte_index+:8] = {8{write_strobe[byte_index]}};
+  end
+
+  // Address decode
+  logic addr_mapped;
+  logic addr_writable;
+  logic addr_locked;
+
+  always_comb begin
+    addr_mapped   = 1'b1;
+    addr_writable = 1'b0;
+    addr_locked   = 1'b0;
+    unique case (word_addr) inside
+      AddrId, AddrBuild, AddrStatus, [AddrCountRun : AddrFailEntryHi],
+          [AddrHistDataLo : AddrHistNoMajority3], AddrParityStatus,
+          [AddrFirstFail0 : AddrSignature16]: begin
+      end
+      AddrCtrl, AddrError, AddrIrqStatus, AddrIrqEnable, AddrFence, AddrSchedPeriod,
+          AddrCounterClear, AddrHistIndex, AddrErrInject: begin
+        addr_writable = 1'b1;
+      end
+      [AddrPatterns : AddrWatchdogLimit], [AddrSeed0Lo : AddrGoldenShared],
+          [AddrStaticMask0 : AddrStaticMask3], [AddrWindow0 : AddrWindow15]: begin
+        addr_writable = 1'b1;
+        addr_locked   = 1'b1;
+      end
+      default: begin
+        addr_mapped = 1'b0;
+      end
+    endcase
+  end
+
+  // Locking and start refusal
+  // A scheduler start in this cycle locks too, so the session sees the old settings.
+  logic config_lock;
+  logic ctrl_write;
+  logic ctrl_start;
+  logic ctrl_abort;
+  logic start_refused;
+  logic access_error;
+  logic write_accept;
+
+  assign config_lock = seq_regs_status.busy || report_regs_sched_start;
+
+  assign ctrl_write = access_valid && access_write && (word_addr == AddrCtrl);
+  assign ctrl_start = write_data[0] && write_strobe[0];
+  assign ctrl_abort = write_data[1] && write_strobe[0];
+  assign start_refused = ctrl_start && (!seq_regs_status.start_allowed || ctrl_abort);
+
+  assign access_error = !addr_mapped ||
+      (access_write && !addr_writable) ||
+      (access_write && addr_locked && config_lock) ||
+      (ctrl_write && start_refused);
+
+  assign write_accept = access_valid && access_write && !access_error;
+
+  // Session control
+  // START and ABORT in one write fails the access, yet the abort still goes out. The
+  // abort wins over the start, and while idle it does nothing anyway.
+  assign regs_seq_start = ctrl_write && ctrl_start && !start_refused;
+  assign regs_seq_abort = ctrl_write && ctrl_abort;
+
+  // Settings
+  word_t [NumSettings-1:0] settings_q;
+  word_t [NumSettings-1:0] settings_next;
+  logic  [NumSettings-1:0] settings_write;
+
+  for (genvar index = 0; index < NumSettings; index++) begin : g_settings
+    word_t merged;
+
+    assign settings_write[index] = write_accept && (word_addr == AddrPatterns + word_addr_t'(index));
+    assign merged = merge_bytes(settings_q[index], write_data, write_mask) & SettingsBits[index];
+
+    if (index == SettingClock) begin : g_settle
+      logic [SETTLE_WIDTH-1:0] settle_written;
+      logic [SETTLE_WIDTH-1:0] settle_stored;
+
+      // SETTLE is stored saturated to 1..20, so reads show the value in use
+      assign settle_written = merged[SETTLE_WIDTH-1:0];
+      assign settle_stored = (settle_written < SettleMin) ? SettleMin :
+          (settle_written > SettleMax) ? SettleMax : settle_written;
+      assign settings_next[index] = {merged[REG_DATA_WIDTH-1:SETTLE_WIDTH], settle_stored};
+    end else begin : g_plain
+      assign settings_next[index] = merged;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        settings_q[index] <= SettingsReset[index];
+      end else if (settings_write[index]) begin
+        settings_q[index] <= settings_next[index];
+      end
+    end
+  end
+
+  // Static masks and mask windows
+  word_t [NumStaticMasks-1:0] static_mask_q;
+  window_t [NUM_WINDOWS-1:0] window_q;
+
+  for (genvar index = 0; index < NumStaticMasks; index++) begin : g_static_mask
+    logic mask_write;
+
+    assign mask_write = write_accept && (word_addr == AddrStaticMask0 + word_addr_t'(index));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        static_mask_q[index] <= '0;
+      end else if (mask_write) begin
+        static_mask_q[index] <= merge_bytes(static_mask_q[index], write_data, write_mask) &
+            StaticMaskBits[index];
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NUM_WINDOWS; index++) begin : g_window
+    logic window_write;
+
+    assign window_write = write_accept && (word_addr == AddrWindow0 + word_addr_t'(index));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        window_q[index] <= '0;
+      end else if (window_write) begin
+        window_q[index] <= (window_q[index] & ~write_mask[WindowBits-1:0]) |
+            (write_data[WindowBits-1:0] & write_mask[WindowBits-1:0]);
+      end
+    end
+  end
+
+  // Seeds and golden signatures with parity
+  // Word i is SEED(i/2) LO for even i and HI for odd i, then the two goldens.
+  logic [PROTECTED_INDEX_WIDTH-1:0] protected_index;
+  word_t [NUM_PROTECTED_WORDS-1:0] protected_word_q;
+  logic [NUM_PROTECTED_WORDS-1:0] protected_parity_q;
+  logic [NUM_PROTECTED_WORDS-1:0] parity_status;
+  logic inject_write;
+  logic inject_flip;
+  logic [PROTECTED_INDEX_WIDTH-1:0] inject_index;
+
+  assign protected_index = word_addr[PROTECTED_INDEX_WIDTH-1:0];
+
+  assign inject_write = write_accept && (word_addr == AddrErrInject);
+  assign inject_flip = write_data[REG_DATA_WIDTH-1] && write_strobe[REG_STRB_WIDTH-1];
+  assign inject_index = write_data[PROTECTED_INDEX_WIDTH-1:0] & {PROTECTED_INDEX_WIDTH{write_strobe[0]}};
+
+  for (genvar index = 0; index < NUM_PROTECTED_WORDS; index++) begin : g_protected
+    logic  word_write;
+    logic  parity_flip;
+    word_t merged;
+
+    assign word_write = write_accept && (word_addr == AddrSeed0Lo + word_addr_t'(index));
+    assign parity_flip = inject_write && inject_flip && (inject_index == PROTECTED_INDEX_WIDTH'(index));
+    assign merged = merge_bytes(protected_word_q[index], write_data, write_mask);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        protected_word_q[index] <= '0;
+      end else if (word_write) begin
+        protected_word_q[index] <= merged;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        protected_parity_q[index] <= 1'b0;
+      end else if (word_write) begin
+        protected_parity_q[index] <= ^merged;
+      end else if (parity_flip) begin
+        protected_parity_q[index] <= !protected_parity_q[index];
+      end
+    end
+
+    // Continuous check
+    assign parity_status[index] = ^{protected_word_q[index], protected_parity_q[index]};
+  end
+
+  assign regs_seq_parity_error = |parity_status;
+
+  // History index
+  logic [HIST_INDEX_WIDTH-1:0] hist_index_q;
+  logic hist_index_write;
+  logic [HIST_INDEX_WIDTH-1:0] hist_index_merged;
+
+  assign hist_index_write = write_accept && (word_addr == AddrHistIndex);
+  assign hist_index_merged = (hist_index_q & ~write_mask[HIST_INDEX_WIDTH-1:0]) |
+      (write_data[HIST_INDEX_WIDTH-1:0] & write_mask[HIST_INDEX_WIDTH-1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_index_q <= '0;
+    end else if (hist_index_write) begin
+      hist_index_q <= hist_index_merged;
+    end
+  end
+
+  assign regs_seq_hist_read  = hist_index_write;
+  assign regs_seq_hist_index = hist_index_merged;
+
+  // Configuration out
+  always_comb begin
+    regs_cfg.patterns_m1         = settings_q[SettingPatterns][PATTERN_WIDTH-1:0];
+    regs_cfg.shift_length_m1     = settings_q[SettingShiftLength][SHIFT_WIDTH-1:0];
+    regs_cfg.settle              = settings_q[SettingClock][SETTLE_WIDTH-1:0];
+    regs_cfg.single_pulse        = settings_q[SettingClock][8];
+    regs_cfg.pe_force_capture    = settings_q[SettingClock][9];
+    regs_cfg.low_toggle          = low_toggle_e'(settings_q[SettingClock][13:12]);
+    regs_cfg.reseed_interval     = settings_q[SettingReseed][RESEED_WIDTH-1:0];
+    regs_cfg.compare_enable      = settings_q[SettingCompare][NUM_CLUSTERS-1:0];
+    regs_cfg.capture_enable      = settings_q[SettingCapture][NUM_PARTITIONS-1:0];
+    regs_cfg.macro_bound         = settings_q[SettingMacroBound][NUM_PARTITIONS-1:0];
+    regs_cfg.golden_enable       = settings_q[SettingCheck][0];
+    regs_cfg.quiesce_timeout     = settings_q[SettingQuiesceTimeout][TIMER_WIDTH-1:0];
+    regs_cfg.watchdog_limit      = settings_q[SettingWatchdog][TIMER_WIDTH-1:0];
+    regs_cfg.static_mask_cluster = {static_mask_q[1][CLUSTER_CHAINS-33:0], static_mask_q[0]};
+    regs_cfg.static_mask_shared  = {static_mask_q[3], static_mask_q[2]};
+    regs_cfg.windows             = window_q;
+    for (int seed = 0; seed < NUM_SEEDS; seed++) begin
+      regs_cfg.seeds[seed] = {protected_word_q[2*seed+1], protected_word_q[2*seed]};
+    end
+    regs_cfg.golden_cluster = protected_word_q[NUM_PROTECTED_WORDS-2];
+    regs_cfg.golden_shared  = protected_word_q[NUM_PROTECTED_WORDS-1];
+  end
+
+  // Writes forwarded to reporting
+  logic report_error_write;
+  logic report_done_write;
+  logic report_fence_write;
+  logic report_counter_write;
+  word_t sched_period_merged;
+  logic [NUM_ERROR_CLASSES:0] irq_enable_merged;
+  logic [NUM_CLUSTERS-1:0] written_ones;
+
+  // Bytes with a clear strobe count as written with 0 for W1C and WO registers
+  assign written_ones = write_data[NUM_CLUSTERS-1:0] & write_mask[NUM_CLUSTERS-1:0];
+
+  assign report_error_write = write_accept && (word_addr == AddrError);
+  assign report_done_write = write_accept && (word_addr == AddrIrqStatus);
+  assign report_fence_write = write_accept && (word_addr == AddrFence);
+  assign report_counter_write = write_accept && (word_addr == AddrCounterClear);
+  assign sched_period_merged = merge_bytes(report_regs_status.sched_period, write_data, write_mask);
+  assign irq_enable_merged = (report_regs_status.irq_enable & ~write_mask[NUM_ERROR_CLASSES:0]) |
+      (write_data[NUM_ERROR_CLASSES:0] & write_mask[NUM_ERROR_CLASSES:0]);
+
+  always_comb begin
+    regs_report_write.error_clear = report_error_write ? written_ones[NUM_ERROR_CLASSES-1:0] : '0;
+    regs_report_write.done_clear = report_done_write && written_ones[0];
+    regs_report_write.irq_enable_write = write_accept && (word_addr == AddrIrqEnable);
+    regs_report_write.irq_enable = irq_enable_merged;
+    regs_report_write.fence_clear = report_fence_write ? written_ones : '0;
+    regs_report_write.sched_period_write = write_accept && (word_addr == AddrSchedPeriod);
+    regs_report_write.sched_period = sched_period_merged;
+    regs_report_write.counter_clear = report_counter_write ? written_ones[3:0] : '0;
+  end
+
+  // Fail FIFO pop
+  logic fifo_not_empty;
+
+  assign fifo_not_empty = (cmp_regs_status.count != '0);
+  assign regs_cmp_fifo_pop = access_valid && !access_write && (word_addr == AddrFailEntryHi) &&
+      fifo_not_empty;
+
+  // Read sources
+  word_t status_word;
+  word_t fail_entry_lo_word;
+  word_t fail_entry_hi_word;
+  word_t first_fail_word;
+  word_t vote_fail_word;
+  word_t signature_word;
+  word_t settings_word;
+  logic [SettingsIndexWidth-1:0] settings_index;
+  logic [1:0] hist_no_majority_index;
+  first_fail_t first_fail_read;
+  vote_fail_t vote_fail_read;
+  fail_entry_t fifo_head;
+
+  assign fifo_head = cmp_regs_status.head;
+
+  assign status_word = {
+    17'd0,
+    seq_regs_status.start_allowed,
+    seq_regs_status.hist_unrecorded,
+    cmp_regs_status.no_majority,
+    cmp_regs_status.overflow,
+    regs_seq_parity_error,
+    !sync_pll_lock,
+    sync_abort_pin,
+    1'b0,
+    seq_regs_status.result,
+    seq_regs_status.phase,
+    seq_regs_status.busy
+  };
+
+  assign fail_entry_lo_word = fifo_not_empty ? {
+    fifo_not_empty,
+    2'd0,
+    fifo_head.no_majority,
+    fifo_head.cluster,
+    fifo_head.shift,
+    fifo_head.mismatch
+  } : '0;
+
+  assign fail_entry_hi_word = fifo_not_empty ? {fifo_not_empty, 15'd0, fifo_head.pattern} : '0;
+
+  assign first_fail_read = cmp_regs_status.first_fail[word_addr[CLUSTER_WIDTH-1:0]];
+  assign first_fail_word = {
+    first_fail_read.valid, 7'd0, first_fail_read.pattern, first_fail_read.shift
+  };
+
+  assign vote_fail_read = cmp_regs_status.vote_fail[word_addr[CLUSTER_WIDTH-1:0]];
+  assign vote_fail_word = {
+    vote_fail_read.valid, (31 - INTERVAL_WIDTH)'(0), vote_fail_read.interval
+  };
+
+  // SIGNATURE16 sits at the one address above the fifteen below it
+  assign signature_word = word_addr[4] ? misr_regs_signature[SHARED_PARTITION] :
+      misr_regs_signature[word_addr[CLUSTER_WIDTH-1:0]];
+
+  assign settings_index = SettingsIndexWidth'(word_addr - AddrPatterns);
+  assign hist_no_majority_index = 2'(word_addr - AddrHistNoMajority0);
+  assign settings_word = settings_q[settings_index];
+
+  // Read mux
+  word_t read_data;
+
+  always_comb begin
+    unique case (word_addr) inside
+      AddrId: read_data = IdValue;
+      AddrBuild: read_data = BuildValue;
+      AddrStatus: read_data = status_word;
+      AddrError: read_data = word_t'(report_regs_status.errors);
+      AddrIrqStatus: read_data = word_t'(report_regs_status.done);
+      AddrIrqEnable: read_data = word_t'(report_regs_status.irq_enable);
+      AddrFence: read_data = word_t'(report_regs_status.fence);
+      [AddrPatterns : AddrWatchdogLimit]: read_data = settings_word;
+      AddrSchedPeriod: read_data = report_regs_status.sched_period;
+      AddrCountRun: read_data = report_regs_status.count_run;
+      AddrCountFail: read_data = report_regs_status.count_fail;
+      AddrCountAbort: read_data = report_regs_status.count_abort;
+      AddrCountSkip: read_data = report_regs_status.count_skip;
+      AddrProgress: read_data = {seq_regs_status.intervals_voted, seq_regs_status.load_pattern};
+      AddrFailStatus: read_data = {cmp_regs_status.dropped, 9'd0, cmp_regs_status.count};
+      AddrFailEntryLo: read_data = fail_entry_lo_word;
+      AddrFailEntryHi: read_data = fail_entry_hi_word;
+      AddrHistIndex: read_data = word_t'(hist_index_q);
+      AddrHistDataLo: read_data = seq_regs_status.hist_data[MISR_WIDTH-1:0];
+      AddrHistDataHi: read_data = seq_regs_status.hist_data[HIST_WIDTH-1:MISR_WIDTH];
+      AddrHistStatus:
+      read_data = {23'd0, seq_regs_status.hist_unrecorded, seq_regs_status.hist_count};
+      [AddrHistNoMajority0 : AddrHistNoMajority3]:
+      read_data = seq_regs_status.hist_no_majority[32*hist_no_majority_index+:32];
+      AddrParityStatus: read_data = word_t'(parity_status);
+      [AddrFirstFail0 : AddrFirstFail15]: read_data = first_fail_word;
+      [AddrVoteFail0 : AddrVoteFail15]: read_data = vote_fail_word;
+      [AddrSignature0 : AddrSignature16]: read_data = signature_word;
+      [AddrSeed0Lo : AddrGoldenShared]: read_data = protected_word_q[protected_index];
+      [AddrStaticMask0 : AddrStaticMask3]: read_data = static_mask_q[word_addr[1:0]];
+      [AddrWindow0 : AddrWindow15]: read_data = word_t'(window_q[word_addr[3:0]]);
+      default: read_data = '0;
+    endcase
+  end
+
+  // Responses
+  always_comb begin
+    regs_apb_rsp.ready = apb_served;
+    regs_apb_rsp.rdata = access_write ? '0 : read_data;
+    regs_apb_rsp.error = access_error;
+    regs_tap_rsp.ready = tap_served;
+    regs_tap_rsp.rdata = access_write ? '0 : read_data;
+    regs_tap_rsp.error = access_error;
+  end
+
+endmodule

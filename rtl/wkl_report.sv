@@ -1,0 +1,180 @@
+// Safety reporting, counters and the session scheduler
+//
+// Session events from the sequencer set the sticky error classes, the done flag and the
+// fence mask, and software clears them through the register file. The scheduler counts
+// SCHED_PERIOD cycles and attempts a start at the end of each period, and an attempt
+// that is not accepted is counted as a skip.
+
+module wkl_report
+  import wkl_pkg::*;
+(
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  session_event_t                         seq_report_event,
+    input  logic                                   seq_start_allowed,
+    input  logic                                   regs_seq_start,
+    input  logic                                   regs_seq_abort,
+    input  report_write_t                          regs_report_write,
+    output logic                                   report_seq_sched_start,
+    output report_status_t                         report_regs_status,
+    output logic                                   lbist_soc_irq,
+    output logic           [NUM_ERROR_CLASSES-1:0] lbist_soc_alarm,
+    output logic           [     NUM_CLUSTERS-1:0] lbist_soc_fence
+);
+
+  localparam int unsigned NumCounters = 4;
+  localparam int unsigned CounterRun = 0;
+  localparam int unsigned CounterFail = 1;
+  localparam int unsigned CounterAbort = 2;
+  localparam int unsigned CounterSkip = 3;
+  localparam int unsigned PeriodWidth = 32;
+
+  typedef logic [PeriodWidth-1:0] period_t;
+
+  logic session_done;
+
+  assign session_done = seq_report_event.done;
+
+  // Error classes, done flag and fence
+  // A set and a clear in the same cycle leave the bit set.
+  error_t errors_q;
+  error_t errors_next;
+  logic done_q;
+  logic done_next;
+  cluster_mask_t fence_q;
+  cluster_mask_t fence_next;
+  logic [NUM_ERROR_CLASSES:0] irq_enable_q;
+  logic [NUM_ERROR_CLASSES:0] irq_enable_next;
+  logic irq_q;
+
+  assign errors_next = (errors_q & ~regs_report_write.error_clear) |
+      (session_done ? seq_report_event.errors : '0);
+  assign done_next = (done_q && !regs_report_write.done_clear) || session_done;
+  assign fence_next = (fence_q & ~regs_report_write.fence_clear) |
+      (session_done ? seq_report_event.failed_clusters : '0);
+  assign irq_enable_next = regs_report_write.irq_enable_write ? regs_report_write.irq_enable :
+      irq_enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      errors_q <= '0;
+      done_q   <= 1'b0;
+      fence_q  <= '0;
+    end else begin
+      errors_q <= errors_next;
+      done_q   <= done_next;
+      fence_q  <= fence_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else if (regs_report_write.irq_enable_write) begin
+      irq_enable_q <= regs_report_write.irq_enable;
+    end
+  end
+
+  // Interrupt and alarms
+  // The interrupt flop takes the next values of its sources, so it follows ERROR,
+  // IRQ_STATUS and IRQ_ENABLE with no extra cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_enable_next &{done_next, errors_next});
+    end
+  end
+
+  assign lbist_soc_irq   = irq_q;
+  assign lbist_soc_alarm = errors_q;
+  assign lbist_soc_fence = fence_q;
+
+  // Scheduler
+  // A write of P in access cycle w gives attempts in cycles w + P, w + 2P and so on.
+  // count_q runs from P down to 1 and attempt_q is high exactly when it reads 1. We
+  // register the compare against 2 instead of decoding 1 after the decrement, so the
+  // zero detect and the 32-bit decrement sit in different cycles. An attempt that falls
+  // in the cycle of the write still belongs to the old period.
+  period_t period_q;
+  logic period_enabled_q;
+  logic period_is_one_q;
+  period_t count_q;
+  logic attempt_q;
+  logic sched_skip;
+  period_t period_written;
+
+  assign period_written = regs_report_write.sched_period;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_q         <= '0;
+      period_enabled_q <= 1'b0;
+      period_is_one_q  <= 1'b0;
+    end else if (regs_report_write.sched_period_write) begin
+      period_q         <= period_written;
+      period_enabled_q <= (period_written != '0);
+      period_is_one_q  <= (period_written == PeriodWidth'(1));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q   <= '0;
+      attempt_q <= 1'b0;
+    end else if (regs_report_write.sched_period_write) begin
+      count_q   <= period_written;
+      attempt_q <= (period_written == PeriodWidth'(1));
+    end else if (period_enabled_q) begin
+      if (attempt_q) begin
+        count_q   <= period_q;
+        attempt_q <= period_is_one_q;
+      end else begin
+        count_q   <= count_q - 1'b1;
+        attempt_q <= (count_q == PeriodWidth'(2));
+      end
+    end
+  end
+
+  // An APB or TAP start or abort in the same cycle takes precedence
+  assign report_seq_sched_start = attempt_q && seq_start_allowed && !regs_seq_start &&
+      !regs_seq_abort;
+  assign sched_skip = attempt_q && !report_seq_sched_start;
+
+  // Counters
+  // A clear in the same cycle as an increment clears.
+  logic [NumCounters-1:0] counter_increment;
+  logic [NumCounters-1:0][COUNTER_WIDTH-1:0] counter_q;
+
+  assign counter_increment[CounterRun] = seq_report_event.start;
+  assign counter_increment[CounterFail] = session_done && (seq_report_event.result == RESULT_FAIL);
+  assign counter_increment[CounterAbort] = session_done &&
+      (seq_report_event.result == RESULT_ABORTED);
+  assign counter_increment[CounterSkip] = sched_skip;
+
+  for (genvar counter = 0; counter < NumCounters; counter++) begin : g_counter
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counter_q[counter] <= '0;
+      end else if (regs_report_write.counter_clear[counter]) begin
+        counter_q[counter] <= '0;
+      end else if (counter_increment[counter]) begin
+        counter_q[counter] <= counter_q[counter] + 1'b1;
+      end
+    end
+  end
+
+  // Status
+  always_comb begin
+    report_regs_status.errors       = errors_q;
+    report_regs_status.done         = done_q;
+    report_regs_status.irq_enable   = irq_enable_q;
+    report_regs_status.fence        = fence_q;
+    report_regs_status.sched_period = period_q;
+    report_regs_status.count_run    = counter_q[CounterRun];
+    report_regs_status.count_fail   = counter_q[CounterFail];
+    report_regs_status.count_abort  = counter_q[CounterAbort];
+    report_regs_status.count_skip   = counter_q[CounterSkip];
+  end
+
+endmodule
