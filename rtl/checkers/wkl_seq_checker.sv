@@ -1,0 +1,201 @@
+// Bound checker for wkl_seq
+module wkl_seq_checker
+  import wkl_pkg::*;
+(
+    input logic           clk,
+    input logic           rst_n,
+    input logic           regs_seq_abort,
+    input logic           sync_abort_pin,
+    input logic           sync_pll_lock,
+    input logic           regs_seq_parity_error,
+    input logic           start_allowed,
+    input logic           start_accept,
+    input logic           watchdog_fire,
+    input phase_e         seq_phase,
+    input seq_occ_t       seq_occ,
+    input logic           occ_pass_end,
+    input logic           seq_prpg_load,
+    input logic           seq_session_clear,
+    input logic           tag_valid,
+    input logic           tag_compare,
+    input logic           tag_last_shift,
+    input logic           tag_interval_end,
+    input logic           snapshot_valid,
+    input logic           cmp_seq_busy,
+    input session_event_t seq_report_event,
+    input logic           lbist_soc_busy
+);
+
+  logic abort_level;
+  logic abort_any;
+
+  assign abort_level = sync_abort_pin || !sync_pll_lock || regs_seq_parity_error;
+  assign abort_any   = abort_level || regs_seq_abort || watchdog_fire;
+
+  function automatic logic legal_edge(phase_e from, phase_e to);
+    unique case (from)
+      PHASE_IDLE:    return to == PHASE_QUIESCE;
+      PHASE_QUIESCE: return to inside {PHASE_HOLD, PHASE_RELEASE};
+      PHASE_HOLD:    return to inside {PHASE_SWITCH, PHASE_RELEASE};
+      PHASE_SWITCH:  return to inside {PHASE_SEED, PHASE_RESTORE};
+      PHASE_SEED:    return to inside {PHASE_SHIFT, PHASE_RESTORE};
+      PHASE_SHIFT:   return to inside {PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE};
+      PHASE_CAPTURE: return to inside {PHASE_SHIFT, PHASE_RESTORE};
+      PHASE_CHECK:   return to == PHASE_RESTORE;
+      PHASE_RESTORE: return to == PHASE_RELEASE;
+      PHASE_RELEASE: return to == PHASE_IDLE;
+      default:       return 1'b0;
+    endcase
+  endfunction
+
+  // Phase walk
+  phase_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_phase <= PHASE_RELEASE);
+
+  phase_edge_a :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_phase != $past(
+      seq_phase
+  ) |-> legal_edge(
+      $past(seq_phase), seq_phase
+  ));
+
+  seed_one_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase == PHASE_SEED |=> seq_phase != PHASE_SEED);
+
+  // Start
+  start_only_when_allowed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_accept |-> start_allowed && !regs_seq_abort && !abort_level);
+
+  start_event_a :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_report_event.start == start_accept);
+
+  start_to_quiesce_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_accept |=> seq_phase == PHASE_QUIESCE && lbist_soc_busy);
+
+  allowed_only_idle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start_allowed |-> seq_phase == PHASE_IDLE);
+
+  // Busy and clock controller controls
+  busy_matches_phase_a :
+  assert property (@(posedge clk) disable iff (!rst_n) lbist_soc_busy == (seq_phase != PHASE_IDLE));
+
+  idle_functional_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase == PHASE_IDLE |-> !seq_occ.test_mode && !seq_occ.run);
+
+  test_mode_phases_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_occ.test_mode == (seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SHIFT, PHASE_CAPTURE,
+                                              PHASE_CHECK}));
+
+  run_in_loop_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_occ.run == (seq_phase inside {PHASE_SHIFT, PHASE_CAPTURE}));
+
+  last_pass_in_loop_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_occ.last_pass |-> seq_phase inside {PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK,
+                                              PHASE_RESTORE, PHASE_RELEASE, PHASE_IDLE});
+
+  // Abort is taken in the cycle it is seen
+  abort_before_switch_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase inside {PHASE_QUIESCE, PHASE_HOLD} && abort_any |=> seq_phase == PHASE_RELEASE);
+
+  abort_after_switch_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK} &&
+      abort_any |=> seq_phase == PHASE_RESTORE && !seq_occ.test_mode);
+
+  // Seed load and session clear
+  session_clear_in_seed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_session_clear |-> seq_phase == PHASE_SEED && seq_prpg_load);
+
+  reseed_after_pass_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_prpg_load && !seq_session_clear |-> $past(
+      occ_pass_end
+  ));
+
+  // Response tag
+  tag_interval_end_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_interval_end |-> tag_valid && tag_last_shift && tag_compare);
+
+  // Snapshot hand-off
+  snapshot_when_free_a :
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot_valid |-> !cmp_seq_busy);
+
+  snapshot_one_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot_valid |=> !snapshot_valid);
+
+  // Result
+  done_after_release_a :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_report_event.done |-> $past(
+      seq_phase
+  ) == PHASE_RELEASE && seq_phase == PHASE_IDLE && !lbist_soc_busy &&
+      seq_report_event.result != RESULT_NONE);
+
+  done_one_cycle_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_report_event.done |=> !seq_report_event.done);
+
+  aborted_has_class_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_report_event.done && seq_report_event.result == RESULT_ABORTED |->
+      seq_report_event.errors[ERROR_ABORT]);
+
+  fail_has_class_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_report_event.done && seq_report_event.result == RESULT_FAIL |->
+      seq_report_event.errors[ERROR_SIGNATURE] && !seq_report_event.errors[ERROR_ABORT]);
+
+  pass_is_clean_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_report_event.done && seq_report_event.result == RESULT_PASS |->
+      seq_report_event.errors == '0 && seq_report_event.failed_clusters == '0);
+
+  controls_known_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        seq_phase,
+        seq_occ,
+        seq_prpg_load,
+        seq_session_clear,
+        snapshot_valid,
+        seq_report_event.start,
+        seq_report_event.done,
+        lbist_soc_busy
+      }
+  ));
+
+endmodule
+
+bind wkl_seq wkl_seq_checker seq_checker (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .regs_seq_abort       (regs_seq_abort),
+    .sync_abort_pin       (sync_abort_pin),
+    .sync_pll_lock        (sync_pll_lock),
+    .regs_seq_parity_error(regs_seq_parity_error),
+    .start_allowed        (start_allowed),
+    .start_accept         (start_accept),
+    .watchdog_fire        (watchdog_fire),
+    .seq_phase            (seq_phase),
+    .seq_occ              (seq_occ),
+    .occ_pass_end         (occ_seq.pass_end),
+    .seq_prpg_load        (seq_prpg_load),
+    .seq_session_clear    (seq_session_clear),
+    .tag_valid            (seq_resp_tag.valid),
+    .tag_compare          (seq_resp_tag.compare),
+    .tag_last_shift       (seq_resp_tag.last_shift),
+    .tag_interval_end     (seq_resp_tag.interval_end),
+    .snapshot_valid       (seq_cmp_snapshot.valid),
+    .cmp_seq_busy         (cmp_seq_busy),
+    .seq_report_event     (seq_report_event),
+    .lbist_soc_busy       (lbist_soc_busy)
+);

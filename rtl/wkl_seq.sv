@@ -1,0 +1,562 @@
+// Session sequencer
+//
+// The phase register walks a session from the quiesce request through the pattern loop to
+// the release, and every unit follows it. The clock controller times each pass, and we
+// count passes on its pass_start pulses to tag the response path, time the reseeds and
+// mark the last pass. An abort is acted on in the cycle it is seen, and the result with
+// its error classes and failed clusters is posted once the accelerator has been released.
+
+module wkl_seq
+  import wkl_pkg::*;
+(
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  cfg_t                                  regs_cfg,
+    input  logic                                  regs_seq_start,
+    input  logic                                  regs_seq_abort,
+    input  logic                                  report_seq_sched_start,
+    input  logic                                  sync_abort_pin,
+    input  logic                                  sync_pll_lock,
+    input  logic                                  regs_seq_parity_error,
+    output seq_occ_t                              seq_occ,
+    input  occ_seq_t                              occ_seq,
+    input  sample_t                               occ_sample,
+    output tag_t                                  seq_resp_tag,
+    output phase_e                                seq_phase,
+    output logic                                  seq_prpg_load,
+    output prpg_t                                 seq_prpg_seed,
+    output logic                                  seq_session_clear,
+    input  tag_t                                  misr_seq_tag,
+    input  signature_t     [  NUM_PARTITIONS-1:0] misr_seq_signature,
+    output snapshot_t                             seq_cmp_snapshot,
+    input  vote_t                                 cmp_seq_vote,
+    input  cluster_mask_t                         cmp_seq_failed,
+    input  logic                                  cmp_seq_busy,
+    input  quiesce_seq_t                          quiesce_seq,
+    input  logic                                  regs_seq_hist_read,
+    input  logic           [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
+    output seq_status_t                           seq_regs_status,
+    output session_event_t                        seq_report_event,
+    output logic                                  lbist_soc_busy
+);
+
+  localparam int unsigned PassWidth = PATTERN_WIDTH + 1;
+  localparam int unsigned CheckIndexWidth = $clog2(NUM_PARTITIONS);
+  localparam logic [CheckIndexWidth-1:0] LastCheckIndex = CheckIndexWidth'(SHARED_PARTITION);
+  localparam logic [5:0] IntervalLastPattern = 6'(INTERVAL_PATTERNS - 1);
+  localparam int unsigned ClusterCountWidth = $clog2(NUM_CLUSTERS + 1);
+  localparam logic [ClusterCountWidth-1:0] MinCompareClusters = 3;
+
+  typedef enum logic [1:0] {
+    CHECK_DRAIN,
+    CHECK_GOLDEN,
+    CHECK_FINISH
+  } check_state_e;
+
+  phase_e phase_q;
+  phase_e phase_next;
+  logic   phase_change;
+  logic   in_session;
+  logic   in_loop;
+
+  assign in_session = (phase_q != PHASE_IDLE) && (phase_q != PHASE_RESTORE) &&
+      (phase_q != PHASE_RELEASE);
+  assign in_loop = (phase_q == PHASE_SHIFT) || (phase_q == PHASE_CAPTURE);
+
+  // Start qualification
+  logic [ClusterCountWidth-1:0] compare_cluster_count;
+  logic start_allowed;
+  logic start_accept;
+
+  always_comb begin
+    compare_cluster_count = '0;
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      compare_cluster_count += ClusterCountWidth'(regs_cfg.compare_enable[cluster]);
+    end
+  end
+
+  assign start_allowed = (phase_q == PHASE_IDLE) && !sync_abort_pin && sync_pll_lock &&
+      !regs_seq_parity_error &&
+      (regs_cfg.golden_enable || (compare_cluster_count >= MinCompareClusters));
+  assign start_accept = (regs_seq_start || report_seq_sched_start) && start_allowed &&
+      !regs_seq_abort;
+
+  // Abort sources
+  logic   watchdog_fire;
+  logic   quiesce_timeout;
+  logic   abort_request;
+  logic   abort_accept;
+  error_t abort_errors;
+
+  assign abort_request = regs_seq_abort || sync_abort_pin || !sync_pll_lock ||
+      regs_seq_parity_error || watchdog_fire;
+  assign abort_accept = in_session && abort_request;
+
+  always_comb begin
+    abort_errors = '0;
+    abort_errors[ERROR_ABORT] = 1'b1;
+    abort_errors[ERROR_PARITY] = regs_seq_parity_error;
+    abort_errors[ERROR_WATCHDOG] = watchdog_fire || quiesce_timeout;
+  end
+
+  // Pass counting
+  logic first_pass_q;
+  logic [PassWidth-1:0] pass_q;
+  pattern_t unload_pattern_q;
+  logic compare_q;
+  logic last_pass_q;
+  logic next_pass_last_q;
+  logic pass_start;
+  logic pass_end;
+
+  assign pass_start = in_loop && occ_seq.pass_start;
+  assign pass_end   = in_loop && occ_seq.pass_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_pass_q     <= 1'b1;
+      pass_q           <= '0;
+      unload_pattern_q <= '1;
+      compare_q        <= 1'b0;
+      last_pass_q      <= 1'b0;
+    end else if (seq_session_clear) begin
+      first_pass_q     <= 1'b1;
+      pass_q           <= '0;
+      unload_pattern_q <= '1;
+      compare_q        <= 1'b0;
+      last_pass_q      <= 1'b0;
+    end else if (pass_start) begin
+      first_pass_q     <= 1'b0;
+      pass_q           <= first_pass_q ? '0 : pass_q + 1'b1;
+      unload_pattern_q <= first_pass_q ? '1 : pass_q[PATTERN_WIDTH-1:0];
+      compare_q        <= !first_pass_q;
+      last_pass_q      <= !first_pass_q && next_pass_last_q;
+    end
+  end
+
+  // Registered compare, long settled by the next pass_start or pass_end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_pass_last_q <= 1'b0;
+    end else begin
+      next_pass_last_q <= (pass_q == {1'b0, regs_cfg.patterns_m1});
+    end
+  end
+
+  // Response tag
+  always_comb begin
+    seq_resp_tag = '0;
+    seq_resp_tag.valid = occ_sample.valid;
+    seq_resp_tag.compare = compare_q;
+    seq_resp_tag.last_shift = occ_sample.last;
+    seq_resp_tag.interval_end = occ_sample.last && compare_q &&
+        ((unload_pattern_q[5:0] == IntervalLastPattern) || last_pass_q);
+    seq_resp_tag.pattern = unload_pattern_q;
+    seq_resp_tag.shift = occ_sample.shift;
+  end
+
+  // Reseed schedule
+  logic interval_boundary;
+  logic reseed_due;
+  logic [RESEED_WIDTH-1:0] reseed_countdown_q;
+  logic [SEED_INDEX_WIDTH-1:0] seed_index_q;
+  logic prpg_load_q;
+  logic session_clear_q;
+
+  assign interval_boundary = pass_end && !last_pass_q && !next_pass_last_q &&
+      (pass_q[5:0] == IntervalLastPattern) && (regs_cfg.reseed_interval != '0);
+  assign reseed_due = interval_boundary && (reseed_countdown_q == RESEED_WIDTH'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reseed_countdown_q <= '0;
+    end else if (seq_session_clear || reseed_due) begin
+      reseed_countdown_q <= regs_cfg.reseed_interval;
+    end else if (interval_boundary) begin
+      reseed_countdown_q <= reseed_countdown_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seed_index_q <= '0;
+    end else if (seq_session_clear || reseed_due) begin
+      seed_index_q <= seq_session_clear ? '0 : seed_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prpg_load_q     <= 1'b0;
+      session_clear_q <= 1'b0;
+    end else begin
+      prpg_load_q     <= (phase_next == PHASE_SEED && phase_q != PHASE_SEED) || reseed_due;
+      session_clear_q <= (phase_next == PHASE_SEED && phase_q != PHASE_SEED);
+    end
+  end
+
+  assign seq_prpg_load = prpg_load_q;
+  assign seq_prpg_seed = regs_cfg.seeds[seed_index_q];
+  assign seq_session_clear = session_clear_q;
+
+  // Quiesce timeout
+  logic [TIMER_WIDTH-1:0] quiesce_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiesce_cycles_q <= '0;
+    end else if (start_accept || phase_q == PHASE_QUIESCE) begin
+      quiesce_cycles_q <= start_accept ? TIMER_WIDTH'(1) : quiesce_cycles_q + 1'b1;
+    end
+  end
+
+  assign quiesce_timeout = (phase_q == PHASE_QUIESCE) && !quiesce_seq.acked &&
+      (quiesce_cycles_q >= regs_cfg.quiesce_timeout);
+
+  // Watchdog
+  logic [TIMER_WIDTH-1:0] watchdog_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watchdog_count_q <= '0;
+    end else if (phase_q == PHASE_IDLE || phase_change || pass_end) begin
+      watchdog_count_q <= '0;
+    end else if (watchdog_count_q != '1) begin
+      watchdog_count_q <= watchdog_count_q + 1'b1;
+    end
+  end
+
+  assign watchdog_fire = in_session && (regs_cfg.watchdog_limit != '0) &&
+      (watchdog_count_q == regs_cfg.watchdog_limit);
+
+  // Golden signature check, one partition per cycle in two stages
+  check_state_e check_state_q;
+  logic [CheckIndexWidth-1:0] check_index_q;
+  logic check_valid_q;
+  logic check_enabled_q;
+  logic [CheckIndexWidth-1:0] check_stage_index_q;
+  signature_t check_signature_q;
+  signature_t check_golden_q;
+  logic check_issue;
+  logic check_complete;
+  logic history_drained;
+  cluster_mask_t golden_failed_q;
+  logic shared_mismatch_q;
+
+  assign check_issue = (phase_q == PHASE_CHECK) && (check_state_q == CHECK_GOLDEN);
+  assign check_complete = (phase_q == PHASE_CHECK) && (check_state_q == CHECK_FINISH) &&
+      !check_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_state_q <= CHECK_DRAIN;
+      check_index_q <= '0;
+    end else if (phase_q != PHASE_CHECK) begin
+      check_state_q <= CHECK_DRAIN;
+      check_index_q <= '0;
+    end else begin
+      unique case (check_state_q)
+        CHECK_DRAIN: begin
+          if (history_drained) begin
+            check_state_q <= regs_cfg.golden_enable ? CHECK_GOLDEN : CHECK_FINISH;
+          end
+        end
+        CHECK_GOLDEN: begin
+          check_index_q <= check_index_q + 1'b1;
+          if (check_index_q == LastCheckIndex) begin
+            check_state_q <= CHECK_FINISH;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= check_issue;
+    end
+  end
+
+  // The stage registers are written whenever check_valid_q rises, so they need no reset
+  always_ff @(posedge clk) begin
+    if (check_issue) begin
+      check_stage_index_q <= check_index_q;
+      check_signature_q   <= misr_seq_signature[check_index_q];
+      if (check_index_q == LastCheckIndex) begin
+        check_enabled_q <= 1'b1;
+        check_golden_q  <= regs_cfg.golden_shared;
+      end else begin
+        check_enabled_q <= regs_cfg.compare_enable[check_index_q[CLUSTER_WIDTH-1:0]];
+        check_golden_q  <= regs_cfg.golden_cluster;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      golden_failed_q   <= '0;
+      shared_mismatch_q <= 1'b0;
+    end else if (start_accept) begin
+      golden_failed_q   <= '0;
+      shared_mismatch_q <= 1'b0;
+    end else if (check_valid_q && check_enabled_q && (check_signature_q != check_golden_q)) begin
+      if (check_stage_index_q == LastCheckIndex) begin
+        shared_mismatch_q <= 1'b1;
+      end else begin
+        golden_failed_q[check_stage_index_q[CLUSTER_WIDTH-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  // Phase register
+  always_comb begin
+    phase_next = phase_q;
+    unique case (phase_q)
+      PHASE_IDLE: begin
+        if (start_accept) begin
+          phase_next = PHASE_QUIESCE;
+        end
+      end
+      PHASE_QUIESCE: begin
+        if (abort_request || quiesce_timeout) begin
+          phase_next = PHASE_RELEASE;
+        end else if (quiesce_seq.acked) begin
+          phase_next = PHASE_HOLD;
+        end
+      end
+      PHASE_HOLD: begin
+        if (abort_request) begin
+          phase_next = PHASE_RELEASE;
+        end else if (quiesce_seq.held) begin
+          phase_next = PHASE_SWITCH;
+        end
+      end
+      PHASE_SWITCH: begin
+        if (abort_request) begin
+          phase_next = PHASE_RESTORE;
+        end else if (occ_seq.ready) begin
+          phase_next = PHASE_SEED;
+        end
+      end
+      PHASE_SEED: begin
+        phase_next = abort_request ? PHASE_RESTORE : PHASE_SHIFT;
+      end
+      PHASE_SHIFT, PHASE_CAPTURE: begin
+        if (abort_request) begin
+          phase_next = PHASE_RESTORE;
+        end else if (occ_seq.done && last_pass_q) begin
+          phase_next = PHASE_CHECK;
+        end else begin
+          phase_next = occ_seq.capture ? PHASE_CAPTURE : PHASE_SHIFT;
+        end
+      end
+      PHASE_CHECK: begin
+        if (abort_request || check_complete) begin
+          phase_next = PHASE_RESTORE;
+        end
+      end
+      PHASE_RESTORE: begin
+        if (quiesce_seq.restored) begin
+          phase_next = PHASE_RELEASE;
+        end
+      end
+      PHASE_RELEASE: begin
+        if (quiesce_seq.released) begin
+          phase_next = PHASE_IDLE;
+        end
+      end
+      default: phase_next = PHASE_IDLE;
+    endcase
+  end
+
+  assign phase_change = (phase_next != phase_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= PHASE_IDLE;
+    end else if (phase_change) begin
+      phase_q <= phase_next;
+    end
+  end
+
+  // Clock controller controls
+  logic test_mode_q;
+  logic run_q;
+  logic busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      test_mode_q <= 1'b0;
+      run_q       <= 1'b0;
+      busy_q      <= 1'b0;
+    end else if (phase_change) begin
+      test_mode_q <= (phase_next inside {PHASE_SWITCH, PHASE_SEED, PHASE_SHIFT, PHASE_CAPTURE,
+                                         PHASE_CHECK});
+      run_q <= (phase_next inside {PHASE_SHIFT, PHASE_CAPTURE});
+      busy_q <= (phase_next != PHASE_IDLE);
+    end
+  end
+
+  always_comb begin
+    seq_occ           = '0;
+    seq_occ.test_mode = test_mode_q;
+    seq_occ.run       = run_q;
+    seq_occ.last_pass = last_pass_q;
+  end
+
+  // Session outcome
+  logic aborted_q;
+  error_t errors_q;
+  logic failed_q;
+  logic session_cleared_q;
+  logic done_q;
+  result_e result_q;
+  result_e outcome_result;
+  error_t outcome_errors;
+  error_t event_errors_q;
+  cluster_mask_t event_failed_q;
+  cluster_mask_t failed_clusters;
+  logic session_done;
+
+  assign failed_clusters = session_cleared_q ? (cmp_seq_failed | golden_failed_q) : '0;
+  assign session_done = (phase_q == PHASE_RELEASE) && quiesce_seq.released;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_q <= 1'b0;
+      errors_q  <= '0;
+    end else if (start_accept) begin
+      aborted_q <= 1'b0;
+      errors_q  <= '0;
+    end else if (abort_accept || quiesce_timeout) begin
+      aborted_q <= 1'b1;
+      errors_q  <= errors_q | abort_errors;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      session_cleared_q <= 1'b0;
+    end else if (start_accept || seq_session_clear) begin
+      session_cleared_q <= seq_session_clear;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_q <= 1'b0;
+    end else if (start_accept || check_complete) begin
+      failed_q <= !start_accept && ((|failed_clusters) || shared_mismatch_q);
+    end
+  end
+
+  always_comb begin
+    outcome_errors = errors_q;
+    if (aborted_q) begin
+      outcome_result = RESULT_ABORTED;
+    end else if (failed_q) begin
+      outcome_result = RESULT_FAIL;
+      outcome_errors[ERROR_SIGNATURE] = 1'b1;
+    end else begin
+      outcome_result = RESULT_PASS;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= session_done;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_q       <= RESULT_NONE;
+      event_errors_q <= '0;
+      event_failed_q <= '0;
+    end else if (session_done) begin
+      result_q       <= outcome_result;
+      event_errors_q <= outcome_errors;
+      event_failed_q <= failed_clusters;
+    end
+  end
+
+  always_comb begin
+    seq_report_event                 = '0;
+    seq_report_event.start           = start_accept;
+    seq_report_event.done            = done_q;
+    seq_report_event.result          = result_q;
+    seq_report_event.errors          = event_errors_q;
+    seq_report_event.failed_clusters = event_failed_q;
+  end
+
+  // Snapshots and history
+  logic [15:0] intervals_voted;
+  logic [7:0] history_count;
+  logic history_unrecorded;
+  logic [HIST_DEPTH-1:0] history_no_majority;
+  logic [HIST_WIDTH-1:0] history_data;
+  logic history_enable;
+
+  assign history_enable = in_loop || (phase_q == PHASE_CHECK);
+
+  wkl_seq_history u_history (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .seq_history_clear          (seq_session_clear),
+      .seq_history_enable         (history_enable),
+      .regs_patterns_m1           (regs_cfg.patterns_m1),
+      .misr_seq_tag               (misr_seq_tag),
+      .misr_seq_signature         (misr_seq_signature),
+      .seq_cmp_snapshot           (seq_cmp_snapshot),
+      .cmp_seq_vote               (cmp_seq_vote),
+      .cmp_seq_busy               (cmp_seq_busy),
+      .regs_seq_hist_read         (regs_seq_hist_read),
+      .regs_seq_hist_index        (regs_seq_hist_index),
+      .history_seq_drained        (history_drained),
+      .history_seq_intervals_voted(intervals_voted),
+      .history_seq_count          (history_count),
+      .history_seq_unrecorded     (history_unrecorded),
+      .history_seq_no_majority    (history_no_majority),
+      .history_seq_data           (history_data)
+  );
+
+  // Status
+  always_comb begin
+    seq_regs_status                  = '0;
+    seq_regs_status.phase            = phase_q;
+    seq_regs_status.busy             = busy_q;
+    seq_regs_status.result           = result_q;
+    seq_regs_status.start_allowed    = start_allowed;
+    seq_regs_status.load_pattern     = pass_q[PATTERN_WIDTH] ? '1 : pass_q[PATTERN_WIDTH-1:0];
+    seq_regs_status.intervals_voted  = intervals_voted;
+    seq_regs_status.hist_count       = history_count;
+    seq_regs_status.hist_unrecorded  = history_unrecorded;
+    seq_regs_status.hist_no_majority = history_no_majority;
+    seq_regs_status.hist_data        = history_data;
+  end
+
+  assign seq_phase = phase_q;
+  assign lbist_soc_busy = busy_q;
+
+  // Configuration fields read by other units
+  logic unused_cfg;
+  assign unused_cfg = ^{
+      regs_cfg.shift_length_m1,
+      regs_cfg.settle,
+      regs_cfg.single_pulse,
+      regs_cfg.pe_force_capture,
+      regs_cfg.low_toggle,
+      regs_cfg.capture_enable,
+      regs_cfg.macro_bound,
+      regs_cfg.static_mask_cluster,
+      regs_cfg.static_mask_shared,
+      regs_cfg.windows,
+      occ_seq.functional
+  };
+
+endmodule
