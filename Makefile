@@ -89,6 +89,7 @@ test-check_gf2: venv
 FIFO_SOURCES := rtl/wkl_fifo.sv rtl/checkers/wkl_fifo_checker.sv dv/unit/wkl_fifo_tb.sv
 REGFILE_SOURCES := rtl/wkl_regfile_1r1w.sv rtl/checkers/wkl_regfile_checker.sv dv/unit/wkl_regfile_tb.sv
 CLOCK_GATE_SOURCES := rtl/wkl_clock_gate.sv dv/unit/wkl_clock_gate_tb.sv
+SYNC_SOURCES := rtl/wkl_sync.sv rtl/wkl_reset_sync.sv dv/unit/wkl_sync_tb.sv
 
 # $(1) test name, $(2) testbench top, $(3) options, $(4) sources
 define verilator_unit_test
@@ -109,13 +110,24 @@ $(eval $(call verilator_unit_test,unit_regfile_24x20,wkl_regfile_tb,-GDEPTH=24 -
 $(eval $(call verilator_unit_test,unit_regfile_128x64,wkl_regfile_tb,-GDEPTH=128 -GWIDTH=64,$(REGFILE_SOURCES)))
 $(eval $(call verilator_unit_test,unit_regfile_128x64_macro,wkl_regfile_tb,-GDEPTH=128 -GWIDTH=64 -DWKL_ASAP7,$(REGFILE_SOURCES) dv/models/fakeregfile_128x64.v))
 $(eval $(call verilator_unit_test,unit_clock_gate,wkl_clock_gate_tb,,$(CLOCK_GATE_SOURCES)))
+$(eval $(call verilator_unit_test,unit_sync,wkl_sync_tb,,$(SYNC_SOURCES)))
 
-# The clock gate also runs in Icarus, which shows an X on the gated clock.
-UNIT_TESTS += unit_clock_gate_icarus
-test-unit_clock_gate_icarus:
-	@mkdir -p $(BUILD_DIR)/unit_clock_gate_icarus
-	$(IVERILOG) -g2012 -o $(BUILD_DIR)/unit_clock_gate_icarus/sim.vvp -s wkl_clock_gate_tb $(CLOCK_GATE_SOURCES)
-	$(VVP) -n $(BUILD_DIR)/unit_clock_gate_icarus/sim.vvp
+# Icarus runs the same testbenches with four-state values, so an X that leaves
+# reset or reaches an output fails the comparison. It has no concurrent
+# assertions, so the checkers are left out.
+# $(1) test name, $(2) testbench top, $(3) options, $(4) sources
+define icarus_unit_test
+UNIT_TESTS += $(1)
+test-$(1):
+	@mkdir -p $(BUILD_DIR)/$(1)
+	$(IVERILOG) -g2012 -o $(BUILD_DIR)/$(1)/sim.vvp -s $(2) $(3) $(4)
+	$(VVP) -n $(BUILD_DIR)/$(1)/sim.vvp
+endef
+
+$(eval $(call icarus_unit_test,unit_clock_gate_icarus,wkl_clock_gate_tb,,$(CLOCK_GATE_SOURCES)))
+$(eval $(call icarus_unit_test,unit_sync_icarus,wkl_sync_tb,,$(SYNC_SOURCES)))
+$(eval $(call icarus_unit_test,unit_fifo_64x8_icarus,wkl_fifo_tb,,rtl/wkl_fifo.sv dv/unit/wkl_fifo_tb.sv))
+$(eval $(call icarus_unit_test,unit_regfile_128x64_macro_icarus,wkl_regfile_tb,-DWKL_ASAP7 -Pwkl_regfile_tb.DEPTH=128 -Pwkl_regfile_tb.WIDTH=64,rtl/wkl_regfile_1r1w.sv dv/models/fakeregfile_128x64.v dv/unit/wkl_regfile_tb.sv))
 
 # Top-level tests
 # dv/tests.mk sets TOP_TESTS to the test names and gives a rule test-NAME for
