@@ -34,7 +34,6 @@ TEST_TIMEOUT := 900
 
 # Generated constant tables
 TABLES_GENERATOR := scripts/gen_tables.py
-TABLES_OUTPUT := rtl/wkl_tables_pkg.sv
 
 .PHONY: ci lint elab test tables venv synth mutants clean
 
@@ -70,10 +69,11 @@ $(VENV)/.installed: scripts/requirements.txt
 	$(VENV)/bin/pip install --quiet --disable-pip-version-check -r scripts/requirements.txt
 	touch $@
 
-# Constant tables, regenerated in place
+# Constant tables for the RTL, the model and the specification, regenerated in
+# place
 tables: venv
 	@test -f $(TABLES_GENERATOR) || { echo "FAIL tables: $(TABLES_GENERATOR) is missing"; exit 1; }
-	$(PYTHON) $(TABLES_GENERATOR) $(TABLES_OUTPUT)
+	$(PYTHON) $(TABLES_GENERATOR)
 
 # Tests
 # Every test is a target test-NAME that exits non-zero on failure and prints a
@@ -128,6 +128,10 @@ $(eval $(call icarus_unit_test,unit_clock_gate_icarus,wkl_clock_gate_tb,,$(CLOCK
 $(eval $(call icarus_unit_test,unit_sync_icarus,wkl_sync_tb,,$(SYNC_SOURCES)))
 $(eval $(call icarus_unit_test,unit_fifo_64x8_icarus,wkl_fifo_tb,,rtl/wkl_fifo.sv dv/unit/wkl_fifo_tb.sv))
 $(eval $(call icarus_unit_test,unit_regfile_128x64_macro_icarus,wkl_regfile_tb,-DWKL_ASAP7 -Pwkl_regfile_tb.DEPTH=128 -Pwkl_regfile_tb.WIDTH=64,rtl/wkl_regfile_1r1w.sv dv/models/fakeregfile_128x64.v dv/unit/wkl_regfile_tb.sv))
+
+# Unit tests of other units add their names to UNIT_TESTS and their rules in
+# dv/unit/*/unit.mk, and can use the two macros above.
+include $(sort $(wildcard dv/unit/*/unit.mk))
 
 # Top-level tests
 # dv/tests.mk sets TOP_TESTS to the test names and gives a rule test-NAME for
