@@ -25,6 +25,12 @@ FILELIST_wkl_lbist_insys := rtl/wkl_insys.f
 LINT_WAIVERS := rtl/lint/verilator_waivers.vlt
 CHECKER_FILES := $(sort $(wildcard rtl/checkers/*.sv))
 
+# Checkers whose bind target is in the file list $(1), so that a hybrid-only
+# checker does not break the in-system build
+build_checkers = $(shell for checker in $(CHECKER_FILES); do \
+  target=$$(sed -n 's/^bind \([A-Za-z0-9_]*\).*/\1/p' $$checker | head -n 1); \
+  if [ -z "$$target" ] || grep -qx "rtl/$$target.sv" $(1); then echo $$checker; fi; done)
+
 # Verilator settings for every simulation
 # Tests start from random flop and memory contents. The C++ build uses two jobs
 # and the compiler's default target, never -march=native.
@@ -45,8 +51,9 @@ lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
 	@test -f "$(FILELIST_$*)" || { echo "FAIL lint $*: file list '$(FILELIST_$*)' is missing"; exit 1; }
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $* -f $(FILELIST_$*) $(CHECKER_FILES)
-	$(SLANG) -q -Werror --top $* -f $(FILELIST_$*) $(CHECKER_FILES)
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module $* -f $(FILELIST_$*) \
+	  $(call build_checkers,$(FILELIST_$*))
+	$(SLANG) -q -Werror --top $* -f $(FILELIST_$*) $(call build_checkers,$(FILELIST_$*))
 	@echo "PASS lint $*"
 
 # Elaboration
