@@ -142,7 +142,8 @@ include $(sort $(wildcard dv/unit/*/unit.mk))
 
 # Top-level tests
 # dv/tests.mk sets TOP_TESTS to the test names and gives a rule test-NAME for
-# each one. Once the in-system top exists, a missing dv/tests.mk is a failure.
+# each one, built with VERILATOR_SIM_FLAGS and run with VERILATOR_RUN_FLAGS.
+# Once the in-system top exists, a missing dv/tests.mk is a failure.
 TOP_TESTS :=
 ifneq ($(wildcard dv/tests.mk),)
 include dv/tests.mk
