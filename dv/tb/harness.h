@@ -218,7 +218,7 @@ class Harness {
   void edge();
   void drive_scan_out(int partition);
   void apb_before_edge();
-  void apb_after_edge();
+  void apb_after_edge(bool ready, uint32_t rdata, bool error);
   void start_trace(const std::string& name);
 
   const TestContext& test_;
@@ -226,7 +226,7 @@ class Harness {
   std::mt19937_64 random_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vwkl_lbist_insys> dut_;
-  std::unique_ptr<VerilatedFstC> trace_;
+  std::shared_ptr<VerilatedFstC> trace_;
   uint64_t cycle_ = 0;
   uint64_t cycle_limit_;
   uint64_t time_ = 0;

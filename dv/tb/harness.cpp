@@ -1,0 +1,584 @@
+// Verilator harness around wkl_lbist_insys
+#include "harness.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <sstream>
+
+#include "Vwkl_lbist_insys.h"
+#include "verilated.h"
+#ifdef WKL_TRACE
+#include "verilated_fst_c.h"
+#endif
+
+namespace wkl {
+
+namespace {
+
+constexpr uint32_t kAllPartitions = (1u << env::kPartitions) - 1;
+constexpr int kResetHoldCycles = 8;
+constexpr int kResetStaggerCycles = 4;
+constexpr int kMaxMessages = 64;
+
+std::string hex(uint64_t value) {
+  std::ostringstream text;
+  text << "0x" << std::hex << value;
+  return text.str();
+}
+
+bool wide_bit(const VlWide<32>& wide, int bit) { return (wide[bit / 32] >> (bit % 32)) & 1; }
+
+}  // namespace
+
+// Accelerator model
+
+AcceleratorModel::AcceleratorModel(const AccelConfig& config, uint64_t seed)
+    : config_(config), random_(seed ^ 0xACCE1ull) {}
+
+void AcceleratorModel::clear_errors() {
+  errors_ = 0;
+  messages_.clear();
+  shift_pulses_.fill(0);
+  capture_pulses_.fill(0);
+}
+
+void AcceleratorModel::error(uint64_t cycle, const std::string& text) {
+  ++errors_;
+  if (static_cast<int>(messages_.size()) < kMaxMessages)
+    messages_.push_back("cycle " + std::to_string(cycle) + ": " + text);
+}
+
+void AcceleratorModel::reset() {
+  ack_ = false;
+  request_seen_ = false;
+  ack_countdown_ = -1;
+  release_countdown_ = -1;
+  in_test_.fill(false);
+  reset_pulses_.fill(0);
+  hold_valid_ = false;
+  session_outputs_.clear();
+  part_rst_n_last_ = kAllPartitions;
+  released_mask_ = 0;
+  restore_seen_ = false;
+}
+
+void AcceleratorModel::observe(const PortSnapshot& ports, uint32_t acc_wrap_out_next,
+                               uint32_t soc_wrap_in_next) {
+  const uint64_t cycle = ports.cycle;
+  const bool transparent = ports.wrap_soc_out == ports.acc_wrap_out && ports.wrap_acc_in == ports.soc_wrap_in;
+
+  // Functional-safe state
+  functional_safe_ = ports.rst_core_n && ports.part_pulse == kAllPartitions && ports.part_se == 0 &&
+                     ports.part_iso == 0 && ports.part_macro_hold == 0 && ports.part_macro_wblock == 0 &&
+                     ports.pe_clk_force == 0 && ports.part_rst_n == kAllPartitions && transparent &&
+                     !ports.quiesce_req && !ports.quiesce_ack;
+  if (!functional_safe_)
+    safe_since_ = 0;
+  else if (safe_since_ == 0)
+    safe_since_ = cycle;
+
+  // Reset values, and the accelerator is reset with the block
+  if (!ports.rst_core_n) {
+    if (ports.part_se != 0 || ports.part_iso != 0 || ports.part_macro_hold != 0 || ports.part_macro_wblock != 0 ||
+        ports.pe_clk_force != 0 || ports.part_rst_n != kAllPartitions || ports.quiesce_req || !transparent ||
+        ports.part_pulse != kAllPartitions)
+      error(cycle, "partition-facing output not at its reset value during core reset");
+    reset();
+    return;
+  }
+
+  // Functional operation outside a session
+  if (!ports.busy) {
+    if (ports.part_se != 0) error(cycle, "scan enable high outside a session, se " + hex(ports.part_se));
+    if (ports.part_iso != 0 || ports.part_macro_hold != 0 || ports.part_macro_wblock != 0 || ports.pe_clk_force != 0)
+      error(cycle, "test control high outside a session");
+    if (ports.part_rst_n != kAllPartitions) error(cycle, "partition reset asserted outside a session");
+    if (ports.part_pulse != kAllPartitions)
+      error(cycle, "partition clock stopped outside a session, pulses " + hex(ports.part_pulse));
+    if (ports.quiesce_req) error(cycle, "quiesce request high outside a session");
+    if (!transparent) error(cycle, "wrappers not transparent outside a session");
+    session_outputs_.clear();
+    hold_valid_ = false;
+    released_mask_ = 0;
+    restore_seen_ = false;
+    in_test_.fill(false);
+  } else if (session_outputs_.size() < (1u << 20)) {
+    session_outputs_.push_back(ports.acc_wrap_out);
+  }
+
+  // Scan and capture pulses
+  for (int partition = 0; partition < env::kPartitions; ++partition) {
+    const uint32_t bit = 1u << partition;
+    if (ports.part_se_before & bit) in_test_[partition] = true;
+    const bool pulse = ports.part_pulse & bit;
+    const bool shift = pulse && (ports.part_se_before & bit);
+    const bool capture = pulse && !shift && in_test_[partition] && (ports.part_rst_n_before & bit);
+    if (shift) ++shift_pulses_[partition];
+    if (capture) ++capture_pulses_[partition];
+    if (shift || capture) {
+      if (!(ports.part_iso_before & bit))
+        error(cycle, "isolation off at a test pulse of partition " + std::to_string(partition));
+      if (!(ports.part_wblock_before & bit))
+        error(cycle, "macro write block off at a test pulse of partition " + std::to_string(partition));
+    }
+  }
+
+  for (int partition = 0; partition < env::kPartitions; ++partition)
+    if (ports.part_se & (1u << partition)) in_test_[partition] = true;
+
+  // Wrappers hold while any partition is in test
+  bool any_in_test = false;
+  for (bool in_test : in_test_) any_in_test = any_in_test || in_test;
+  if (any_in_test) {
+    if (!hold_valid_) {
+      hold_valid_ = true;
+      held_out_ = ports.wrap_soc_out;
+      bool seen = false;
+      for (uint32_t value : session_outputs_) seen = seen || value == held_out_;
+      if (!seen) error(cycle, "held wrapper output " + hex(held_out_) + " was never driven by the accelerator");
+    }
+    if (ports.wrap_soc_out != held_out_)
+      error(cycle, "wrapper output changed while held, " + hex(ports.wrap_soc_out) + " after " + hex(held_out_));
+    if (ports.wrap_acc_in != 0) error(cycle, "wrapper input not idle while held, " + hex(ports.wrap_acc_in));
+  }
+
+  // Ordered functional reset
+  for (int partition = 0; partition < env::kPartitions; ++partition) {
+    const uint32_t bit = 1u << partition;
+    const bool was_released = part_rst_n_last_ & bit;
+    const bool released = ports.part_rst_n & bit;
+    if (was_released && !released) {
+      reset_pulses_[partition] = 0;
+      restore_seen_ = true;
+      released_mask_ &= ~bit;
+      in_test_[partition] = false;
+    }
+    if (!released && (ports.part_pulse & bit)) ++reset_pulses_[partition];
+    if (!was_released && released) {
+      release_cycle_[partition] = cycle;
+      released_mask_ |= bit;
+      if (reset_pulses_[partition] < kResetHoldCycles)
+        error(cycle, "partition " + std::to_string(partition) + " reset released after " +
+                         std::to_string(reset_pulses_[partition]) + " functional clocks");
+      if (partition == env::kSharedPartition) {
+        if (part_rst_n_last_ != 0) error(cycle, "shared reset released before every partition reset was asserted");
+      } else {
+        const uint64_t shared_release = release_cycle_[env::kSharedPartition];
+        if (!(released_mask_ & (1u << env::kSharedPartition)))
+          error(cycle, "cluster " + std::to_string(partition) + " reset released before the shared partition");
+        else if (cycle - shared_release != static_cast<uint64_t>(kResetStaggerCycles * (partition + 1)))
+          error(cycle, "cluster " + std::to_string(partition) + " reset released " +
+                           std::to_string(cycle - shared_release) + " cycles after the shared partition");
+        if (partition > 0 && !(released_mask_ & (1u << (partition - 1))))
+          error(cycle, "cluster " + std::to_string(partition) + " reset released before cluster " +
+                           std::to_string(partition - 1));
+      }
+    }
+  }
+  part_rst_n_last_ = ports.part_rst_n;
+
+  // Quiesce handshake
+  const bool request = ports.quiesce_req;
+  if (request && !request_seen_) {
+    ++requests_;
+    if (ack_) error(cycle, "quiesce request rose while the acknowledge was high");
+    release_countdown_ = -1;
+    if (!config_.ack_never && !ack_) {
+      std::uniform_int_distribution<int> delay(std::max(1, config_.ack_delay_min),
+                                               std::max(1, std::max(config_.ack_delay_min, config_.ack_delay_max)));
+      ack_countdown_ = delay(random_);
+    }
+  }
+  if (request) {
+    if (ack_countdown_ > 0 && --ack_countdown_ == 0) {
+      ack_ = true;
+      ack_countdown_ = -1;
+    }
+  } else {
+    ack_countdown_ = -1;
+    if (ack_) {
+      if (release_countdown_ < 0) {
+        std::uniform_int_distribution<int> hold(0, std::max(0, config_.ack_hold_max));
+        release_countdown_ = hold(random_);
+      }
+      if (release_countdown_ == 0) {
+        ack_ = false;
+        release_countdown_ = -1;
+      } else {
+        --release_countdown_;
+      }
+    }
+  }
+  request_seen_ = request;
+  (void)acc_wrap_out_next;
+  (void)soc_wrap_in_next;
+}
+
+// Harness
+
+Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const HarnessOptions& options)
+    : test_(test),
+      seed_(options.seed != 0 ? options.seed : test.seed()),
+      random_(seed_),
+      cycle_limit_(options.cycle_limit),
+      setup_(setup),
+      x_source_(seed_ ^ 0x58ull),
+      accel_(options.accel, seed_),
+      apb_max_gap_(options.apb_max_gap) {
+  // Random initial state unless the command line says otherwise
+  context_ = std::make_unique<VerilatedContext>();
+  context_->randReset(2);
+  context_->randSeed(static_cast<int>(1 + seed_ % 0x7FFFFFFEull));
+  std::vector<const char*> argv{"wkl_tb"};
+  for (const std::string& arg : test.args()) argv.push_back(arg.c_str());
+  context_->commandArgs(static_cast<int>(argv.size()), argv.data());
+  context_->fatalOnError(false);
+  dut_ = std::make_unique<Vwkl_lbist_insys>(context_.get(), "top");
+
+  for (auto& state : chains_) state.reset();
+  in_test_.fill(false);
+
+  if (options.trace || test.has_arg("+trace")) start_trace(test.name());
+
+  // Pins before the first edge
+  Vwkl_lbist_insys& top = *dut_;
+  top.clk_core = 0;
+  top.rst_core_n = 1;
+  top.pll_lock = 1;
+  top.soc_lbist_abort = 0;
+  top.apb_psel = 0;
+  top.apb_penable = 0;
+  top.apb_pwrite = 0;
+  top.apb_paddr = 0;
+  top.apb_pwdata = 0;
+  top.apb_pstrb = 0;
+  top.apb_pprot = 0;
+  top.acc_lbist_quiesce_ack = 0;
+  top.acc_wrap_out = static_cast<uint32_t>(random_());
+  top.soc_wrap_in = static_cast<uint32_t>(random_());
+  for (int partition = 0; partition < env::kPartitions; ++partition) drive_scan_out(partition);
+  top.eval();
+}
+
+Harness::~Harness() {
+#ifdef WKL_TRACE
+  if (trace_) trace_->close();
+#endif
+  if (dut_) dut_->final();
+}
+
+void Harness::start_trace(const std::string& name) {
+#ifdef WKL_TRACE
+  context_->traceEverOn(true);
+  trace_ = std::make_shared<VerilatedFstC>();
+  dut_->trace(trace_.get(), 99);
+  const std::string file = "wkl_" + name + ".fst";
+  trace_->open(file.c_str());
+  test_.note("trace in " + file);
+#else
+  (void)name;
+  test_.note("+trace ignored, the harness was built without TB_TRACE=1");
+#endif
+}
+
+void Harness::set_reset(bool asserted) {
+  reset_asserted_ = asserted;
+  dut_->rst_core_n = asserted ? 0 : 1;
+  if (asserted) {
+    dut_->eval();
+    if (context_->gotError()) test_.fail("assertion failed at reset, see the log");
+  }
+}
+
+void Harness::reset(int cycles) {
+  set_reset(true);
+  step(static_cast<uint64_t>(cycles));
+  set_reset(false);
+}
+
+void Harness::drop_lock() { pll_lock_ = false; }
+void Harness::relock() { pll_lock_ = true; }
+void Harness::set_abort_pin(bool level) { abort_pin_ = level; }
+
+void Harness::set_setup(const env::ChainSetup& setup) {
+  setup_ = setup;
+  for (auto& state : chains_) state.reset();
+  for (int partition = 0; partition < env::kPartitions; ++partition) drive_scan_out(partition);
+}
+
+int Harness::add_callback(std::function<void(Harness&)> callback) {
+  callbacks_.emplace_back(next_callback_id_, std::move(callback));
+  return next_callback_id_++;
+}
+
+void Harness::remove_callback(int id) {
+  for (auto it = callbacks_.begin(); it != callbacks_.end(); ++it) {
+    if (it->first == id) {
+      // Removal from inside a callback leaves an empty slot until the cycle ends
+      if (in_callback_)
+        it->second = nullptr;
+      else
+        callbacks_.erase(it);
+      return;
+    }
+  }
+}
+
+void Harness::step(uint64_t cycles) {
+  if (in_callback_) test_.fail("harness stepped from inside a cycle callback");
+  for (uint64_t count = 0; count < cycles; ++count) edge();
+}
+
+bool Harness::step_until(const std::function<bool(const Harness&)>& condition, uint64_t max_cycles) {
+  for (uint64_t count = 0; count < max_cycles; ++count) {
+    step();
+    if (condition(*this)) return true;
+  }
+  return false;
+}
+
+void Harness::drive_scan_out(int partition) {
+  const env::PartitionState& state = chains_[partition];
+  const int chains = env::chain_count(partition);
+  for (int chain = 0; chain < chains; ++chain) {
+    const int port = env::port_chain(partition, chain);
+    uint32_t& word = dut_->chain_lbist_scan_out[port / 32];
+    const uint32_t bit = 1u << (port % 32);
+    if (state.value[chain][0])
+      word |= bit;
+    else
+      word &= ~bit;
+  }
+}
+
+void Harness::edge() {
+  Vwkl_lbist_insys& top = *dut_;
+  if (cycle_ >= cycle_limit_)
+    test_.fail("cycle watchdog: " + std::to_string(cycle_limit_) + " core cycles without the test ending");
+
+  // Inputs for this edge, clock low
+  top.pll_lock = pll_lock_;
+  top.soc_lbist_abort = abort_pin_;
+  top.rst_core_n = reset_asserted_ ? 0 : 1;
+  top.acc_lbist_quiesce_ack = accel_.ack();
+  apb_before_edge();
+  top.clk_core = 0;
+  top.eval();
+  if (trace_) {
+#ifdef WKL_TRACE
+    trace_->dump(time_);
+#endif
+  }
+  time_ += 1;
+
+  // Values before the edge
+  PortSnapshot now;
+  now.part_se_before = top.lbist_part_se;
+  now.part_iso_before = top.lbist_part_iso;
+  now.part_wblock_before = top.lbist_part_macro_wblock;
+  now.part_rst_n_before = top.lbist_part_rst_n;
+  const bool apb_ready = top.apb_pready;
+  const uint32_t apb_rdata = top.apb_prdata;
+  const bool apb_error = top.apb_pslverr;
+  std::array<std::array<bool, env::kSharedChains>, env::kPartitions> scan_in;
+  for (int partition = 0; partition < env::kPartitions; ++partition) {
+    if (!(now.part_se_before & (1u << partition))) continue;
+    for (int chain = 0; chain < env::chain_count(partition); ++chain)
+      scan_in[partition][chain] = wide_bit(top.lbist_chain_scan_in, env::port_chain(partition, chain));
+  }
+
+  // Rising edge
+  top.clk_core = 1;
+  top.eval();
+  ++cycle_;
+  if (context_->gotError()) test_.fail("assertion failed at cycle " + std::to_string(cycle_) + ", see the log");
+
+  now.cycle = cycle_;
+  now.rst_core_n = top.rst_core_n;
+  now.part_pulse = top.lbist_part_clk;
+  now.part_se = top.lbist_part_se;
+  now.part_rst_n = top.lbist_part_rst_n;
+  now.part_iso = top.lbist_part_iso;
+  now.part_macro_hold = top.lbist_part_macro_hold;
+  now.part_macro_wblock = top.lbist_part_macro_wblock;
+  now.pe_clk_force = top.lbist_clu_pe_clk_force;
+  now.quiesce_req = top.lbist_acc_quiesce_req;
+  now.quiesce_ack = top.acc_lbist_quiesce_ack;
+  now.busy = top.lbist_soc_busy;
+  now.irq = top.lbist_soc_irq;
+  now.fence = top.lbist_soc_fence;
+  now.alarm = top.lbist_soc_alarm;
+  now.pready = top.apb_pready;
+  now.prdata = top.apb_prdata;
+  now.pslverr = top.apb_pslverr;
+  now.acc_wrap_out = top.acc_wrap_out;
+  now.wrap_soc_out = top.wrap_soc_out;
+  now.soc_wrap_in = top.soc_wrap_in;
+  now.wrap_acc_in = top.wrap_acc_in;
+
+  // Chains: reset, shift or capture
+  std::unique_ptr<std::array<env::PartitionState, env::kPartitions>> before;
+  for (int partition = 0; partition < env::kPartitions; ++partition) {
+    const uint32_t bit = 1u << partition;
+    if (now.part_se_before & bit) in_test_[partition] = true;
+    if (!now.rst_core_n || !(now.part_rst_n_before & bit) || !(now.part_rst_n & bit)) {
+      in_test_[partition] = false;
+      chains_[partition].reset();
+      continue;
+    }
+    if (!(now.part_pulse & bit) || !in_test_[partition] || (now.part_se_before & bit) ||
+        (now.part_iso_before & bit))
+      continue;
+    // A capture with isolation off reads other partitions' values from before the pulse
+    if (!before) before = std::make_unique<std::array<env::PartitionState, env::kPartitions>>(chains_);
+  }
+  for (int partition = 0; partition < env::kPartitions; ++partition) {
+    const uint32_t bit = 1u << partition;
+    if (!now.rst_core_n || !(now.part_rst_n_before & bit) || !(now.part_rst_n & bit)) {
+      drive_scan_out(partition);
+      continue;
+    }
+    if (!(now.part_pulse & bit)) continue;
+    if (now.part_se_before & bit) {
+      env::shift(setup_, partition, chains_[partition], scan_in[partition]);
+    } else if (in_test_[partition]) {
+      const bool isolation = now.part_iso_before & bit;
+      env::capture(setup_, partition, isolation, chains_[partition], &x_source_,
+                   isolation ? nullptr : before->data());
+    } else {
+      // Functional clocking holds the chains
+      continue;
+    }
+    drive_scan_out(partition);
+  }
+  for (int partition = 0; partition < env::kPartitions; ++partition)
+    if (now.part_se & (1u << partition)) in_test_[partition] = true;
+
+  apb_after_edge(apb_ready, apb_rdata, apb_error);
+
+  // Accelerator reacts and drives new wrapper values for the next edge
+  const uint32_t acc_out_next = static_cast<uint32_t>(random_());
+  const uint32_t soc_in_next = static_cast<uint32_t>(random_());
+  accel_.observe(now, acc_out_next, soc_in_next);
+  top.acc_wrap_out = acc_out_next;
+  top.soc_wrap_in = soc_in_next;
+  last_ = now;
+
+  if (trace_) {
+#ifdef WKL_TRACE
+    trace_->dump(time_);
+#endif
+  }
+  time_ += 1;
+
+  // Test hooks
+  in_callback_ = true;
+  try {
+    for (size_t index = 0; index < callbacks_.size(); ++index)
+      if (callbacks_[index].second) callbacks_[index].second(*this);
+  } catch (...) {
+    in_callback_ = false;
+    throw;
+  }
+  in_callback_ = false;
+  callbacks_.erase(std::remove_if(callbacks_.begin(), callbacks_.end(),
+                                  [](const auto& entry) { return !entry.second; }),
+                   callbacks_.end());
+}
+
+// APB4 master
+
+ApbHandle Harness::queue_write(uint32_t addr, uint32_t data, uint32_t strb, uint64_t start_cycle) {
+  auto transfer = std::make_shared<ApbTransfer>();
+  transfer->write = true;
+  transfer->addr = addr;
+  transfer->data = data;
+  transfer->strb = strb;
+  transfer->start_cycle = start_cycle;
+  apb_queue_.push_back(transfer);
+  return transfer;
+}
+
+ApbHandle Harness::queue_read(uint32_t addr, uint64_t start_cycle) {
+  auto transfer = std::make_shared<ApbTransfer>();
+  transfer->addr = addr;
+  transfer->strb = 0;
+  transfer->start_cycle = start_cycle;
+  apb_queue_.push_back(transfer);
+  return transfer;
+}
+
+void Harness::wait(const ApbHandle& transfer) {
+  while (!transfer->done) step();
+}
+
+bool Harness::write(uint32_t addr, uint32_t data, uint32_t strb) {
+  ApbHandle transfer = queue_write(addr, data, strb);
+  wait(transfer);
+  return transfer->error;
+}
+
+uint32_t Harness::read(uint32_t addr, bool* error) {
+  ApbHandle transfer = queue_read(addr);
+  wait(transfer);
+  if (error != nullptr) *error = transfer->error;
+  return transfer->rdata;
+}
+
+void Harness::apb_before_edge() {
+  Vwkl_lbist_insys& top = *dut_;
+  const uint64_t next_edge = cycle_ + 1;
+
+  // Setup phase sampled at the last edge, now the access phase
+  if (apb_active_) {
+    if (!apb_access_phase_) {
+      apb_access_phase_ = true;
+      top.apb_penable = 1;
+    }
+    return;
+  }
+
+  top.apb_psel = 0;
+  top.apb_penable = 0;
+  if (apb_queue_.empty()) return;
+  ApbHandle transfer = apb_queue_.front();
+  if (transfer->start_cycle != 0) {
+    if (transfer->start_cycle < next_edge)
+      test_.fail("APB transfer to " + hex(transfer->addr) + " asked to start at cycle " +
+                 std::to_string(transfer->start_cycle) + ", already past");
+    if (transfer->start_cycle != next_edge) return;
+  } else if (apb_gap_ > 0) {
+    --apb_gap_;
+    return;
+  }
+
+  apb_queue_.pop_front();
+  apb_current_ = transfer;
+  apb_active_ = true;
+  apb_access_phase_ = false;
+  transfer->setup_edge = next_edge;
+  top.apb_psel = 1;
+  top.apb_penable = 0;
+  top.apb_pwrite = transfer->write;
+  top.apb_paddr = transfer->addr & 0xFFF;
+  top.apb_pwdata = transfer->write ? transfer->data : static_cast<uint32_t>(random_());
+  top.apb_pstrb = transfer->write ? transfer->strb : 0;
+  top.apb_pprot = static_cast<uint32_t>(random_()) & 7;
+}
+
+void Harness::apb_after_edge(bool ready, uint32_t rdata, bool error) {
+  if (!apb_active_ || !apb_access_phase_ || !ready) return;
+  apb_current_->done = true;
+  apb_current_->error = error;
+  apb_current_->rdata = rdata;
+  apb_current_->end_edge = cycle_;
+  apb_current_.reset();
+  apb_active_ = false;
+  apb_access_phase_ = false;
+  std::uniform_int_distribution<int> gap(0, std::max(0, apb_max_gap_));
+  apb_gap_ = gap(random_);
+  dut_->apb_psel = 0;
+  dut_->apb_penable = 0;
+}
+
+}  // namespace wkl
