@@ -1,0 +1,159 @@
+// Bound checker for wkl_occ
+module wkl_occ_checker
+  import wkl_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      test_mode,
+    input logic                      ready,
+    input logic                      pass_start,
+    input logic                      pass_end,
+    input logic                      done,
+    input logic                      functional,
+    input logic                      occ_prpg_advance,
+    input logic                      sample_valid,
+    input logic                      sample_last,
+    input logic [    SETTLE_WIDTH:0] settle_q,
+    input logic                      single_pulse_q,
+    input logic                      launch_slot,
+    input logic                      capture_slot,
+    input logic                      shift_slot,
+    input logic [NUM_PARTITIONS-1:0] gate_enable_q2,
+    input logic [NUM_PARTITIONS-1:0] lbist_part_se,
+    input logic [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
+    input logic [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force
+);
+
+  localparam int unsigned AgeWidth = SETTLE_WIDTH + 1;
+  localparam logic [AgeWidth-1:0] AgeMax = '1;
+  localparam int unsigned ExitBound = 2 * SETTLE_MAX + 8;
+
+  // Scan-enable age at the ports
+  // A gate enable seen at an edge gives a pulse on that edge, and the pulse sees the
+  // scan enable of the cycle that the edge ends. Out of reset the age is saturated,
+  // which covers the functional clocks that run from reset.
+  logic [NUM_PARTITIONS-1:0] se_last_q;
+  logic [NUM_PARTITIONS-1:0] gate_last_q;
+  logic [NUM_PARTITIONS-1:0][AgeWidth-1:0] se_age_q;
+  logic [NUM_PARTITIONS-1:0][AgeWidth-1:0] se_age;
+
+  always_comb begin
+    for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+      if (lbist_part_se[partition] != se_last_q[partition]) begin
+        se_age[partition] = AgeWidth'(1);
+      end else if (se_age_q[partition] == AgeMax) begin
+        se_age[partition] = AgeMax;
+      end else begin
+        se_age[partition] = se_age_q[partition] + AgeWidth'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      se_last_q   <= '0;
+      gate_last_q <= '1;
+      se_age_q    <= {NUM_PARTITIONS{AgeMax}};
+    end else begin
+      se_last_q   <= lbist_part_se;
+      gate_last_q <= gate_enable_q2;
+      se_age_q    <= se_age;
+    end
+  end
+
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_partition
+
+    // No pulse while scan enable settles
+    settle_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gate_enable_q2[partition] |-> se_age[partition] >= settle_q);
+
+    // Shift pulses at least one shift period apart
+    shift_spacing_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        gate_enable_q2[partition] && lbist_part_se[partition] |=>
+        !(gate_enable_q2[partition] && lbist_part_se[partition]) [* SHIFT_PERIOD - 1]);
+
+    // A first pulse with scan enable low is followed by a second one
+    port_pair_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !gate_last_q[partition] && gate_enable_q2[partition] && !lbist_part_se[partition] &&
+        !single_pulse_q |=> gate_enable_q2[partition]);
+
+    // Macro hold only with scan enable low
+    hold_scan_enable_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lbist_part_macro_hold[partition] |-> !lbist_part_se[partition]);
+  end
+
+  for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_cluster
+    // PE clock force whenever scan enable is high
+    force_scan_enable_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lbist_part_se[cluster] |-> lbist_clu_pe_clk_force[cluster]);
+  end
+
+  // Launch and capture pair
+  pair_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_slot && !single_pulse_q |=> capture_slot);
+
+  no_capture_without_launch_a :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_slot |-> $past(launch_slot));
+
+  // Shift period
+  sample_spacing_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !test_mode)
+      sample_valid && !sample_last |-> ##SHIFT_PERIOD sample_valid);
+
+  advance_before_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !test_mode)
+      occ_prpg_advance |=> shift_slot);
+
+  sample_before_pulse_a :
+  assert property (@(posedge clk) disable iff (!rst_n) sample_valid |=> &gate_enable_q2);
+
+  no_slot_overlap_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(shift_slot && (launch_slot || capture_slot)));
+
+  // Sequencer status
+  status_onehot_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ready, done, functional}));
+
+  pass_markers_on_advance_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start || pass_end |-> occ_prpg_advance);
+
+  functional_clocks_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      functional |-> ##2 (&gate_enable_q2) && !(|lbist_part_se));
+
+  exit_bound_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      test_mode
+  ) |-> ##[1:ExitBound] functional);
+
+endmodule
+
+bind wkl_occ wkl_occ_checker occ_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .test_mode             (seq_occ.test_mode),
+    .ready                 (occ_seq.ready),
+    .pass_start            (occ_seq.pass_start),
+    .pass_end              (occ_seq.pass_end),
+    .done                  (occ_seq.done),
+    .functional            (occ_seq.functional),
+    .occ_prpg_advance      (occ_prpg_advance),
+    .sample_valid          (occ_sample.valid),
+    .sample_last           (occ_sample.last),
+    .settle_q              (settle_q),
+    .single_pulse_q        (single_pulse_q),
+    .launch_slot           (launch_slot),
+    .capture_slot          (capture_slot),
+    .shift_slot            (shift_slot),
+    .gate_enable_q2        (gate_enable_q2),
+    .lbist_part_se         (lbist_part_se),
+    .lbist_part_macro_hold (lbist_part_macro_hold),
+    .lbist_clu_pe_clk_force(lbist_clu_pe_clk_force)
+);

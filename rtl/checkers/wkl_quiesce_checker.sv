@@ -1,0 +1,103 @@
+// Bound checker for wkl_quiesce
+module wkl_quiesce_checker
+  import wkl_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input phase_e                      seq_phase,
+    input logic                        occ_functional,
+    input logic                        acked,
+    input logic                        held,
+    input logic                        restored,
+    input logic                        released,
+    input logic                        lbist_acc_quiesce_req,
+    input logic                        acc_lbist_quiesce_ack,
+    input logic                        wrapper_hold_q,
+    input logic   [NUM_PARTITIONS-1:0] lbist_part_rst_n,
+    input logic   [NUM_PARTITIONS-1:0] lbist_part_iso,
+    input logic   [NUM_PARTITIONS-1:0] lbist_part_macro_wblock
+);
+
+  // Handshake
+  request_rise_ack_low_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lbist_acc_quiesce_req && acc_lbist_quiesce_ack |=> !lbist_acc_quiesce_req);
+
+  acked_needs_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n) acked |-> $past(
+      lbist_acc_quiesce_req && acc_lbist_quiesce_ack
+  ));
+
+  released_quiet_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      released |-> !lbist_acc_quiesce_req && !acc_lbist_quiesce_ack && !wrapper_hold_q);
+
+  request_after_release_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrapper_hold_q && seq_phase == PHASE_RELEASE |=> lbist_acc_quiesce_req == $past(
+      lbist_acc_quiesce_req
+  ));
+
+  // Wrappers, isolation and write block
+  iso_with_wrappers_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lbist_part_iso == {NUM_PARTITIONS{wrapper_hold_q}}));
+
+  held_with_wrappers_a :
+  assert property (@(posedge clk) disable iff (!rst_n) held |-> wrapper_hold_q);
+
+  wblock_inside_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n) |lbist_part_macro_wblock |-> wrapper_hold_q);
+
+  wblock_until_functional_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wrapper_hold_q && !occ_functional |-> &lbist_part_macro_wblock);
+
+  idle_functional_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase == PHASE_IDLE |-> !wrapper_hold_q && (&lbist_part_rst_n) &&
+      !(|lbist_part_macro_wblock));
+
+  // Ordered functional reset
+  resets_only_in_restore_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(&lbist_part_rst_n) |-> seq_phase == PHASE_RESTORE);
+
+  shared_released_first_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lbist_part_rst_n[SHARED_PARTITION] |-> lbist_part_rst_n[NUM_CLUSTERS-1:0] == '0);
+
+  for (genvar cluster = 0; cluster + 1 < NUM_CLUSTERS; cluster++) begin : g_cluster_order
+    cluster_order_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !lbist_part_rst_n[cluster] |-> !lbist_part_rst_n[cluster+1]);
+  end
+
+  reset_release_stagger_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      lbist_part_rst_n[SHARED_PARTITION]
+  ) && seq_phase == PHASE_RESTORE |-> ##RESET_STAGGER_CYCLES $rose(
+      lbist_part_rst_n[0]
+  ));
+
+  restored_all_released_a :
+  assert property (@(posedge clk) disable iff (!rst_n) restored |-> &lbist_part_rst_n);
+
+endmodule
+
+bind wkl_quiesce wkl_quiesce_checker quiesce_checker (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .seq_phase              (seq_phase),
+    .occ_functional         (occ_functional),
+    .acked                  (quiesce_seq.acked),
+    .held                   (quiesce_seq.held),
+    .restored               (quiesce_seq.restored),
+    .released               (quiesce_seq.released),
+    .lbist_acc_quiesce_req  (lbist_acc_quiesce_req),
+    .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),
+    .wrapper_hold_q         (wrapper_hold_q),
+    .lbist_part_rst_n       (lbist_part_rst_n),
+    .lbist_part_iso         (lbist_part_iso),
+    .lbist_part_macro_wblock(lbist_part_macro_wblock)
+);

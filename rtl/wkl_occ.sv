@@ -1,0 +1,411 @@
+// On-chip clock controller
+//
+// A small state machine times the shift passes, and a window event counter times
+// the scan-enable drop, the launch and capture pulses and the scan-enable rise of each
+// capture window, running on into the next pass when the settle time is short. All
+// partition controls leave through two register stages. A gate enable decided in
+// cycle u gives a partition pulse on the edge that ends cycle u + 2, and that pulse
+// sees the scan enable decided in the same cycle u, so we do every settle count in
+// this local time base.
+module wkl_occ
+  import wkl_pkg::*;
+(
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // Only the clocking fields of the session configuration are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                          regs_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  seq_occ_t                      seq_occ,
+    output occ_seq_t                      occ_seq,
+    output logic                          occ_prpg_advance,
+    output sample_t                       occ_sample,
+    output logic     [NUM_PARTITIONS-1:0] lbist_part_clk,
+    output logic     [NUM_PARTITIONS-1:0] lbist_part_se,
+    output logic     [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
+    output logic     [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force
+);
+
+  localparam int unsigned CountWidth = SETTLE_WIDTH + 1;
+  localparam int unsigned PhaseWidth = $clog2(SHIFT_PERIOD);
+  localparam logic [PhaseWidth-1:0] AdvancePhase = PhaseWidth'(0);
+  localparam logic [PhaseWidth-1:0] PulsePhase = PhaseWidth'(2);
+  localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(SHIFT_PERIOD - 1);
+
+  typedef logic [CountWidth-1:0] count_t;
+
+  typedef enum logic [2:0] {
+    STATE_FUNCTIONAL,
+    STATE_ENTER,
+    STATE_READY,
+    STATE_SHIFT,
+    STATE_WINDOW,
+    STATE_FINISH,
+    STATE_DONE,
+    STATE_EXIT
+  } state_e;
+
+  // Clocking configuration
+  // The register file keeps these fields locked during a session, so one register
+  // stage here only delays changes made while idle.
+  count_t settle;
+  count_t settle_q;
+  count_t launch_at_q;
+  count_t capture_at_q;
+  count_t window_last_q;
+  count_t window_cycles_q;
+  logic single_pulse_q;
+  logic pe_force_capture_q;
+  shift_t shift_last_q;
+  partition_mask_t capture_enable_q;
+  partition_mask_t macro_bound_q;
+
+  assign settle = (regs_cfg.settle == '0) ? count_t'(1) : count_t'(regs_cfg.settle);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q           <= count_t'(SETTLE_DEFAULT);
+      launch_at_q        <= count_t'(SETTLE_DEFAULT - 1);
+      capture_at_q       <= count_t'(SETTLE_DEFAULT);
+      window_last_q      <= count_t'(SETTLE_DEFAULT + 1);
+      window_cycles_q    <= count_t'(2 * SETTLE_DEFAULT - 1);
+      single_pulse_q     <= 1'b0;
+      pe_force_capture_q <= 1'b0;
+      shift_last_q       <= '0;
+      capture_enable_q   <= '0;
+      macro_bound_q      <= '0;
+    end else begin
+      settle_q <= settle;
+      launch_at_q <= settle - count_t'(1);
+      capture_at_q <= settle;
+      window_last_q <= regs_cfg.single_pulse ? settle : settle + count_t'(1);
+      window_cycles_q    <= regs_cfg.single_pulse ? (settle << 1) - count_t'(2) :
+                                                    (settle << 1) - count_t'(1);
+      single_pulse_q <= regs_cfg.single_pulse;
+      pe_force_capture_q <= regs_cfg.pe_force_capture;
+      shift_last_q <= regs_cfg.shift_length_m1;
+      capture_enable_q <= regs_cfg.capture_enable;
+      macro_bound_q <= regs_cfg.macro_bound;
+    end
+  end
+
+  // Control state
+  state_e state_q;
+  state_e state_next;
+  count_t count_q;
+  logic [PhaseWidth-1:0] phase_q;
+  shift_t shift_q;
+  count_t event_q;
+  logic event_active_q;
+  count_t quiet_q;
+
+  logic shift_slot;
+  logic advance_slot;
+  logic pass_last_cycle;
+  logic window_start;
+  logic launch_slot;
+  logic capture_slot;
+  logic pair_slot;
+  logic test_pulse;
+  logic exit_ready;
+  logic exit_entry;
+
+  assign shift_slot = (state_q == STATE_SHIFT) && (phase_q == PulsePhase);
+  assign advance_slot = (state_q == STATE_SHIFT) && (phase_q == AdvancePhase);
+  assign pass_last_cycle = (state_q == STATE_SHIFT) && (phase_q == LastPhase) &&
+      (shift_q == shift_last_q);
+  assign window_start = pass_last_cycle && seq_occ.test_mode && !seq_occ.last_pass;
+  assign launch_slot = event_active_q && (event_q == launch_at_q);
+  assign capture_slot = event_active_q && (event_q == capture_at_q) && !single_pulse_q;
+  assign pair_slot = launch_slot || capture_slot;
+  assign test_pulse = shift_slot || pair_slot;
+  assign exit_ready = (state_q == STATE_EXIT) && !event_active_q &&
+      (quiet_q >= settle_q - count_t'(1));
+  assign exit_entry = (state_next == STATE_EXIT) && (state_q != STATE_EXIT);
+
+  // Next state
+  always_comb begin
+    state_next = state_q;
+    unique case (state_q)
+      STATE_FUNCTIONAL: begin
+        if (seq_occ.test_mode) begin
+          state_next = STATE_ENTER;
+        end
+      end
+      STATE_ENTER: begin
+        if (!seq_occ.test_mode) begin
+          state_next = STATE_EXIT;
+        end else if (count_q == settle_q) begin
+          state_next = STATE_READY;
+        end
+      end
+      STATE_READY: begin
+        if (!seq_occ.test_mode) begin
+          state_next = STATE_EXIT;
+        end else if (seq_occ.run) begin
+          state_next = STATE_SHIFT;
+        end
+      end
+      STATE_SHIFT: begin
+        if (!seq_occ.test_mode) begin
+          state_next = STATE_EXIT;
+        end else if (pass_last_cycle) begin
+          if (seq_occ.last_pass) begin
+            state_next = STATE_FINISH;
+          end else if (window_cycles_q != '0) begin
+            state_next = STATE_WINDOW;
+          end
+        end
+      end
+      STATE_WINDOW: begin
+        if (!seq_occ.test_mode) begin
+          state_next = STATE_EXIT;
+        end else if (count_q == window_cycles_q - count_t'(1)) begin
+          state_next = STATE_SHIFT;
+        end
+      end
+      STATE_FINISH: begin
+        if (!seq_occ.test_mode) begin
+          state_next = STATE_EXIT;
+        end else if (count_q == settle_q - count_t'(1)) begin
+          state_next = STATE_DONE;
+        end
+      end
+      STATE_DONE: begin
+        if (!seq_occ.test_mode) begin
+          state_next = STATE_EXIT;
+        end
+      end
+      STATE_EXIT: begin
+        if (exit_ready) begin
+          state_next = STATE_FUNCTIONAL;
+        end
+      end
+      default: state_next = STATE_FUNCTIONAL;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= STATE_FUNCTIONAL;
+    end else if (state_next != state_q) begin
+      state_q <= state_next;
+    end
+  end
+
+  // Settle and window length counter
+  logic count_enable;
+
+  assign count_enable = (state_next != state_q) ||
+      (state_q inside {STATE_ENTER, STATE_WINDOW, STATE_FINISH});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (count_enable) begin
+      count_q <= (state_next != state_q) ? '0 : count_q + count_t'(1);
+    end
+  end
+
+  // Shift period phase and shift cycle
+  logic shift_enable;
+
+  assign shift_enable = (state_q == STATE_SHIFT);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= '0;
+      shift_q <= '0;
+    end else if (shift_enable) begin
+      if (state_next != STATE_SHIFT || pass_last_cycle) begin
+        phase_q <= '0;
+        shift_q <= '0;
+      end else begin
+        phase_q <= phase_q + PhaseWidth'(1);
+        if (phase_q == LastPhase) begin
+          shift_q <= shift_q + SHIFT_WIDTH'(1);
+        end
+      end
+    end
+  end
+
+  // Window events
+  // The counter starts on the edge after the last shift pulse of a pass is decided
+  // and keeps counting into the next pass. An exit before the launch slot cancels the
+  // window, and an exit at or after it lets the capture pulse follow.
+  logic event_enable;
+  logic event_cancel;
+
+  assign event_cancel = exit_entry && (event_q < launch_at_q);
+  assign event_enable = window_start || event_active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_active_q <= 1'b0;
+      event_q        <= '0;
+    end else if (event_enable) begin
+      if (window_start) begin
+        event_active_q <= 1'b1;
+        event_q        <= '0;
+      end else if (event_cancel || event_q == window_last_q) begin
+        event_active_q <= 1'b0;
+        event_q        <= '0;
+      end else begin
+        event_q <= event_q + count_t'(1);
+      end
+    end
+  end
+
+  // Partition controls before the output stages
+  logic scan_enable;
+  logic functional_clocks;
+  partition_mask_t gate_enable;
+  partition_mask_t macro_hold;
+  cluster_mask_t pe_force;
+
+  always_comb begin
+    unique case (state_q)
+      STATE_ENTER: scan_enable = (count_q != '0);
+      STATE_READY: scan_enable = 1'b1;
+      STATE_SHIFT, STATE_WINDOW: scan_enable = !event_active_q;
+      default: scan_enable = 1'b0;
+    endcase
+  end
+
+  assign functional_clocks = (state_q == STATE_FUNCTIONAL);
+  assign gate_enable = functional_clocks ? '1 :
+      ({NUM_PARTITIONS{shift_slot}} | ({NUM_PARTITIONS{pair_slot}} & capture_enable_q));
+  assign macro_hold = {NUM_PARTITIONS{event_active_q}} & macro_bound_q;
+  assign pe_force = {NUM_CLUSTERS{scan_enable || (pe_force_capture_q && event_active_q)}};
+
+  // Quiet cycles since the last test pulse or scan-enable high
+  logic quiet_enable;
+
+  assign quiet_enable = test_pulse || scan_enable || (quiet_q != '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_q <= '1;
+    end else if (quiet_enable) begin
+      quiet_q <= (test_pulse || scan_enable) ? '0 : quiet_q + count_t'(1);
+    end
+  end
+
+  // Output stages
+  // Both stages are per partition so that the last one can sit next to its clock gate.
+  partition_mask_t gate_enable_q1;
+  partition_mask_t gate_enable_q2;
+  partition_mask_t scan_enable_q1;
+  partition_mask_t scan_enable_q2;
+  partition_mask_t macro_hold_q1;
+  partition_mask_t macro_hold_q2;
+  cluster_mask_t   pe_force_q1;
+  cluster_mask_t   pe_force_q2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_enable_q1 <= '1;
+      gate_enable_q2 <= '1;
+      scan_enable_q1 <= '0;
+      scan_enable_q2 <= '0;
+      macro_hold_q1  <= '0;
+      macro_hold_q2  <= '0;
+      pe_force_q1    <= '0;
+      pe_force_q2    <= '0;
+    end else begin
+      gate_enable_q1 <= gate_enable;
+      gate_enable_q2 <= gate_enable_q1;
+      scan_enable_q1 <= {NUM_PARTITIONS{scan_enable}};
+      scan_enable_q2 <= scan_enable_q1;
+      macro_hold_q1  <= macro_hold;
+      macro_hold_q2  <= macro_hold_q1;
+      pe_force_q1    <= pe_force;
+      pe_force_q2    <= pe_force_q1;
+    end
+  end
+
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_clock_gate
+    wkl_clock_gate u_clock_gate (
+        .clk      (clk),
+        .enable   (gate_enable_q2[partition]),
+        .gated_clk(lbist_part_clk[partition])
+    );
+  end
+
+  assign lbist_part_se = scan_enable_q2;
+  assign lbist_part_macro_hold = macro_hold_q2;
+  assign lbist_clu_pe_clk_force = pe_force_q2;
+
+  // Stimulus advance and scan-out sample
+  logic advance_q;
+  logic pass_start_q;
+  logic pass_end_q;
+  sample_t sample_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advance_q    <= 1'b0;
+      pass_start_q <= 1'b0;
+      pass_end_q   <= 1'b0;
+    end else begin
+      advance_q    <= advance_slot;
+      pass_start_q <= advance_slot && (shift_q == '0);
+      pass_end_q   <= advance_slot && (shift_q == shift_last_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_q <= '0;
+    end else begin
+      sample_q.valid <= shift_slot;
+      if (shift_slot) begin
+        sample_q.shift <= shift_q;
+        sample_q.last  <= (shift_q == shift_last_q);
+      end
+    end
+  end
+
+  assign occ_prpg_advance = advance_q;
+  assign occ_sample = sample_q;
+
+  // Sequencer status
+  logic ready_q;
+  logic capture_q;
+  logic done_q;
+  logic functional_q;
+  logic capture_enable;
+
+  assign capture_enable = window_start || exit_entry || (advance_slot && shift_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q      <= 1'b0;
+      done_q       <= 1'b0;
+      functional_q <= 1'b1;
+    end else begin
+      ready_q      <= (state_next == STATE_READY);
+      done_q       <= (state_next == STATE_DONE);
+      functional_q <= (state_next == STATE_FUNCTIONAL);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_q <= 1'b0;
+    end else if (capture_enable) begin
+      capture_q <= window_start;
+    end
+  end
+
+  always_comb begin
+    occ_seq            = '0;
+    occ_seq.ready      = ready_q;
+    occ_seq.pass_start = pass_start_q;
+    occ_seq.pass_end   = pass_end_q;
+    occ_seq.capture    = capture_q;
+    occ_seq.done       = done_q;
+    occ_seq.functional = functional_q;
+  end
+
+endmodule

@@ -1,0 +1,211 @@
+// Quiesce, wrapper cells and ordered functional reset
+//
+// We follow the sequencer's phase: request and acknowledge in QUIESCE, wrapper hold,
+// isolation and macro write block from HOLD, and in RESTORE every partition reset at
+// once, released in order once the clock controller runs the clocks functionally.
+// RELEASE undoes the wrappers and isolation first and drops the request a cycle later.
+module wkl_quiesce
+  import wkl_pkg::*;
+#(
+    parameter int unsigned ACC_OUT_WIDTH = 32,
+    parameter int unsigned ACC_IN_WIDTH = 32,
+    parameter logic [ACC_OUT_WIDTH-1:0] ACC_OUT_CONTROL_MASK = '0,
+    parameter logic [ACC_OUT_WIDTH-1:0] ACC_OUT_SAFE_VALUE = '0,
+    parameter logic [ACC_IN_WIDTH-1:0] ACC_IN_IDLE_VALUE = '0
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  phase_e                            seq_phase,
+    input  logic                              occ_functional,
+    output quiesce_seq_t                      quiesce_seq,
+    output logic                              lbist_acc_quiesce_req,
+    input  logic                              acc_lbist_quiesce_ack,
+    input  logic         [ ACC_OUT_WIDTH-1:0] acc_wrap_out,
+    output logic         [ ACC_OUT_WIDTH-1:0] wrap_soc_out,
+    input  logic         [  ACC_IN_WIDTH-1:0] soc_wrap_in,
+    output logic         [  ACC_IN_WIDTH-1:0] wrap_acc_in,
+    output logic         [NUM_PARTITIONS-1:0] lbist_part_rst_n,
+    output logic         [NUM_PARTITIONS-1:0] lbist_part_iso,
+    output logic         [NUM_PARTITIONS-1:0] lbist_part_macro_wblock
+);
+
+  localparam int unsigned SharedRelease = RESET_HOLD_CYCLES;
+  localparam int unsigned LastRelease = SharedRelease + RESET_STAGGER_CYCLES * NUM_CLUSTERS;
+  localparam int unsigned RestoreCountWidth = $clog2(LastRelease + 1);
+
+  typedef logic [RestoreCountWidth-1:0] restore_count_t;
+
+  logic phase_quiesce;
+  logic phase_held;
+  logic phase_hold;
+  logic phase_restore;
+  logic phase_release;
+
+  assign phase_quiesce = (seq_phase == PHASE_QUIESCE);
+  assign phase_hold = (seq_phase == PHASE_HOLD);
+  assign phase_held = seq_phase inside {PHASE_HOLD, PHASE_SWITCH, PHASE_SEED, PHASE_SHIFT,
+                                        PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE};
+  assign phase_restore = (seq_phase == PHASE_RESTORE);
+  assign phase_release = (seq_phase == PHASE_RELEASE);
+
+  // Quiesce request
+  // A new request is raised only while the acknowledge is low, so that a stale
+  // acknowledge from the previous session is never taken for this one.
+  logic request_q;
+  logic request_next;
+  logic wrapper_hold_q;
+
+  always_comb begin
+    if (phase_quiesce) begin
+      request_next = request_q || !acc_lbist_quiesce_ack;
+    end else if (phase_held) begin
+      request_next = request_q;
+    end else if (phase_release) begin
+      request_next = request_q && wrapper_hold_q;
+    end else begin
+      request_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= 1'b0;
+    end else if (request_next != request_q) begin
+      request_q <= request_next;
+    end
+  end
+
+  assign lbist_acc_quiesce_req = request_q;
+
+  // Wrapper cells and isolation
+  logic wrapper_enable;
+  logic hold_entry;
+  logic [ACC_OUT_WIDTH-1:0] held_out_q;
+
+  assign hold_entry = phase_hold && !wrapper_hold_q;
+  assign wrapper_enable = hold_entry || (wrapper_hold_q && !phase_held);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrapper_hold_q <= 1'b0;
+    end else if (wrapper_enable) begin
+      wrapper_hold_q <= hold_entry;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_out_q <= '0;
+    end else if (hold_entry) begin
+      held_out_q <= (acc_wrap_out & ~ACC_OUT_CONTROL_MASK) |
+          (ACC_OUT_SAFE_VALUE & ACC_OUT_CONTROL_MASK);
+    end
+  end
+
+  assign wrap_soc_out = wrapper_hold_q ? held_out_q : acc_wrap_out;
+  assign wrap_acc_in = wrapper_hold_q ? ACC_IN_IDLE_VALUE : soc_wrap_in;
+  assign lbist_part_iso = {NUM_PARTITIONS{wrapper_hold_q}};
+
+  // Ordered functional reset
+  // The count starts once the resets are asserted and the clocks run functionally.
+  // The macro write block ends at that point, because every flop that drives a macro
+  // write is then held in reset.
+  logic restore_started_q;
+  logic restore_counting;
+  restore_count_t restore_count_q;
+  partition_mask_t reset_release;
+  partition_mask_t part_rst_n_q;
+  logic wblock_q;
+  logic wblock_next;
+
+  assign restore_counting = phase_restore && restore_started_q && occ_functional;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_started_q <= 1'b0;
+    end else if (restore_started_q != phase_restore) begin
+      restore_started_q <= phase_restore;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restore_count_q <= '0;
+    end else if (!phase_restore) begin
+      restore_count_q <= '0;
+    end else if (restore_counting && restore_count_q != restore_count_t'(LastRelease)) begin
+      restore_count_q <= restore_count_q + restore_count_t'(1);
+    end
+  end
+
+  always_comb begin
+    reset_release[SHARED_PARTITION] = (restore_count_q >= restore_count_t'(SharedRelease));
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      reset_release[cluster] = (restore_count_q >=
+          restore_count_t'(SharedRelease + RESET_STAGGER_CYCLES * (cluster + 1)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      part_rst_n_q <= '1;
+    end else if (!phase_restore) begin
+      part_rst_n_q <= '1;
+    end else if (!restore_started_q) begin
+      part_rst_n_q <= '0;
+    end else begin
+      part_rst_n_q <= reset_release;
+    end
+  end
+
+  assign lbist_part_rst_n = part_rst_n_q;
+
+  always_comb begin
+    if (hold_entry) begin
+      wblock_next = 1'b1;
+    end else if (!phase_held || restore_counting) begin
+      wblock_next = 1'b0;
+    end else begin
+      wblock_next = wblock_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wblock_q <= 1'b0;
+    end else if (wblock_next != wblock_q) begin
+      wblock_q <= wblock_next;
+    end
+  end
+
+  assign lbist_part_macro_wblock = {NUM_PARTITIONS{wblock_q}};
+
+  // Sequencer status
+  logic acked_q;
+  logic held_q;
+  logic restored_q;
+  logic released_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acked_q    <= 1'b0;
+      held_q     <= 1'b0;
+      restored_q <= 1'b0;
+      released_q <= 1'b0;
+    end else begin
+      acked_q    <= request_q && acc_lbist_quiesce_ack;
+      held_q     <= wrapper_hold_q && phase_held;
+      restored_q <= restore_started_q && phase_restore && (&part_rst_n_q);
+      released_q <= phase_release && !request_q && !acc_lbist_quiesce_ack && !wrapper_hold_q;
+    end
+  end
+
+  always_comb begin
+    quiesce_seq          = '0;
+    quiesce_seq.acked    = acked_q;
+    quiesce_seq.held     = held_q;
+    quiesce_seq.restored = restored_q;
+    quiesce_seq.released = released_q;
+  end
+
+endmodule
