@@ -18,7 +18,9 @@ TB_TRACE_FLAGS :=
 endif
 TB_BIN := $(TB_OBJ)/wkl_tb
 
-TB_FILELISTS := rtl/wkl_insys.f $(wildcard rtl/wkl_checkers.f)
+# Checkers come with their bind lines, picked for this build as in lint
+TB_FILELISTS := rtl/wkl_insys.f
+TB_CHECKERS := $(call build_checkers,rtl/wkl_insys.f)
 TB_RTL := $(shell sed -e 's/\/\/.*//' -e 's/\#.*//' $(TB_FILELISTS) 2>/dev/null | grep -v '^[[:space:]]*[-+]')
 TB_SOURCES := $(sort $(wildcard dv/tb/*.cpp dv/model/*.cpp dv/tests/*.cpp))
 TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h sw/*.h)
@@ -27,13 +29,13 @@ TB_INCLUDES := $(abspath dv/tb dv/model sw)
 TOP_TESTS := $(shell sed -n 's/^WKL_TEST(\([A-Za-z0-9_]*\)).*/\1/p' $(wildcard dv/tests/*.cpp))
 
 # The harness is single-threaded so that two tests can share the two cores.
-$(TB_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_SOURCES) $(TB_HEADERS) dv/tests.mk
+$(TB_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_SOURCES) $(TB_HEADERS) dv/tests.mk
 	@mkdir -p $(TB_OBJ)
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -O2 -Wno-fatal \
 	  --top-module wkl_lbist_insys --Mdir $(TB_OBJ) -o wkl_tb $(TB_TRACE_FLAGS) \
 	  -CFLAGS "-std=c++17 -O2 $(addprefix -I,$(TB_INCLUDES))" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
-	  $(addprefix -f ,$(TB_FILELISTS)) $(abspath $(TB_SOURCES))
+	  $(addprefix -f ,$(TB_FILELISTS)) $(TB_CHECKERS) $(abspath $(TB_SOURCES))
 
 .PHONY: tb-build tb-tests tb-list
 

@@ -1,0 +1,291 @@
+// Bound checker for the partition-facing ports of wkl_lbist
+//
+// A partition pulse is seen through a toggle flop on each gated clock, compared on the
+// falling edge of clk_core, so that the check never races the gate at the rising edge.
+// Everything is therefore judged on the falling edge, with the port values that
+// followed the rising edge and, one register back, the values that preceded it.
+
+module wkl_lbist_checker
+  import wkl_pkg::*;
+#(
+    parameter int unsigned ACC_OUT_WIDTH = 32,
+    parameter int unsigned ACC_IN_WIDTH  = 32
+) (
+    input logic                        clk_core,
+    input logic                        rst_core_n,
+    input logic                        pll_lock,
+    input logic                        soc_lbist_abort,
+    input logic                        apb_psel,
+    input logic                        apb_penable,
+    input logic                        apb_pwrite,
+    input logic   [REG_ADDR_WIDTH-1:0] apb_paddr,
+    input logic   [REG_DATA_WIDTH-1:0] apb_pwdata,
+    input logic   [REG_STRB_WIDTH-1:0] apb_pstrb,
+    input logic                        apb_pready,
+    input logic                        apb_pslverr,
+    input logic   [    NUM_CHAINS-1:0] lbist_chain_scan_in,
+    input logic   [NUM_PARTITIONS-1:0] lbist_part_clk,
+    input logic   [NUM_PARTITIONS-1:0] lbist_part_se,
+    input logic   [NUM_PARTITIONS-1:0] lbist_part_rst_n,
+    input logic   [NUM_PARTITIONS-1:0] lbist_part_iso,
+    input logic   [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
+    input logic   [NUM_PARTITIONS-1:0] lbist_part_macro_wblock,
+    input logic   [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force,
+    input logic                        lbist_acc_quiesce_req,
+    input logic                        acc_lbist_quiesce_ack,
+    input logic   [ ACC_OUT_WIDTH-1:0] acc_wrap_out,
+    input logic   [ ACC_OUT_WIDTH-1:0] wrap_soc_out,
+    input logic   [  ACC_IN_WIDTH-1:0] soc_wrap_in,
+    input logic   [  ACC_IN_WIDTH-1:0] wrap_acc_in,
+    input logic   [  SETTLE_WIDTH-1:0] settle,
+    input phase_e                      seq_phase
+);
+
+  localparam int unsigned AGE_WIDTH = 5;
+  localparam logic [AGE_WIDTH-1:0] AGE_MAX = '1;
+  localparam int unsigned ABORT_AGE_WIDTH = 9;
+  localparam logic [REG_ADDR_WIDTH-1:0] CTRL_ADDR = 12'h008;
+  localparam logic [REG_ADDR_WIDTH-1:0] ERR_INJECT_ADDR = 12'h094;
+  localparam int unsigned CTRL_ABORT_BIT = 1;
+  localparam int unsigned ERR_INJECT_FLIP_BIT = 31;
+  localparam int unsigned HISTORY = 3;
+
+  // Partition pulses
+  logic [NUM_PARTITIONS-1:0] pulse_toggle;
+  logic [NUM_PARTITIONS-1:0] pulse_toggle_seen_q;
+  logic [NUM_PARTITIONS-1:0] part_pulse;
+
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_pulse
+    logic toggle_q;
+
+    always_ff @(posedge lbist_part_clk[partition] or negedge rst_core_n) begin
+      if (!rst_core_n) begin
+        toggle_q <= 1'b0;
+      end else begin
+        toggle_q <= !toggle_q;
+      end
+    end
+
+    assign pulse_toggle[partition] = toggle_q;
+  end
+
+  assign part_pulse = pulse_toggle ^ pulse_toggle_seen_q;
+
+  // Ports before the last rising edge
+  logic   [NUM_PARTITIONS-1:0] part_se_before_q;
+  logic   [NUM_PARTITIONS-1:0] part_iso_before_q;
+  logic   [NUM_PARTITIONS-1:0] part_wblock_before_q;
+  phase_e                      seq_phase_before_q;
+  logic   [    NUM_CHAINS-1:0] scan_in_before_q;
+
+  always_ff @(negedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      pulse_toggle_seen_q  <= '0;
+      part_se_before_q     <= '0;
+      part_iso_before_q    <= '0;
+      part_wblock_before_q <= '0;
+      seq_phase_before_q   <= PHASE_IDLE;
+      scan_in_before_q     <= '0;
+    end else begin
+      pulse_toggle_seen_q  <= pulse_toggle;
+      part_se_before_q     <= lbist_part_se;
+      part_iso_before_q    <= lbist_part_iso;
+      part_wblock_before_q <= lbist_part_macro_wblock;
+      seq_phase_before_q   <= seq_phase;
+      scan_in_before_q     <= lbist_chain_scan_in;
+    end
+  end
+
+  // Scan-enable age, edges since the last change, saturating
+  logic [NUM_PARTITIONS-1:0][AGE_WIDTH-1:0] se_age_q;
+  logic [NUM_PARTITIONS-1:0] se_changed;
+
+  assign se_changed = lbist_part_se ^ part_se_before_q;
+
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_age
+    always_ff @(negedge clk_core or negedge rst_core_n) begin
+      if (!rst_core_n) begin
+        se_age_q[partition] <= AGE_MAX;
+      end else if (se_changed[partition]) begin
+        se_age_q[partition] <= '0;
+      end else if (se_age_q[partition] != AGE_MAX) begin
+        se_age_q[partition] <= se_age_q[partition] + 1'b1;
+      end
+    end
+  end
+
+  // A pulse at edge E sees the scan enable that was set up before E. Its age at E is one
+  // more than the age recorded at the falling edge before E.
+  logic [NUM_PARTITIONS-1:0][AGE_WIDTH-1:0] se_age_before_q;
+  logic [NUM_PARTITIONS-1:0] settle_violation;
+
+  always_ff @(negedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      se_age_before_q <= {NUM_PARTITIONS{AGE_MAX}};
+    end else begin
+      se_age_before_q <= se_age_q;
+    end
+  end
+
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_settle
+    assign settle_violation[partition] = part_pulse[partition] &&
+        ({1'b0, se_age_before_q[partition]} + 1'b1 < {1'b0, settle});
+
+    settle_a :
+    assert property (@(negedge clk_core) disable iff (!rst_core_n) !settle_violation[partition]);
+  end
+
+  // Test pulses: shift pulses and pulses in the test phases
+  logic test_phase_before;
+  logic [NUM_PARTITIONS-1:0] test_pulse;
+
+  assign test_phase_before = seq_phase_before_q inside {PHASE_SWITCH, PHASE_SEED, PHASE_SHIFT,
+                                                        PHASE_CAPTURE, PHASE_CHECK};
+  assign test_pulse = part_pulse & (part_se_before_q | {NUM_PARTITIONS{test_phase_before}});
+
+  test_pulse_wblock_a :
+  assert property (@(negedge clk_core) disable iff (!rst_core_n)
+      (test_pulse & ~part_wblock_before_q) == '0);
+
+  test_pulse_isolation_a :
+  assert property (@(negedge clk_core) disable iff (!rst_core_n)
+      (test_pulse & ~part_iso_before_q) == '0);
+
+  // Scan-in stability: no change on the edge before, at or after a shift pulse
+  logic [NUM_PARTITIONS-1:0] scan_in_changed;
+  logic [NUM_PARTITIONS-1:0][HISTORY-1:0] scan_in_changed_q;
+  logic [NUM_PARTITIONS-1:0] shift_pulse_q;
+
+  for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_cluster_scan_in
+    assign scan_in_changed[cluster] =
+        lbist_chain_scan_in[cluster*CLUSTER_CHAINS+:CLUSTER_CHAINS] !=
+        scan_in_before_q[cluster*CLUSTER_CHAINS+:CLUSTER_CHAINS];
+  end
+  assign scan_in_changed[SHARED_PARTITION] =
+      lbist_chain_scan_in[SHARED_CHAIN_BASE+:SHARED_CHAINS] !=
+      scan_in_before_q[SHARED_CHAIN_BASE+:SHARED_CHAINS];
+
+  always_ff @(negedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      scan_in_changed_q <= '0;
+      shift_pulse_q     <= '0;
+    end else begin
+      for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+        scan_in_changed_q[partition] <= {
+          scan_in_changed_q[partition][HISTORY-2:0], scan_in_changed[partition]
+        };
+      end
+      shift_pulse_q <= part_pulse & part_se_before_q;
+    end
+  end
+
+  // Judged one edge after the pulse, with the changes at the edges before, at and after it
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_scan_in
+    scan_in_stable_a :
+    assert property (@(negedge clk_core) disable iff (!rst_core_n)
+        shift_pulse_q[partition] |->
+        !scan_in_changed[partition] && scan_in_changed_q[partition][1:0] == '0);
+  end
+
+  // Quiesce handshake
+  request_rise_ack_low_a :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      !lbist_acc_quiesce_req && acc_lbist_quiesce_ack |=> !lbist_acc_quiesce_req);
+
+  // Functional-safe state at the last rising edge
+  logic functional_safe;
+
+  assign functional_safe = (&part_pulse) && lbist_part_se == '0 && lbist_part_iso == '0 &&
+      lbist_part_macro_hold == '0 && lbist_part_macro_wblock == '0 &&
+      lbist_clu_pe_clk_force == '0 && (&lbist_part_rst_n) && wrap_soc_out == acc_wrap_out &&
+      wrap_acc_in == soc_wrap_in && !lbist_acc_quiesce_req && !acc_lbist_quiesce_ack;
+
+  // Abort sources visible at the ports, sampled at the rising edge that sees them
+  logic apb_write_done;
+  logic abort_request;
+  logic abort_request_q;
+  logic session_before_q;
+
+  logic unused_apb_bits;
+
+  assign unused_apb_bits = ^{apb_paddr[1:0], apb_pstrb[2:1]};
+  assign apb_write_done = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr;
+  assign abort_request = soc_lbist_abort || !pll_lock ||
+      (apb_write_done && apb_paddr[REG_ADDR_WIDTH-1:2] == CTRL_ADDR[REG_ADDR_WIDTH-1:2] &&
+       apb_pstrb[0] && apb_pwdata[CTRL_ABORT_BIT]) ||
+      (apb_write_done && apb_paddr[REG_ADDR_WIDTH-1:2] == ERR_INJECT_ADDR[REG_ADDR_WIDTH-1:2] &&
+       apb_pstrb[3] && apb_pwdata[ERR_INJECT_FLIP_BIT] &&
+       apb_pwdata[PROTECTED_INDEX_WIDTH-1:0] < PROTECTED_INDEX_WIDTH'(NUM_PROTECTED_WORDS));
+
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      abort_request_q  <= 1'b0;
+      session_before_q <= 1'b0;
+    end else begin
+      abort_request_q  <= abort_request;
+      session_before_q <= seq_phase != PHASE_IDLE;
+    end
+  end
+
+  // Edges from the abort to the functional-safe state. The count starts at the first
+  // rising edge that sees the abort while a session runs, and ends at the first edge
+  // whose outputs are functional-safe.
+  logic                       abort_pending_q;
+  logic [ABORT_AGE_WIDTH-1:0] abort_age_q;
+
+  always_ff @(negedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      abort_pending_q <= 1'b0;
+      abort_age_q     <= '0;
+    end else if (functional_safe) begin
+      abort_pending_q <= 1'b0;
+      abort_age_q     <= '0;
+    end else if (abort_pending_q) begin
+      if (abort_age_q != '1) begin
+        abort_age_q <= abort_age_q + 1'b1;
+      end
+    end else if (abort_request_q && session_before_q) begin
+      abort_pending_q <= 1'b1;
+      abort_age_q     <= '0;
+    end
+  end
+
+  abort_bound_a :
+  assert property (@(negedge clk_core) disable iff (!rst_core_n)
+      !(abort_pending_q && abort_age_q >= ABORT_AGE_WIDTH'(ABORT_BOUND_CYCLES)));
+
+endmodule
+
+bind wkl_lbist wkl_lbist_checker #(
+    .ACC_OUT_WIDTH(ACC_OUT_WIDTH),
+    .ACC_IN_WIDTH (ACC_IN_WIDTH)
+) lbist_checker (
+    .clk_core               (clk_core),
+    .rst_core_n             (rst_core_n),
+    .pll_lock               (pll_lock),
+    .soc_lbist_abort        (soc_lbist_abort),
+    .apb_psel               (apb_psel),
+    .apb_penable            (apb_penable),
+    .apb_pwrite             (apb_pwrite),
+    .apb_paddr              (apb_paddr),
+    .apb_pwdata             (apb_pwdata),
+    .apb_pstrb              (apb_pstrb),
+    .apb_pready             (apb_pready),
+    .apb_pslverr            (apb_pslverr),
+    .lbist_chain_scan_in    (lbist_chain_scan_in),
+    .lbist_part_clk         (lbist_part_clk),
+    .lbist_part_se          (lbist_part_se),
+    .lbist_part_rst_n       (lbist_part_rst_n),
+    .lbist_part_iso         (lbist_part_iso),
+    .lbist_part_macro_hold  (lbist_part_macro_hold),
+    .lbist_part_macro_wblock(lbist_part_macro_wblock),
+    .lbist_clu_pe_clk_force (lbist_clu_pe_clk_force),
+    .lbist_acc_quiesce_req  (lbist_acc_quiesce_req),
+    .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),
+    .acc_wrap_out           (acc_wrap_out),
+    .wrap_soc_out           (wrap_soc_out),
+    .soc_wrap_in            (soc_wrap_in),
+    .wrap_acc_in            (wrap_acc_in),
+    .settle                 (regs_cfg.settle),
+    .seq_phase              (seq_phase)
+);
