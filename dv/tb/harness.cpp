@@ -102,7 +102,7 @@ void AcceleratorModel::observe(const PortSnapshot& ports, uint32_t acc_wrap_out_
     released_mask_ = 0;
     restore_seen_ = false;
     in_test_.fill(false);
-  } else if (session_outputs_.size() < (1u << 20)) {
+  } else if (!hold_valid_ && session_outputs_.size() < (1u << 20)) {
     session_outputs_.push_back(ports.acc_wrap_out);
   }
 
