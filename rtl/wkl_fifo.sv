@@ -5,7 +5,8 @@
 // push and a pop in the same cycle both take effect whenever the FIFO is
 // neither empty nor full. When full, both still take effect and the pushed
 // word goes into the slot that the pop frees. When empty, the pop is ignored
-// and the push takes effect.
+// and the push takes effect. A clear empties the FIFO at the next edge and wins
+// over a push or pop in the same cycle.
 module wkl_fifo #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 8,
@@ -13,6 +14,7 @@ module wkl_fifo #(
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
+    input  logic                  clear,
     input  logic                  push,
     input  logic [     WIDTH-1:0] push_data,
     output logic                  full,
@@ -38,8 +40,8 @@ module wkl_fifo #(
   assign empty = (count_q == '0);
   assign count = count_q;
 
-  assign pop_accept = pop && !empty;
-  assign push_accept = push && (!full || pop_accept);
+  assign pop_accept = pop && !empty && !clear;
+  assign push_accept = push && (!full || pop_accept) && !clear;
 
   // Storage
   always_ff @(posedge clk) begin
@@ -54,6 +56,8 @@ module wkl_fifo #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pointer_q <= '0;
+    end else if (clear) begin
+      write_pointer_q <= '0;
     end else if (push_accept) begin
       write_pointer_q <= (write_pointer_q == LastSlot) ? '0 : write_pointer_q + 1'b1;
     end
@@ -62,6 +66,8 @@ module wkl_fifo #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pointer_q <= '0;
+    end else if (clear) begin
+      read_pointer_q <= '0;
     end else if (pop_accept) begin
       read_pointer_q <= (read_pointer_q == LastSlot) ? '0 : read_pointer_q + 1'b1;
     end
@@ -69,6 +75,8 @@ module wkl_fifo #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      count_q <= '0;
+    end else if (clear) begin
       count_q <= '0;
     end else if (push_accept != pop_accept) begin
       count_q <= push_accept ? count_q + 1'b1 : count_q - 1'b1;

@@ -12,6 +12,7 @@ module wkl_fifo_tb #(
 
   logic clk;
   logic rst_n;
+  logic clear;
   logic push;
   logic [WIDTH-1:0] push_data;
   logic full;
@@ -26,6 +27,7 @@ module wkl_fifo_tb #(
   ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (clear),
       .push     (push),
       .push_data(push_data),
       .full     (full),
@@ -43,6 +45,8 @@ module wkl_fifo_tb #(
   int dropped_pushes;
   int full_push_pop;
   int empty_push_pop;
+  int clears;
+  int clear_with_push;
   int resets;
   int first_cycle_pushes;
   int unsigned seed;
@@ -67,10 +71,16 @@ module wkl_fifo_tb #(
   endtask
 
   // Apply one cycle of traffic to the model, following the FIFO rules
-  task automatic model_step(input logic push_now, input logic [WIDTH-1:0] data_now,
-                            input logic pop_now);
+  task automatic model_step(input logic clear_now, input logic push_now,
+                            input logic [WIDTH-1:0] data_now, input logic pop_now);
     logic was_empty;
     logic was_full;
+    if (clear_now) begin
+      model.delete();
+      clears++;
+      if (push_now) clear_with_push++;
+      return;
+    end
     was_empty = (model.size() == 0);
     was_full  = (model.size() == DEPTH);
     if (push_now && pop_now && was_full) full_push_pop++;
@@ -109,10 +119,13 @@ module wkl_fifo_tb #(
     dropped_pushes = 0;
     full_push_pop = 0;
     empty_push_pop = 0;
+    clears = 0;
+    clear_with_push = 0;
     resets = 0;
     first_cycle_pushes = 0;
     seed = SEED;
     after_reset = 1'b0;
+    clear = 1'b0;
     push = 1'b0;
     pop = 1'b0;
     push_data = '0;
@@ -165,23 +178,26 @@ module wkl_fifo_tb #(
       push = random_below(100) < push_percent;
       pop = random_below(100) < pop_percent;
       push_data = WIDTH'(random_below(1 << 30));
+      clear = random_below(1000) < 3;
       if (after_reset) begin
-        push = 1'b1;
+        push  = 1'b1;
+        clear = 1'b0;
         first_cycle_pushes++;
         after_reset = 1'b0;
       end
-      model_step(push, push_data, pop);
+      model_step(clear, push, push_data, pop);
     end
 
     @(negedge clk);
     compare_outputs();
-    if (full_push_pop == 0 || empty_push_pop == 0 || dropped_pushes == 0 || resets != 2) begin
+    if (full_push_pop == 0 || empty_push_pop == 0 || dropped_pushes == 0 || resets != 2 ||
+        clears == 0 || clear_with_push == 0) begin
       fail("traffic missed a corner case");
     end
     if (errors == 0) begin
       $display(
-          "PASS wkl_fifo %0dx%0d: %0d pushes, %0d pops, %0d dropped, %0d full push-pop, %0d empty push-pop",
-          DEPTH, WIDTH, pushes, pops, dropped_pushes, full_push_pop, empty_push_pop);
+          "PASS wkl_fifo %0dx%0d: %0d pushes, %0d pops, %0d dropped, %0d full push-pop, %0d empty push-pop, %0d clears",
+          DEPTH, WIDTH, pushes, pops, dropped_pushes, full_push_pop, empty_push_pop, clears);
       $finish;
     end else begin
       $display("FAIL wkl_fifo %0dx%0d: %0d errors", DEPTH, WIDTH, errors);

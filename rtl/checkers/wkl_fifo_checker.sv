@@ -7,6 +7,7 @@ module wkl_fifo_checker #(
 ) (
     input logic                    clk,
     input logic                    rst_n,
+    input logic                    clear,
     input logic                    push,
     input logic                    pop,
     input logic                    full,
@@ -26,9 +27,9 @@ module wkl_fifo_checker #(
   int unsigned pointer_distance;
   int unsigned count_modulo;
 
-  assign expected_pop = pop && (count_q != 0);
-  assign expected_push = push && ((count_q != CountWidth'(FullCount)) || expected_pop);
-  assign expected_count_next = int'(count_q) + int'(expected_push) - int'(expected_pop);
+  assign expected_pop = pop && (count_q != 0) && !clear;
+  assign expected_push = push && ((count_q != CountWidth'(FullCount)) || expected_pop) && !clear;
+  assign expected_count_next = clear ? 0 : int'(count_q) + int'(expected_push) - int'(expected_pop);
   assign pointer_distance = (write_pointer_q >= read_pointer_q) ?
       int'(write_pointer_q) - int'(read_pointer_q) :
       int'(write_pointer_q) + DEPTH - int'(read_pointer_q);
@@ -54,18 +55,23 @@ module wkl_fifo_checker #(
   ));
 
   no_overflow_a :
-  assert property (@(posedge clk) disable iff (!rst_n) full && push && !pop |=> full);
+  assert property (@(posedge clk) disable iff (!rst_n) full && push && !pop && !clear |=> full);
 
   no_underflow_a :
   assert property (@(posedge clk) disable iff (!rst_n) empty && pop && !push |=> empty);
 
-  // Head entry holds until popped
+  clear_empties_a :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> empty && write_pointer_q == '0);
+
+  // Head entry holds until popped or cleared
   head_stable_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !empty && !pop |=> $stable(pop_data));
+  assert property (@(posedge clk) disable iff (!rst_n) !empty && !pop && !clear |=> $stable(
+      pop_data
+  ));
 
   // Handshake inputs known out of reset
   controls_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push, pop}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({clear, push, pop}));
 
 endmodule
 
@@ -75,6 +81,7 @@ bind wkl_fifo wkl_fifo_checker #(
 ) fifo_checker (
     .clk            (clk),
     .rst_n          (rst_n),
+    .clear          (clear),
     .push           (push),
     .pop            (pop),
     .full           (full),
