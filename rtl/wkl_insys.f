@@ -15,6 +15,7 @@ rtl/wkl_phase_shifter.sv
 rtl/wkl_xctl.sv
 rtl/wkl_compactor.sv
 rtl/wkl_misr.sv
+rtl/wkl_cmp_vote.sv
 rtl/wkl_cmp.sv
 rtl/wkl_quiesce.sv
 rtl/wkl_report.sv
