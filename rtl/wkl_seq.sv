@@ -105,12 +105,14 @@ module wkl_seq
   pattern_t unload_pattern_q;
   logic compare_q;
   logic last_pass_q;
-  logic next_pass_last_q;
+  logic pass_before_last;
   logic pass_start;
   logic pass_end;
+  logic pass_end_q;
 
   assign pass_start = in_loop && occ_seq.pass_start;
-  assign pass_end   = in_loop && occ_seq.pass_end;
+  assign pass_end = in_loop && occ_seq.pass_end;
+  assign pass_before_last = (pass_q == {1'b0, regs_cfg.patterns_m1});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,16 +132,7 @@ module wkl_seq
       pass_q           <= first_pass_q ? '0 : pass_q + 1'b1;
       unload_pattern_q <= first_pass_q ? '1 : pass_q[PATTERN_WIDTH-1:0];
       compare_q        <= !first_pass_q;
-      last_pass_q      <= !first_pass_q && next_pass_last_q;
-    end
-  end
-
-  // Registered compare, long settled by the next pass_start or pass_end
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_pass_last_q <= 1'b0;
-    end else begin
-      next_pass_last_q <= (pass_q == {1'b0, regs_cfg.patterns_m1});
+      last_pass_q      <= !first_pass_q && pass_before_last;
     end
   end
 
@@ -159,11 +152,20 @@ module wkl_seq
   logic interval_boundary;
   logic reseed_due;
   logic [RESEED_WIDTH-1:0] reseed_countdown_q;
-  logic [SEED_INDEX_WIDTH-1:0] seed_index_q;
-  logic prpg_load_q;
+  logic [SEED_INDEX_WIDTH-1:0] reseed_index_q;
   logic session_clear_q;
 
-  assign interval_boundary = pass_end && !last_pass_q && !next_pass_last_q &&
+  // With a shift length of 1 a pass starts and ends in the same cycle, so we decide on the
+  // reseed one cycle after pass_end, when pass_q already names the pass that ended.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_end_q <= 1'b0;
+    end else begin
+      pass_end_q <= pass_end;
+    end
+  end
+
+  assign interval_boundary = pass_end_q && in_loop && !last_pass_q && !pass_before_last &&
       (pass_q[5:0] == IntervalLastPattern) && (regs_cfg.reseed_interval != '0);
   assign reseed_due = interval_boundary && (reseed_countdown_q == RESEED_WIDTH'(1));
 
@@ -177,26 +179,25 @@ module wkl_seq
     end
   end
 
+  // Index of the seed that the next reseed loads
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seed_index_q <= '0;
+      reseed_index_q <= SEED_INDEX_WIDTH'(1);
     end else if (seq_session_clear || reseed_due) begin
-      seed_index_q <= seq_session_clear ? '0 : seed_index_q + 1'b1;
+      reseed_index_q <= seq_session_clear ? SEED_INDEX_WIDTH'(1) : reseed_index_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prpg_load_q     <= 1'b0;
       session_clear_q <= 1'b0;
     end else begin
-      prpg_load_q     <= (phase_next == PHASE_SEED && phase_q != PHASE_SEED) || reseed_due;
-      session_clear_q <= (phase_next == PHASE_SEED && phase_q != PHASE_SEED);
+      session_clear_q <= (phase_next == PHASE_SEED) && (phase_q != PHASE_SEED);
     end
   end
 
-  assign seq_prpg_load = prpg_load_q;
-  assign seq_prpg_seed = regs_cfg.seeds[seed_index_q];
+  assign seq_prpg_load = session_clear_q || reseed_due;
+  assign seq_prpg_seed = regs_cfg.seeds[session_clear_q?'0 : reseed_index_q];
   assign seq_session_clear = session_clear_q;
 
   // Quiesce timeout
@@ -404,7 +405,7 @@ module wkl_seq
     seq_occ           = '0;
     seq_occ.test_mode = test_mode_q;
     seq_occ.run       = run_q;
-    seq_occ.last_pass = last_pass_q;
+    seq_occ.last_pass = last_pass_q && run_q;
   end
 
   // Session outcome

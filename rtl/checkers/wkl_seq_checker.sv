@@ -97,8 +97,7 @@ module wkl_seq_checker
 
   last_pass_in_loop_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_occ.last_pass |-> seq_phase inside {PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK,
-                                              PHASE_RESTORE, PHASE_RELEASE, PHASE_IDLE});
+      seq_occ.last_pass |-> seq_phase inside {PHASE_SHIFT, PHASE_CAPTURE});
 
   // Abort is taken in the cycle it is seen
   abort_before_switch_a :
