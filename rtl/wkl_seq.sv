@@ -153,6 +153,7 @@ module wkl_seq
   logic reseed_due;
   logic [RESEED_WIDTH-1:0] reseed_countdown_q;
   logic [SEED_INDEX_WIDTH-1:0] reseed_index_q;
+  logic [SEED_INDEX_WIDTH-1:0] seed_select;
   logic session_clear_q;
 
   // With a shift length of 1 a pass starts and ends in the same cycle, so we decide on the
@@ -197,7 +198,8 @@ module wkl_seq
   end
 
   assign seq_prpg_load = session_clear_q || reseed_due;
-  assign seq_prpg_seed = regs_cfg.seeds[session_clear_q?'0 : reseed_index_q];
+  assign seed_select = session_clear_q ? '0 : reseed_index_q;
+  assign seq_prpg_seed = regs_cfg.seeds[seed_select];
   assign seq_session_clear = session_clear_q;
 
   // Quiesce timeout
@@ -394,9 +396,10 @@ module wkl_seq
       run_q       <= 1'b0;
       busy_q      <= 1'b0;
     end else if (phase_change) begin
-      test_mode_q <= (phase_next inside {PHASE_SWITCH, PHASE_SEED, PHASE_SHIFT, PHASE_CAPTURE,
-                                         PHASE_CHECK});
-      run_q <= (phase_next inside {PHASE_SHIFT, PHASE_CAPTURE});
+      test_mode_q <= (phase_next == PHASE_SWITCH) || (phase_next == PHASE_SEED) ||
+          (phase_next == PHASE_SHIFT) || (phase_next == PHASE_CAPTURE) ||
+          (phase_next == PHASE_CHECK);
+      run_q <= (phase_next == PHASE_SHIFT) || (phase_next == PHASE_CAPTURE);
       busy_q <= (phase_next != PHASE_IDLE);
     end
   end

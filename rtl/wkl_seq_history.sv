@@ -31,6 +31,7 @@ module wkl_seq_history
 
   localparam int unsigned VotedWidth = 16;
   localparam int unsigned CountWidth = 8;
+  localparam int unsigned IntervalShift = PATTERN_WIDTH - INTERVAL_WIDTH;
 
   // Snapshot capture
   logic snapshot_take;
@@ -49,7 +50,7 @@ module wkl_seq_history
   // The snapshot registers are written before the pending flag rises, so they need no reset
   always_ff @(posedge clk) begin
     if (snapshot_take) begin
-      snapshot_interval_q <= misr_seq_tag.pattern[PATTERN_WIDTH-1-:INTERVAL_WIDTH];
+      snapshot_interval_q <= misr_seq_tag.pattern[PATTERN_WIDTH-1:IntervalShift];
       snapshot_cluster_q  <= misr_seq_signature[NUM_CLUSTERS-1:0];
       snapshot_shared_q   <= misr_seq_signature[SHARED_PARTITION];
     end

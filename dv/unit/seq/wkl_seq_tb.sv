@@ -924,7 +924,7 @@ module wkl_seq_tb;
     test_normal(64, 4, 0);
     test_normal(65, 1, 1);
     test_golden();
-    for (int phase = PHASE_QUIESCE; phase <= PHASE_RELEASE; phase++) begin
+    for (int phase = int'(PHASE_QUIESCE); phase <= int'(PHASE_RELEASE); phase++) begin
       for (int source = 0; source < 4; source++) begin
         test_abort_phase(phase_e'(phase), source);
       end
