@@ -142,7 +142,7 @@ module wkl_seq
     seq_resp_tag.valid = occ_sample.valid;
     seq_resp_tag.compare = compare_q;
     seq_resp_tag.last_shift = occ_sample.last;
-    seq_resp_tag.interval_end = occ_sample.last && compare_q &&
+    seq_resp_tag.interval_end = occ_sample.valid && occ_sample.last && compare_q &&
         ((unload_pattern_q[5:0] == IntervalLastPattern) || last_pass_q);
     seq_resp_tag.pattern = unload_pattern_q;
     seq_resp_tag.shift = occ_sample.shift;

@@ -133,7 +133,9 @@ module wkl_seq_tb;
       next = occ_seq;
       next.pass_start = 1'b0;
       next.pass_end = 1'b0;
-      next_sample = '0;
+      // Shift and last hold between samples, as at the real controller
+      next_sample = occ_sample;
+      next_sample.valid = 1'b0;
       model_advance <= 1'b0;
       if (!seq_occ.test_mode && !(occ_state inside {OCC_IDLE, OCC_EXIT})) begin
         occ_state = OCC_EXIT;
@@ -434,7 +436,7 @@ module wkl_seq_tb;
               expected_tag
               ));
       end else begin
-        check(!seq_resp_tag.valid, "tag valid without a sample");
+        check(!seq_resp_tag.valid && !seq_resp_tag.interval_end, "tag valid without a sample");
       end
 
       // Last pass flag while the last pass runs
