@@ -106,7 +106,6 @@ module wkl_occ
   logic launch_slot;
   logic capture_slot;
   logic pair_slot;
-  logic test_pulse;
   logic exit_ready;
   logic exit_entry;
 
@@ -118,7 +117,6 @@ module wkl_occ
   assign launch_slot = event_active_q && (event_q == launch_at_q);
   assign capture_slot = event_active_q && (event_q == capture_at_q) && !single_pulse_q;
   assign pair_slot = launch_slot || capture_slot;
-  assign test_pulse = shift_slot || pair_slot;
   assign exit_ready = (state_q == STATE_EXIT) && !event_active_q &&
       (quiet_q >= settle_q - count_t'(1));
   assign exit_entry = (state_next == STATE_EXIT) && (state_q != STATE_EXIT);
@@ -278,16 +276,18 @@ module wkl_occ
   assign macro_hold = {NUM_PARTITIONS{event_active_q}} & macro_bound_q;
   assign pe_force = {NUM_CLUSTERS{scan_enable || (pe_force_capture_q && event_active_q)}};
 
-  // Quiet cycles since the last test pulse or scan-enable high
+  // Quiet cycles since the last pulse of any kind or scan enable high
+  logic quiet;
   logic quiet_enable;
 
-  assign quiet_enable = test_pulse || scan_enable || (quiet_q != '1);
+  assign quiet = !(|gate_enable) && !scan_enable;
+  assign quiet_enable = !quiet || (quiet_q != '1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       quiet_q <= '1;
     end else if (quiet_enable) begin
-      quiet_q <= (test_pulse || scan_enable) ? '0 : quiet_q + count_t'(1);
+      quiet_q <= quiet ? quiet_q + count_t'(1) : '0;
     end
   end
 

@@ -29,7 +29,11 @@ module wkl_quiesce
     output logic         [NUM_PARTITIONS-1:0] lbist_part_macro_wblock
 );
 
-  localparam int unsigned SharedRelease = RESET_HOLD_CYCLES;
+  // occ_functional rises two cycles before the first functional pulse reaches the
+  // partitions, so the shared reset is released on the edge that ends the eighth
+  // functional clock cycle.
+  localparam int unsigned OccClockLead = 2;
+  localparam int unsigned SharedRelease = RESET_HOLD_CYCLES + OccClockLead;
   localparam int unsigned LastRelease = SharedRelease + RESET_STAGGER_CYCLES * NUM_CLUSTERS;
   localparam int unsigned RestoreCountWidth = $clog2(LastRelease + 1);
 

@@ -31,11 +31,14 @@ module wkl_occ_checker
   // Scan-enable age at the ports
   // A gate enable seen at an edge gives a pulse on that edge, and the pulse sees the
   // scan enable of the cycle that the edge ends. Out of reset the age is saturated,
-  // which covers the functional clocks that run from reset.
+  // which covers the functional clocks that run from reset. The settle time is the
+  // one in force when scan enable last changed, because the register file only lets
+  // it change while idle.
   logic [NUM_PARTITIONS-1:0] se_last_q;
   logic [NUM_PARTITIONS-1:0] gate_last_q;
   logic [NUM_PARTITIONS-1:0][AgeWidth-1:0] se_age_q;
   logic [NUM_PARTITIONS-1:0][AgeWidth-1:0] se_age;
+  logic [NUM_PARTITIONS-1:0][SETTLE_WIDTH:0] se_settle_q;
 
   always_comb begin
     for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
@@ -54,10 +57,16 @@ module wkl_occ_checker
       se_last_q   <= '0;
       gate_last_q <= '1;
       se_age_q    <= {NUM_PARTITIONS{AgeMax}};
+      se_settle_q <= '0;
     end else begin
       se_last_q   <= lbist_part_se;
       gate_last_q <= gate_enable_q2;
       se_age_q    <= se_age;
+      for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+        if (lbist_part_se[partition] != se_last_q[partition]) begin
+          se_settle_q[partition] <= settle_q;
+        end
+      end
     end
   end
 
@@ -66,7 +75,8 @@ module wkl_occ_checker
     // No pulse while scan enable settles
     settle_a :
     assert property (@(posedge clk) disable iff (!rst_n)
-        gate_enable_q2[partition] |-> se_age[partition] >= settle_q);
+        gate_enable_q2[partition] |-> se_age[partition] >= ((lbist_part_se[partition] != se_last_q[partition]) ?
+        settle_q : se_settle_q[partition]));
 
     // Shift pulses at least one shift period apart
     shift_spacing_a :
