@@ -43,7 +43,8 @@ module wkl_seq
   localparam int unsigned PassWidth = PATTERN_WIDTH + 1;
   localparam int unsigned CheckIndexWidth = $clog2(NUM_PARTITIONS);
   localparam logic [CheckIndexWidth-1:0] LastCheckIndex = CheckIndexWidth'(SHARED_PARTITION);
-  localparam logic [5:0] IntervalLastPattern = 6'(INTERVAL_PATTERNS - 1);
+  localparam int unsigned IntervalBits = $clog2(INTERVAL_PATTERNS);
+  localparam logic [IntervalBits-1:0] IntervalLastPattern = IntervalBits'(INTERVAL_PATTERNS - 1);
   localparam int unsigned ClusterCountWidth = $clog2(NUM_CLUSTERS + 1);
   localparam logic [ClusterCountWidth-1:0] MinCompareClusters = 3;
 
@@ -143,7 +144,7 @@ module wkl_seq
     seq_resp_tag.compare = compare_q;
     seq_resp_tag.last_shift = occ_sample.last;
     seq_resp_tag.interval_end = occ_sample.valid && occ_sample.last && compare_q &&
-        ((unload_pattern_q[5:0] == IntervalLastPattern) || last_pass_q);
+        ((unload_pattern_q[IntervalBits-1:0] == IntervalLastPattern) || last_pass_q);
     seq_resp_tag.pattern = unload_pattern_q;
     seq_resp_tag.shift = occ_sample.shift;
   end
@@ -167,7 +168,7 @@ module wkl_seq
   end
 
   assign interval_boundary = pass_end_q && in_loop && !last_pass_q && !pass_before_last &&
-      (pass_q[5:0] == IntervalLastPattern) && (regs_cfg.reseed_interval != '0);
+      (pass_q[IntervalBits-1:0] == IntervalLastPattern) && (regs_cfg.reseed_interval != '0);
   assign reseed_due = interval_boundary && (reseed_countdown_q == RESEED_WIDTH'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
