@@ -8,7 +8,8 @@
 
 module wkl_compactor
   import wkl_pkg::*;
-  import wkl_tables_pkg::*;
+  import wkl_tables_pkg::COMPACTOR_CLUSTER_COLUMN;
+  import wkl_tables_pkg::COMPACTOR_SHARED_COLUMN;
 #(
     parameter bit SHARED = 1'b0,
     parameter int unsigned CHAINS = CLUSTER_CHAINS

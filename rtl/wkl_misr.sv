@@ -2,7 +2,7 @@
 
 module wkl_misr
   import wkl_pkg::*;
-  import wkl_tables_pkg::*;
+  import wkl_tables_pkg::MISR_POLY;
 (
     input  logic       clk,
     input  logic       rst_n,

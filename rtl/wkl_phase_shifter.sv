@@ -7,7 +7,8 @@
 
 module wkl_phase_shifter
   import wkl_pkg::*;
-  import wkl_tables_pkg::*;
+  import wkl_tables_pkg::PS_CLUSTER_MASK;
+  import wkl_tables_pkg::PS_SHARED_MASK;
 (
     input  logic                   clk,
     input  logic                   rst_n,

@@ -7,7 +7,8 @@
 
 module wkl_prpg
   import wkl_pkg::*;
-  import wkl_tables_pkg::*;
+  import wkl_tables_pkg::PRPG_NEXT_MASK;
+  import wkl_tables_pkg::PRPG_INJECT_STAGE;
 (
     input  logic     clk,
     input  logic     rst_n,
