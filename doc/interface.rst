@@ -245,8 +245,10 @@ bits     field             meaning
 [14]     START_ALLOWED     a start would be accepted now
 =======  ================  ==============================================================
 
-Bits 11 to 13 clear when a session starts. RESULT keeps its value until the next session
-ends.
+Bits 11 to 13 clear in the SEED phase of a session, together with ``PROGRESS``,
+``HIST_STATUS``, the fail FIFO and the first-fail and vote registers, so a session
+aborted before SEED leaves them as the previous session left them. RESULT keeps its value
+until the next session ends.
 
 Session phases
 ~~~~~~~~~~~~~~

@@ -1,0 +1,87 @@
+# Wakatipu-LBIST
+
+Wakatipu-LBIST is a logic BIST subsystem for the PE array of an edge inference
+accelerator. It drives 1,024 scan chains (16 identical PE clusters of 60 chains and a
+shared partition of 64), runs pseudo-random sessions in the field between inference
+jobs, compacts each partition's response into its own 32-bit MISR, and compares the 16
+clusters against each other cycle by cycle so that a failing cluster is named and
+fenced without stored expected data. A session quiesces the accelerator, holds its
+SoC-facing signals in wrapper cells, and restores it with an ordered functional reset.
+
+This repository holds the in-system build (`wkl_lbist_insys`, APB only, with the
+scheduler and reporting). The hybrid build with the TAP and tester channels is
+specified but not yet built.
+
+## Block diagram
+
+```
+                 APB4                      pll_lock, abort pin
+                   |                              |
+               wkl_apb --- wkl_regs --------- wkl_seq ------ wkl_report --> irq, alarms, fence
+                              |  cfg           |   |   \
+                              |                |   |    wkl_quiesce --> quiesce req/ack, wrappers,
+                              |                |   |                    isolation, resets, macro wblock
+                              |             wkl_occ --> partition clocks, scan enable,
+                              |                |        macro hold, PE clock force
+                              |                | advance, sample
+                  wkl_prpg -> wkl_phase_shifter --> lbist_chain_scan_in (1,024)
+                                               |
+   chain_lbist_scan_out --> wkl_compactor x17 --> wkl_misr x17 --> signatures, snapshots
+                                 ^    |
+                          wkl_xctl    +--> wkl_cmp (16 cluster words) --> fail FIFO, first fail, vote
+```
+
+## Features
+
+- 64-bit ring-generator PRPG with eight reseedable seeds and a low-toggle mode, and a
+  phase shifter with one tap set broadcast to all clusters and one for the shared
+  partition.
+- On-chip clock control on `clk_core` through latch-based clock gates: shift at one
+  quarter of the core clock, launch-on-capture double pulse at speed or a single pulse,
+  scan-enable pipeline with a programmable settle time, and per-partition capture
+  enables.
+- Per-chain, per-shift-cycle X masking from static masks and a 16-entry window table.
+- Weight-3 X-tolerant space compactors into 16 bits and a 32-bit MISR per partition.
+- Cycle-by-cycle majority compare of the 16 clusters with a 64-entry fail FIFO and
+  per-cluster first-fail registers, interval snapshots every 64 patterns with a vote,
+  and a 128-entry signature history.
+- Golden signature check with parity-protected seeds and goldens and an error-injection
+  register.
+- Quiesce handshake, wrapper cells, per-partition input isolation, macro write block and
+  ordered functional reset, with an abort accepted in every phase and a bounded return
+  to the functional-safe state.
+- APB4 register slave, sticky error classes with alarms and a maskable interrupt,
+  counters and a periodic session scheduler.
+
+## Layout
+
+| folder | contents |
+| --- | --- |
+| `rtl/` | the RTL, one module per file, file list `wkl_insys.f`, bound checkers in `rtl/checkers/` with `wkl_checkers.f` |
+| `sw/` | `wkl_lbist_regs.h`, the register header |
+| `dv/` | the C++ Verilator harness (`tb/`), the transaction-level model (`model/`), top-level tests (`tests/`), unit tests (`unit/`) |
+| `doc/` | specification (`interface.rst`), design notes, constant tables, design review and test plan |
+| `scripts/` | the table generator and the GF(2) checks |
+| `syn/` | elaboration checks and synthesis |
+
+## Building and testing
+
+The test command is `make ci`, which runs `make lint`, `make elab` and `make test`.
+`.ci/run` installs what the run needs and calls it. The EDA tools (Verilator 5, Yosys
+with slang, Icarus Verilog) are expected on `PATH`, and the Python packages are
+installed into `build/venv` from `scripts/requirements.txt`.
+
+| target | what it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on each shipped build |
+| `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
+| `make test` | GF(2) checks of the tables, unit tests and top-level tests, ending with `N passed, N failed` |
+| `make tables` | regenerates the constant tables |
+
+## Measured results
+
+To be filled in from the make targets that measure them.
+
+## Known issues
+
+See `dv/known_issues.txt` for failing tests and the list below for missing features.
