@@ -173,6 +173,26 @@ module wkl_regs
     assign write_mask[8*byte_index+:8] = {8{write_strobe[byte_index]}};
   end
 
+  // Register groups
+  logic in_settings;
+  logic in_hist_no_majority;
+  logic in_first_fail;
+  logic in_vote_fail;
+  logic in_signature;
+  logic in_protected;
+  logic in_static_mask;
+  logic in_window;
+
+  assign in_settings = (word_addr >= AddrPatterns) && (word_addr <= AddrWatchdogLimit);
+  assign in_hist_no_majority = (word_addr >= AddrHistNoMajority0) &&
+      (word_addr <= AddrHistNoMajority3);
+  assign in_first_fail = (word_addr >= AddrFirstFail0) && (word_addr <= AddrFirstFail15);
+  assign in_vote_fail = (word_addr >= AddrVoteFail0) && (word_addr <= AddrVoteFail15);
+  assign in_signature = (word_addr >= AddrSignature0) && (word_addr <= AddrSignature16);
+  assign in_protected = (word_addr >= AddrSeed0Lo) && (word_addr <= AddrGoldenShared);
+  assign in_static_mask = (word_addr >= AddrStaticMask0) && (word_addr <= AddrStaticMask3);
+  assign in_window = (word_addr >= AddrWindow0) && (word_addr <= AddrWindow15);
+
   // Address decode
   logic addr_mapped;
   logic addr_writable;
@@ -182,22 +202,20 @@ module wkl_regs
     addr_mapped   = 1'b1;
     addr_writable = 1'b0;
     addr_locked   = 1'b0;
-    unique case (word_addr) inside
-      AddrId, AddrBuild, AddrStatus, [AddrCountRun : AddrFailEntryHi],
-          [AddrHistDataLo : AddrHistNoMajority3], AddrParityStatus,
-          [AddrFirstFail0 : AddrSignature16]: begin
+    unique case (word_addr)
+      AddrId, AddrBuild, AddrStatus, AddrCountRun, AddrCountFail, AddrCountAbort, AddrCountSkip,
+          AddrProgress, AddrFailStatus, AddrFailEntryLo, AddrFailEntryHi, AddrHistDataLo,
+          AddrHistDataHi, AddrHistStatus, AddrParityStatus: begin
       end
       AddrCtrl, AddrError, AddrIrqStatus, AddrIrqEnable, AddrFence, AddrSchedPeriod,
           AddrCounterClear, AddrHistIndex, AddrErrInject: begin
         addr_writable = 1'b1;
       end
-      [AddrPatterns : AddrWatchdogLimit], [AddrSeed0Lo : AddrGoldenShared],
-          [AddrStaticMask0 : AddrStaticMask3], [AddrWindow0 : AddrWindow15]: begin
-        addr_writable = 1'b1;
-        addr_locked   = 1'b1;
-      end
       default: begin
-        addr_mapped = 1'b0;
+        addr_locked = in_settings || in_protected || in_static_mask || in_window;
+        addr_writable = addr_locked;
+        addr_mapped = addr_locked || in_hist_no_majority || in_first_fail || in_vote_fail ||
+            in_signature;
       end
     endcase
   end
@@ -441,6 +459,7 @@ module wkl_regs
   word_t settings_word;
   logic [SettingsIndexWidth-1:0] settings_index;
   logic [1:0] hist_no_majority_index;
+  word_t hist_no_majority_word;
   first_fail_t first_fail_read;
   vote_fail_t vote_fail_read;
   fail_entry_t fifo_head;
@@ -489,13 +508,26 @@ module wkl_regs
 
   assign settings_index = SettingsIndexWidth'(word_addr - AddrPatterns);
   assign hist_no_majority_index = 2'(word_addr - AddrHistNoMajority0);
+  assign hist_no_majority_word = seq_regs_status.hist_no_majority[32*hist_no_majority_index+:32];
   assign settings_word = settings_q[settings_index];
 
   // Read mux
+  // Single registers decode the whole address, and the groups are ORed in under their
+  // range selects.
   word_t read_data;
+  word_t group_read_data;
+
+  assign group_read_data = ({REG_DATA_WIDTH{in_settings}} & settings_word) |
+      ({REG_DATA_WIDTH{in_hist_no_majority}} & hist_no_majority_word) |
+      ({REG_DATA_WIDTH{in_first_fail}} & first_fail_word) |
+      ({REG_DATA_WIDTH{in_vote_fail}} & vote_fail_word) |
+      ({REG_DATA_WIDTH{in_signature}} & signature_word) |
+      ({REG_DATA_WIDTH{in_protected}} & protected_word_q[protected_index]) |
+      ({REG_DATA_WIDTH{in_static_mask}} & static_mask_q[word_addr[1:0]]) |
+      ({REG_DATA_WIDTH{in_window}} & word_t'(window_q[word_addr[3:0]]));
 
   always_comb begin
-    unique case (word_addr) inside
+    unique case (word_addr)
       AddrId: read_data = IdValue;
       AddrBuild: read_data = BuildValue;
       AddrStatus: read_data = status_word;
@@ -503,7 +535,6 @@ module wkl_regs
       AddrIrqStatus: read_data = word_t'(report_regs_status.done);
       AddrIrqEnable: read_data = word_t'(report_regs_status.irq_enable);
       AddrFence: read_data = word_t'(report_regs_status.fence);
-      [AddrPatterns : AddrWatchdogLimit]: read_data = settings_word;
       AddrSchedPeriod: read_data = report_regs_status.sched_period;
       AddrCountRun: read_data = report_regs_status.count_run;
       AddrCountFail: read_data = report_regs_status.count_fail;
@@ -518,16 +549,8 @@ module wkl_regs
       AddrHistDataHi: read_data = seq_regs_status.hist_data[HIST_WIDTH-1:MISR_WIDTH];
       AddrHistStatus:
       read_data = {23'd0, seq_regs_status.hist_unrecorded, seq_regs_status.hist_count};
-      [AddrHistNoMajority0 : AddrHistNoMajority3]:
-      read_data = seq_regs_status.hist_no_majority[32*hist_no_majority_index+:32];
       AddrParityStatus: read_data = word_t'(parity_status);
-      [AddrFirstFail0 : AddrFirstFail15]: read_data = first_fail_word;
-      [AddrVoteFail0 : AddrVoteFail15]: read_data = vote_fail_word;
-      [AddrSignature0 : AddrSignature16]: read_data = signature_word;
-      [AddrSeed0Lo : AddrGoldenShared]: read_data = protected_word_q[protected_index];
-      [AddrStaticMask0 : AddrStaticMask3]: read_data = static_mask_q[word_addr[1:0]];
-      [AddrWindow0 : AddrWindow15]: read_data = word_t'(window_q[word_addr[3:0]]);
-      default: read_data = '0;
+      default: read_data = group_read_data;
     endcase
   end
 

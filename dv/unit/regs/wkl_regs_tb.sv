@@ -1,0 +1,1180 @@
+// Unit test for the APB slave, register file and reporting, against the register map
+module wkl_regs_tb
+  import wkl_pkg::*;
+#(
+    parameter bit HYBRID = 1'b0,
+    parameter int unsigned SEED = 1
+);
+
+  localparam int HalfPeriod = 5;
+  localparam int WatchdogCycles = 100000;
+  localparam int RandomOperations = 3000;
+
+  // Register map, typed in from the interface specification
+  localparam logic [31:0] IdValue = 32'h574B_4C01;
+  localparam logic [11:0] OffsetCtrl = 12'h008;
+  localparam logic [11:0] OffsetStatus = 12'h00C;
+  localparam logic [11:0] OffsetError = 12'h010;
+  localparam logic [11:0] OffsetIrqStatus = 12'h014;
+  localparam logic [11:0] OffsetIrqEnable = 12'h018;
+  localparam logic [11:0] OffsetFence = 12'h01C;
+  localparam logic [11:0] OffsetPatterns = 12'h020;
+  localparam logic [11:0] OffsetClockCfg = 12'h028;
+  localparam logic [11:0] OffsetReseedCfg = 12'h02C;
+  localparam logic [11:0] OffsetSchedPeriod = 12'h048;
+  localparam logic [11:0] OffsetCounterClear = 12'h050;
+  localparam logic [11:0] OffsetCountRun = 12'h054;
+  localparam logic [11:0] OffsetCountFail = 12'h058;
+  localparam logic [11:0] OffsetCountAbort = 12'h05C;
+  localparam logic [11:0] OffsetCountSkip = 12'h060;
+  localparam logic [11:0] OffsetProgress = 12'h064;
+  localparam logic [11:0] OffsetFailStatus = 12'h068;
+  localparam logic [11:0] OffsetFailEntryLo = 12'h06C;
+  localparam logic [11:0] OffsetFailEntryHi = 12'h070;
+  localparam logic [11:0] OffsetHistIndex = 12'h074;
+  localparam logic [11:0] OffsetHistDataLo = 12'h078;
+  localparam logic [11:0] OffsetHistDataHi = 12'h07C;
+  localparam logic [11:0] OffsetHistStatus = 12'h080;
+  localparam logic [11:0] OffsetHistNoMajority0 = 12'h084;
+  localparam logic [11:0] OffsetErrInject = 12'h094;
+  localparam logic [11:0] OffsetParityStatus = 12'h098;
+  localparam logic [11:0] OffsetFirstFail0 = 12'h100;
+  localparam logic [11:0] OffsetVoteFail0 = 12'h140;
+  localparam logic [11:0] OffsetSignature0 = 12'h180;
+  localparam logic [11:0] OffsetSeed0 = 12'h200;
+
+  // Clock, reset and cycle count
+  logic clk;
+  logic rst_core_n;
+  logic rst_n;
+  int   cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HalfPeriod) clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  wkl_reset_sync u_reset_sync (
+      .clk        (clk),
+      .rst_async_n(rst_core_n),
+      .rst_sync_n (rst_n)
+  );
+
+  // Design under test
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [REG_ADDR_WIDTH-1:0] apb_paddr;
+  logic [REG_DATA_WIDTH-1:0] apb_pwdata;
+  logic [REG_STRB_WIDTH-1:0] apb_pstrb;
+  logic apb_pready;
+  logic [REG_DATA_WIDTH-1:0] apb_prdata;
+  logic apb_pslverr;
+  reg_req_t apb_regs_req;
+  reg_rsp_t regs_apb_rsp;
+  reg_req_t tap_regs_req;
+  reg_rsp_t regs_tap_rsp;
+  logic sync_abort_pin;
+  logic sync_pll_lock;
+  seq_status_t seq_regs_status;
+  cmp_status_t cmp_regs_status;
+  report_status_t report_regs_status;
+  signature_t [NUM_PARTITIONS-1:0] misr_signature;
+  cfg_t regs_cfg;
+  logic regs_seq_start;
+  logic regs_seq_abort;
+  logic regs_seq_parity_error;
+  logic regs_seq_hist_read;
+  logic [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index;
+  logic regs_cmp_fifo_pop;
+  report_write_t regs_report_write;
+  logic report_seq_sched_start;
+  session_event_t seq_report_event;
+  logic lbist_soc_irq;
+  logic [NUM_ERROR_CLASSES-1:0] lbist_soc_alarm;
+  logic [NUM_CLUSTERS-1:0] lbist_soc_fence;
+
+  wkl_apb u_apb (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .apb_psel    (apb_psel),
+      .apb_penable (apb_penable),
+      .apb_pwrite  (apb_pwrite),
+      .apb_paddr   (apb_paddr),
+      .apb_pwdata  (apb_pwdata),
+      .apb_pstrb   (apb_pstrb),
+      .apb_pprot   (3'b000),
+      .apb_pready  (apb_pready),
+      .apb_prdata  (apb_prdata),
+      .apb_pslverr (apb_pslverr),
+      .apb_regs_req(apb_regs_req),
+      .regs_apb_rsp(regs_apb_rsp)
+  );
+
+  wkl_regs #(
+      .HYBRID(HYBRID)
+  ) u_regs (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .apb_regs_req           (apb_regs_req),
+      .regs_apb_rsp           (regs_apb_rsp),
+      .tap_regs_req           (tap_regs_req),
+      .regs_tap_rsp           (regs_tap_rsp),
+      .sync_abort_pin         (sync_abort_pin),
+      .sync_pll_lock          (sync_pll_lock),
+      .report_regs_sched_start(report_seq_sched_start),
+      .seq_regs_status        (seq_regs_status),
+      .cmp_regs_status        (cmp_regs_status),
+      .report_regs_status     (report_regs_status),
+      .misr_regs_signature    (misr_signature),
+      .regs_cfg               (regs_cfg),
+      .regs_seq_start         (regs_seq_start),
+      .regs_seq_abort         (regs_seq_abort),
+      .regs_seq_parity_error  (regs_seq_parity_error),
+      .regs_seq_hist_read     (regs_seq_hist_read),
+      .regs_seq_hist_index    (regs_seq_hist_index),
+      .regs_cmp_fifo_pop      (regs_cmp_fifo_pop),
+      .regs_report_write      (regs_report_write)
+  );
+
+  wkl_report u_report (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .seq_report_event      (seq_report_event),
+      .seq_start_allowed     (seq_regs_status.start_allowed),
+      .regs_seq_start        (regs_seq_start),
+      .regs_seq_abort        (regs_seq_abort),
+      .regs_report_write     (regs_report_write),
+      .report_seq_sched_start(report_seq_sched_start),
+      .report_regs_status    (report_regs_status),
+      .lbist_soc_irq         (lbist_soc_irq),
+      .lbist_soc_alarm       (lbist_soc_alarm),
+      .lbist_soc_fence       (lbist_soc_fence)
+  );
+
+  // Sequencer stand-in
+  // A start accepted in cycle t shows BUSY from t + 1 and a start event in t + 1.
+  logic start_permit;
+  logic lock_override;
+  logic sessions_stay_idle;
+  logic busy_q;
+  logic start_event_q;
+  logic start_accept;
+  logic done_pulse;
+  result_e done_result;
+  error_t done_errors;
+  cluster_mask_t done_failed;
+  result_e last_result;
+  pattern_t status_load_pattern;
+  logic [15:0] status_intervals_voted;
+  logic [7:0] status_hist_count;
+  logic status_hist_unrecorded;
+  logic [HIST_DEPTH-1:0] status_hist_no_majority;
+  logic [HIST_WIDTH-1:0] status_hist_data;
+
+  assign start_accept = (regs_seq_start || report_seq_sched_start) &&
+      seq_regs_status.start_allowed && !regs_seq_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      start_event_q <= 1'b0;
+    end else begin
+      start_event_q <= start_accept && !sessions_stay_idle;
+      if (start_accept && !sessions_stay_idle) begin
+        busy_q <= 1'b1;
+      end else if (done_pulse) begin
+        busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    seq_regs_status.phase = busy_q ? PHASE_SHIFT : PHASE_IDLE;
+    seq_regs_status.busy = busy_q || lock_override;
+    seq_regs_status.result = last_result;
+    seq_regs_status.start_allowed = start_permit && !busy_q && !lock_override &&
+        !sync_abort_pin && sync_pll_lock && !regs_seq_parity_error;
+    seq_regs_status.load_pattern = status_load_pattern;
+    seq_regs_status.intervals_voted = status_intervals_voted;
+    seq_regs_status.hist_count = status_hist_count;
+    seq_regs_status.hist_unrecorded = status_hist_unrecorded;
+    seq_regs_status.hist_no_majority = status_hist_no_majority;
+    seq_regs_status.hist_data = status_hist_data;
+  end
+
+  always_comb begin
+    seq_report_event.start = start_event_q;
+    seq_report_event.done = done_pulse;
+    seq_report_event.result = done_result;
+    seq_report_event.errors = done_errors;
+    seq_report_event.failed_clusters = done_failed;
+  end
+
+  // Comparator stand-in: a queue of fail entries
+  fail_entry_t fifo_model[$];
+  logic [DROP_COUNT_WIDTH-1:0] status_dropped;
+  logic status_overflow;
+  logic status_no_majority;
+  first_fail_t [NUM_CLUSTERS-1:0] status_first_fail;
+  vote_fail_t [NUM_CLUSTERS-1:0] status_vote_fail;
+  int pops;
+
+  always @(posedge clk) begin
+    if (rst_n && regs_cmp_fifo_pop) begin
+      pops <= pops + 1;
+      if (fifo_model.size() != 0) void'(fifo_model.pop_front());
+    end
+  end
+
+  always_comb begin
+    cmp_regs_status.head = (fifo_model.size() != 0) ? fifo_model[0] : '0;
+    cmp_regs_status.count = FAIL_COUNT_WIDTH'(fifo_model.size());
+    cmp_regs_status.dropped = status_dropped;
+    cmp_regs_status.overflow = status_overflow;
+    cmp_regs_status.no_majority = status_no_majority;
+    cmp_regs_status.first_fail = status_first_fail;
+    cmp_regs_status.vote_fail = status_vote_fail;
+  end
+
+  // Pulse monitors
+  int starts;
+  int aborts;
+  int sched_starts;
+  int hist_reads;
+  logic [HIST_INDEX_WIDTH-1:0] last_hist_index;
+  int sched_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (regs_seq_start) starts <= starts + 1;
+      if (regs_seq_abort) aborts <= aborts + 1;
+      if (report_seq_sched_start) begin
+        sched_starts <= sched_starts + 1;
+        sched_cycles.push_back(cycle);
+      end
+      if (regs_seq_hist_read) begin
+        hist_reads <= hist_reads + 1;
+        last_hist_index <= regs_seq_hist_index;
+      end
+    end
+  end
+
+  // Checks
+  int errors;
+  int checks;
+  int unsigned random_state;
+
+  function automatic int unsigned random_word();
+    random_state = random_state * 32'd1664525 + 32'd1013904223;
+    return random_state ^ (random_state >> 15);
+  endfunction
+
+  function automatic int unsigned random_below(input int unsigned limit);
+    return random_word() % limit;
+  endfunction
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 20) $display("FAIL wkl_regs HYBRID=%0d: %s (cycle %0d)", HYBRID, message, cycle);
+  endtask
+
+  task automatic expect_equal(input string what, input logic [31:0] seen,
+                              input logic [31:0] expected);
+    checks++;
+    if (seen !== expected) fail($sformatf("%s: 0x%08h, expected 0x%08h", what, seen, expected));
+  endtask
+
+  // APB master
+  // Each call starts right after a rising edge and ends right after the edge that
+  // completes the transfer, so calls in a row run back to back.
+  int last_access_cycle;
+
+  task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strobe, output logic [31:0] read_data,
+                              output logic error);
+    logic ready;
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = write;
+    apb_paddr   = addr;
+    apb_pwdata  = data;
+    apb_pstrb   = write ? strobe : 4'h0;
+    next_cycle();
+    apb_penable = 1'b1;
+    do begin
+      @(negedge clk);
+      ready = apb_pready;
+      read_data = apb_prdata;
+      error = apb_pslverr;
+      last_access_cycle = cycle;
+      next_cycle();
+    end while (!ready);
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strobe = 4'hF, input logic expect_error = 1'b0);
+    logic [31:0] read_data;
+    logic error;
+    apb_transfer(1'b1, addr, data, strobe, read_data, error);
+    checks++;
+    if (error !== expect_error) begin
+      fail($sformatf(
+           "write 0x%03h = 0x%08h strobe %b: pslverr %b, expected %b",
+           addr,
+           data,
+           strobe,
+           error,
+           expect_error
+           ));
+    end
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data,
+                          input logic expect_error = 1'b0);
+    logic error;
+    apb_transfer(1'b0, addr, 32'h0, 4'h0, data, error);
+    checks++;
+    if (error !== expect_error) begin
+      fail($sformatf("read 0x%03h: pslverr %b, expected %b", addr, error, expect_error));
+    end
+  endtask
+
+  task automatic apb_check(input logic [11:0] addr, input logic [31:0] expected);
+    logic [31:0] data;
+    apb_read(addr, data);
+    expect_equal($sformatf("read 0x%03h", addr), data, expected);
+  endtask
+
+  // Stimulus changes one time unit after a rising edge, never on it
+  task automatic next_cycle();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) next_cycle();
+  endtask
+
+  // TAP requester, holding its request until taken
+  task automatic tap_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
+                              output logic [31:0] read_data, output logic error,
+                              output int taken_cycle);
+    logic taken;
+    tap_regs_req = '{valid: 1'b1, write: write, addr: addr, wdata: data, wstrb: 4'hF};
+    do begin
+      @(negedge clk);
+      taken = regs_tap_rsp.ready;
+      read_data = regs_tap_rsp.rdata;
+      error = regs_tap_rsp.error;
+      taken_cycle = cycle;
+      next_cycle();
+    end while (!taken);
+    tap_regs_req = '0;
+  endtask
+
+  // Session stand-in
+  task automatic end_session(input result_e result, input error_t classes,
+                             input cluster_mask_t failed);
+    done_pulse  = 1'b1;
+    done_result = result;
+    done_errors = classes;
+    done_failed = failed;
+    last_result = result;
+    next_cycle();
+    done_pulse  = 1'b0;
+    done_errors = '0;
+    done_failed = '0;
+  endtask
+
+  // Configuration words: offset, reset value and implemented bits
+  typedef struct {
+    logic [11:0] offset;
+    logic [31:0] reset_value;
+    logic [31:0] bits;
+    logic        locked;
+  } config_word_t;
+
+  config_word_t config_words[$];
+  logic [31:0] config_model[logic [11:0]];
+
+  task automatic build_config_table();
+    config_words = {};
+    config_words.push_back('{12'h020, 32'h0000_0FFF, 32'h0000_FFFF, 1'b1});
+    config_words.push_back('{12'h024, 32'h0000_00FF, 32'h0000_00FF, 1'b1});
+    config_words.push_back('{12'h028, 32'h0000_0208, 32'h0000_331F, 1'b1});
+    config_words.push_back('{12'h02C, 32'h0000_0000, 32'h0000_00FF, 1'b1});
+    config_words.push_back('{12'h030, 32'h0000_FFFF, 32'h0000_FFFF, 1'b1});
+    config_words.push_back('{12'h034, 32'h0001_FFFF, 32'h0001_FFFF, 1'b1});
+    config_words.push_back('{12'h038, 32'h0001_FFFF, 32'h0001_FFFF, 1'b1});
+    config_words.push_back('{12'h03C, 32'h0000_0001, 32'h0000_0001, 1'b1});
+    config_words.push_back('{12'h040, 32'h0000_1000, 32'h000F_FFFF, 1'b1});
+    config_words.push_back('{12'h044, 32'h0000_1000, 32'h000F_FFFF, 1'b1});
+    for (int word = 0; word < 18; word++) begin
+      config_words.push_back('{12'(12'h200 + 4 * word), 32'h0, 32'hFFFF_FFFF, 1'b1});
+    end
+    config_words.push_back('{12'h300, 32'h0, 32'hFFFF_FFFF, 1'b1});
+    config_words.push_back('{12'h304, 32'h0, 32'h0FFF_FFFF, 1'b1});
+    config_words.push_back('{12'h308, 32'h0, 32'hFFFF_FFFF, 1'b1});
+    config_words.push_back('{12'h30C, 32'h0, 32'hFFFF_FFFF, 1'b1});
+    for (int window = 0; window < 16; window++) begin
+      config_words.push_back('{12'(12'h340 + 4 * window), 32'h0, 32'h00FF_FFFF, 1'b1});
+    end
+    config_words.push_back('{12'h018, 32'h0, 32'h0000_001F, 1'b0});
+    config_words.push_back('{12'h074, 32'h0, 32'h0000_007F, 1'b0});
+  endtask
+
+  task automatic reset_config_model();
+    foreach (config_words[index]) begin
+      config_model[config_words[index].offset] = config_words[index].reset_value;
+    end
+  endtask
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strobe);
+    return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+  endfunction
+
+  function automatic logic [31:0] model_write(input config_word_t word, input logic [31:0] old,
+                                              input logic [31:0] data, input logic [3:0] strobe);
+    logic [31:0] mask;
+    logic [31:0] value;
+    mask  = strobe_mask(strobe);
+    value = ((old & ~mask) | (data & mask)) & word.bits;
+    if (word.offset == OffsetClockCfg) begin
+      if (value[4:0] < 5'd1) value[4:0] = 5'd1;
+      if (value[4:0] > 5'd20) value[4:0] = 5'd20;
+    end
+    return value;
+  endfunction
+
+  // The configuration struct against the model
+  task automatic check_cfg();
+    logic [31:0] word;
+    expect_equal("cfg patterns", 32'(regs_cfg.patterns_m1), config_model[12'h020] & 32'hFFFF);
+    expect_equal("cfg shift length", 32'(regs_cfg.shift_length_m1), config_model[12'h024]);
+    word = config_model[12'h028];
+    expect_equal("cfg settle", 32'(regs_cfg.settle), 32'(word[4:0]));
+    expect_equal("cfg single pulse", 32'(regs_cfg.single_pulse), 32'(word[8]));
+    expect_equal("cfg pe force", 32'(regs_cfg.pe_force_capture), 32'(word[9]));
+    expect_equal("cfg low toggle", 32'(regs_cfg.low_toggle), 32'(word[13:12]));
+    expect_equal("cfg reseed", 32'(regs_cfg.reseed_interval), config_model[12'h02C]);
+    expect_equal("cfg compare", 32'(regs_cfg.compare_enable), config_model[12'h030]);
+    expect_equal("cfg capture", 32'(regs_cfg.capture_enable), config_model[12'h034]);
+    expect_equal("cfg macro bound", 32'(regs_cfg.macro_bound), config_model[12'h038]);
+    expect_equal("cfg golden enable", 32'(regs_cfg.golden_enable), config_model[12'h03C]);
+    expect_equal("cfg quiesce timeout", 32'(regs_cfg.quiesce_timeout), config_model[12'h040]);
+    expect_equal("cfg watchdog", 32'(regs_cfg.watchdog_limit), config_model[12'h044]);
+    for (int seed = 0; seed < 8; seed++) begin
+      expect_equal($sformatf("cfg seed %0d lo", seed), regs_cfg.seeds[seed][31:0],
+                   config_model[12'(12'h200+8*seed)]);
+      expect_equal($sformatf("cfg seed %0d hi", seed), regs_cfg.seeds[seed][63:32],
+                   config_model[12'(12'h204+8*seed)]);
+    end
+    expect_equal("cfg golden cluster", regs_cfg.golden_cluster, config_model[12'h240]);
+    expect_equal("cfg golden shared", regs_cfg.golden_shared, config_model[12'h244]);
+    expect_equal("cfg static cluster lo", regs_cfg.static_mask_cluster[31:0],
+                 config_model[12'h300]);
+    expect_equal("cfg static cluster hi", 32'(regs_cfg.static_mask_cluster[59:32]),
+                 config_model[12'h304]);
+    expect_equal("cfg static shared lo", regs_cfg.static_mask_shared[31:0], config_model[12'h308]);
+    expect_equal("cfg static shared hi", regs_cfg.static_mask_shared[63:32], config_model[12'h30C]);
+    for (int window = 0; window < 16; window++) begin
+      word = config_model[12'(12'h340+4*window)];
+      expect_equal($sformatf("cfg window %0d valid", window), 32'(regs_cfg.windows[window].valid),
+                   32'(word[0]));
+      expect_equal($sformatf("cfg window %0d class", window),
+                   32'(regs_cfg.windows[window].shared_class), 32'(word[1]));
+      expect_equal($sformatf("cfg window %0d chain", window), 32'(regs_cfg.windows[window].chain),
+                   32'(word[7:2]));
+      expect_equal($sformatf("cfg window %0d first", window), 32'(regs_cfg.windows[window].first),
+                   32'(word[15:8]));
+      expect_equal($sformatf("cfg window %0d last", window), 32'(regs_cfg.windows[window].last),
+                   32'(word[23:16]));
+    end
+  endtask
+
+  // Tests
+  task automatic test_reset_values();
+    logic [31:0] data;
+    logic [11:0] unmapped[$];
+    apb_check(12'h000, IdValue);
+    apb_check(12'h004, {16'd1024, 8'd17, 7'd0, HYBRID});
+    apb_check(OffsetStatus, 32'h0000_4000);
+    foreach (config_words[index]) begin
+      apb_check(config_words[index].offset, config_words[index].reset_value);
+    end
+    check_cfg();
+    for (int offset = 'h010; offset <= 'h01C; offset += 4) apb_check(12'(offset), 32'h0);
+    for (int offset = 'h048; offset <= 'h060; offset += 4) begin
+      if (offset != 'h04C) apb_check(12'(offset), 32'h0);
+    end
+    apb_check(OffsetParityStatus, 32'h0);
+    apb_check(OffsetCtrl, 32'h0);
+    apb_check(OffsetErrInject, 32'h0);
+    expect_equal("irq after reset", 32'(lbist_soc_irq), 32'h0);
+    expect_equal("alarm after reset", 32'(lbist_soc_alarm), 32'h0);
+    expect_equal("fence after reset", 32'(lbist_soc_fence), 32'h0);
+
+    // Unmapped offsets
+    unmapped = {
+      12'h04C,
+      12'h09C,
+      12'h0FC,
+      12'h1C4,
+      12'h1FC,
+      12'h248,
+      12'h2FC,
+      12'h310,
+      12'h33C,
+      12'h380,
+      12'hFFC
+    };
+    foreach (unmapped[index]) begin
+      apb_read(unmapped[index], data, 1'b1);
+      expect_equal($sformatf("unmapped read 0x%03h", unmapped[index]), data, 32'h0);
+      apb_write(unmapped[index], 32'hFFFF_FFFF, 4'hF, 1'b1);
+    end
+  endtask
+
+  task automatic test_read_only();
+    // Writes to read-only registers fail and change nothing
+    logic [11:0] read_only[$];
+    read_only = {
+      12'h000,
+      12'h004,
+      12'h00C,
+      12'h054,
+      12'h058,
+      12'h05C,
+      12'h060,
+      12'h064,
+      12'h068,
+      12'h06C,
+      12'h070,
+      12'h078,
+      12'h07C,
+      12'h080,
+      12'h084,
+      12'h090,
+      12'h098,
+      12'h100,
+      12'h13C,
+      12'h140,
+      12'h17C,
+      12'h180,
+      12'h1C0
+    };
+    foreach (read_only[index]) apb_write(read_only[index], 32'hFFFF_FFFF, 4'hF, 1'b1);
+    apb_check(12'h000, IdValue);
+    apb_check(OffsetCountRun, 32'h0);
+    expect_equal("no start from read-only writes", 32'(starts), 32'h0);
+  endtask
+
+  task automatic test_random_config();
+    logic [31:0] data;
+    for (int operation = 0; operation < RandomOperations; operation++) begin
+      int unsigned  pick;
+      config_word_t word;
+      pick = random_below(100);
+      word = config_words[random_below(config_words.size())];
+      if (pick < 5) begin
+        lock_override = !lock_override;
+      end else if (pick < 60) begin
+        logic [31:0] value;
+        logic [ 3:0] strobe;
+        logic        refused;
+        value = random_word();
+        if (random_below(4) == 0) value = '1;
+        if (word.offset == OffsetClockCfg && random_below(2) == 0)
+          value[4:0] = 5'(random_below(32));
+        strobe  = (random_below(2) == 0) ? 4'hF : 4'(random_below(16));
+        refused = word.locked && lock_override;
+        apb_write(word.offset, value, strobe, refused);
+        if (!refused) begin
+          config_model[word.offset] = model_write(word, config_model[word.offset], value, strobe);
+        end
+      end else begin
+        apb_read(word.offset, data);
+        expect_equal($sformatf("config 0x%03h", word.offset), data, config_model[word.offset]);
+      end
+      if (operation % 50 == 0) check_cfg();
+    end
+    lock_override = 1'b0;
+    next_cycle();
+    check_cfg();
+  endtask
+
+  task automatic test_settle();
+    int values[$] = {0, 1, 7, 20, 21, 25, 31};
+    int stored[$] = {1, 1, 7, 20, 20, 20, 20};
+    logic [31:0] data;
+    foreach (values[index]) begin
+      apb_write(OffsetClockCfg, 32'h0000_0200 | 32'(values[index]));
+      apb_read(OffsetClockCfg, data);
+      expect_equal($sformatf("SETTLE written %0d", values[index]), 32'(data[4:0]),
+                   32'(stored[index]));
+      expect_equal("SETTLE in cfg", 32'(regs_cfg.settle), 32'(stored[index]));
+    end
+    apb_write(OffsetClockCfg, 32'h0000_0208);
+    config_model[12'h028] = 32'h0000_0208;
+  endtask
+
+  task automatic test_ctrl();
+    int starts_before;
+    int aborts_before;
+    logic [31:0] data;
+
+    // Accepted start, then refused while busy
+    start_permit  = 1'b1;
+    starts_before = starts;
+    apb_write(OffsetCtrl, 32'h1);
+    expect_equal("start pulse", 32'(starts - starts_before), 32'd1);
+    next_cycle();
+    expect_equal("busy after start", 32'(busy_q), 32'd1);
+    apb_write(OffsetCtrl, 32'h1, 4'hF, 1'b1);
+    expect_equal("no start while busy", 32'(starts - starts_before), 32'd1);
+
+    // Locked registers while busy, unlocked ones still work
+    apb_write(OffsetPatterns, 32'h1234, 4'hF, 1'b1);
+    apb_check(OffsetPatterns, config_model[12'h020]);
+    apb_write(OffsetHistIndex, 32'h5);
+    apb_check(OffsetHistIndex, 32'h5);
+
+    // START with ABORT while busy: the write fails but the abort goes out
+    aborts_before = aborts;
+    apb_write(OffsetCtrl, 32'h3, 4'hF, 1'b1);
+    expect_equal("abort from START+ABORT", 32'(aborts - aborts_before), 32'd1);
+    apb_write(OffsetCtrl, 32'h2);
+    expect_equal("abort pulse", 32'(aborts - aborts_before), 32'd2);
+    end_session(RESULT_ABORTED, 4'b1000, 16'h0);
+    apb_read(OffsetStatus, data);
+    expect_equal("STATUS after abort", data, 32'h0000_4000 | (32'(RESULT_ABORTED) << 5));
+
+    // START with ABORT while idle fails and starts nothing
+    starts_before = starts;
+    apb_write(OffsetCtrl, 32'h3, 4'hF, 1'b1);
+    expect_equal("no start with ABORT", 32'(starts - starts_before), 32'd0);
+    expect_equal("still idle", 32'(busy_q), 32'd0);
+
+    // Strobe clear on byte 0 writes nothing
+    apb_write(OffsetCtrl, 32'h1, 4'hE);
+    expect_equal("no start without strobe", 32'(starts - starts_before), 32'd0);
+
+    // Refused while the start is not allowed
+    start_permit = 1'b0;
+    apb_write(OffsetCtrl, 32'h1, 4'hF, 1'b1);
+    sync_pll_lock  = 1'b0;
+    sync_abort_pin = 1'b1;
+    next_cycle();
+    apb_read(OffsetStatus, data);
+    expect_equal("STATUS pins", data & 32'h0000_4300, 32'h0000_0300);
+    sync_pll_lock  = 1'b1;
+    sync_abort_pin = 1'b0;
+    start_permit   = 1'b1;
+    next_cycle();
+    apb_write(OffsetCtrl, 32'h1);
+    expect_equal("start accepted again", 32'(starts - starts_before), 32'd1);
+    end_session(RESULT_PASS, 4'b0000, 16'h0);
+    idle(2);
+  endtask
+
+  task automatic test_parity();
+    logic [31:0] data;
+    int words[$] = {0, 5, 15, 16, 17};
+
+    for (int word = 0; word < 18; word++) begin
+      apb_write(12'(OffsetSeed0 + 4 * word), random_word());
+    end
+    apb_check(OffsetParityStatus, 32'h0);
+    foreach (words[index]) begin
+      apb_write(OffsetErrInject, 32'h8000_0000 | 32'(words[index]));
+      apb_check(OffsetParityStatus, 32'h1 << words[index]);
+      apb_read(OffsetStatus, data);
+      expect_equal("STATUS.PARITY_ERROR", data & 32'h0000_4400, 32'h0000_0400);
+      expect_equal("parity error out", 32'(regs_seq_parity_error), 32'h1);
+      apb_write(OffsetCtrl, 32'h1, 4'hF, 1'b1);
+
+      // A second flip restores the parity, and a rewrite recomputes it
+      apb_write(OffsetErrInject, 32'h8000_0000 | 32'(words[index]));
+      apb_check(OffsetParityStatus, 32'h0);
+      apb_write(OffsetErrInject, 32'h8000_0000 | 32'(words[index]));
+      apb_read(12'(OffsetSeed0 + 4 * words[index]), data);
+      apb_write(12'(OffsetSeed0 + 4 * words[index]), data ^ 32'h0001_0000, 4'h4);
+      apb_check(OffsetParityStatus, 32'h0);
+    end
+
+    // Index past 17, FLIP clear or its strobe clear do nothing
+    apb_write(OffsetErrInject, 32'h8000_0012);
+    apb_write(OffsetErrInject, 32'h8000_001F);
+    apb_write(OffsetErrInject, 32'h0000_0003);
+    apb_write(OffsetErrInject, 32'h8000_0003, 4'h7);
+    apb_check(OffsetParityStatus, 32'h0);
+
+    // Accepted during a session too
+    lock_override = 1'b1;
+    apb_write(OffsetErrInject, 32'h8000_0002);
+    apb_check(OffsetParityStatus, 32'h4);
+    apb_write(12'h208, 32'h0, 4'hF, 1'b1);
+    lock_override = 1'b0;
+    apb_write(OffsetErrInject, 32'h8000_0002);
+    apb_check(OffsetParityStatus, 32'h0);
+    for (int word = 0; word < 18; word++) begin
+      apb_read(12'(OffsetSeed0 + 4 * word), data);
+      config_model[12'(OffsetSeed0+4*word)] = data;
+    end
+    check_cfg();
+  endtask
+
+  task automatic test_status_reads();
+    int hist_reads_before;
+    fail_entry_t entry;
+    logic [31:0] data;
+    int pops_before;
+
+    status_load_pattern = 16'hBEEF;
+    status_intervals_voted = 16'h0123;
+    status_hist_count = 8'd77;
+    status_hist_unrecorded = 1'b1;
+    status_hist_no_majority = {32'hDEAD_0003, 32'hCAFE_0002, 32'h1234_0001, 32'h8000_0000};
+    status_hist_data = 64'h0BAD_F00D_600D_CAFE;
+    status_dropped = 16'hABCD;
+    status_overflow = 1'b1;
+    status_no_majority = 1'b1;
+    for (int cluster = 0; cluster < 16; cluster++) begin
+      status_first_fail[cluster] = '{
+          valid: cluster[0],
+          pattern: 16'(cluster * 1000 + 7),
+          shift: 8'(cluster * 13)
+      };
+      status_vote_fail[cluster] = '{valid: cluster[1], interval: 10'(cluster * 60 + 3)};
+    end
+    for (int partition = 0; partition < 17; partition++) begin
+      misr_signature[partition] = 32'h1000_0000 * 32'(partition % 16) + 32'(partition);
+    end
+    next_cycle();
+
+    apb_read(OffsetStatus, data);
+    expect_equal("STATUS bits 11 to 13", data & 32'h0000_3800, 32'h0000_3800);
+    apb_check(OffsetProgress, 32'h0123_BEEF);
+    apb_check(OffsetHistStatus, 32'h0000_014D);
+    apb_check(OffsetHistDataLo, 32'h600D_CAFE);
+    apb_check(OffsetHistDataHi, 32'h0BAD_F00D);
+    apb_check(OffsetHistNoMajority0, 32'h8000_0000);
+    apb_check(12'h088, 32'h1234_0001);
+    apb_check(12'h08C, 32'hCAFE_0002);
+    apb_check(12'h090, 32'hDEAD_0003);
+    for (int cluster = 0; cluster < 16; cluster++) begin
+      apb_check(12'(OffsetFirstFail0 + 4 * cluster), {
+                cluster[0], 7'd0, 16'(cluster * 1000 + 7), 8'(cluster * 13)});
+      apb_check(12'(OffsetVoteFail0 + 4 * cluster), {cluster[1], 21'd0, 10'(cluster * 60 + 3)});
+    end
+    for (int partition = 0; partition < 17; partition++) begin
+      apb_check(12'(OffsetSignature0 + 4 * partition), misr_signature[partition]);
+    end
+
+    // Fail FIFO: empty reads give 0 and pop nothing
+    pops_before = pops;
+    apb_check(OffsetFailStatus, 32'hABCD_0000);
+    apb_check(OffsetFailEntryLo, 32'h0);
+    apb_check(OffsetFailEntryHi, 32'h0);
+    expect_equal("no pop when empty", 32'(pops - pops_before), 32'd0);
+
+    for (int index = 0; index < 3; index++) begin
+      entry = '{
+          no_majority: index[0],
+          cluster: 4'(index * 5 + 1),
+          mismatch: 16'(index * 4099 + 1),
+          shift: 8'(index * 77 + 2),
+          pattern: 16'(index * 9001 + 3)
+      };
+      fifo_model.push_back(entry);
+    end
+    for (int index = 0; index < 3; index++) begin
+      apb_check(OffsetFailStatus, 32'hABCD_0000 | 32'(3 - index));
+      apb_check(OffsetFailEntryLo, {
+                1'b1, 2'd0, index[0], 4'(index * 5 + 1), 8'(index * 77 + 2), 16'(index * 4099 + 1)
+                });
+      expect_equal("LO read does not pop", 32'(pops - pops_before), 32'(index));
+      apb_check(OffsetFailEntryHi, {1'b1, 15'd0, 16'(index * 9001 + 3)});
+      expect_equal("HI read pops", 32'(pops - pops_before), 32'(index + 1));
+    end
+    apb_check(OffsetFailEntryHi, 32'h0);
+    expect_equal("pops", 32'(pops - pops_before), 32'd3);
+
+    // History index write pulses the read with the written index
+    hist_reads_before = hist_reads;
+    apb_write(OffsetHistIndex, 32'h0000_0055);
+    expect_equal("hist read index", 32'(last_hist_index), 32'h55);
+    apb_write(OffsetHistIndex, 32'h0000_FF22, 4'h2);
+    expect_equal("hist index kept without strobe", 32'(last_hist_index), 32'h55);
+    apb_check(OffsetHistIndex, 32'h55);
+    apb_write(OffsetHistIndex, 32'h0000_00FF);
+    apb_check(OffsetHistIndex, 32'h7F);
+    expect_equal("hist reads", 32'(hist_reads - hist_reads_before), 32'd3);
+    config_model[12'h074] = 32'h7F;
+
+    status_overflow = 1'b0;
+    status_no_majority = 1'b0;
+    status_hist_unrecorded = 1'b0;
+  endtask
+
+  task automatic test_reporting();
+    logic [31:0] data;
+
+    apb_write(OffsetError, 32'hF);
+    apb_write(OffsetIrqStatus, 32'h1);
+    apb_write(OffsetFence, 32'hFFFF);
+    apb_write(OffsetCounterClear, 32'hF);
+
+    // Sticky errors, done flag and fence
+    apb_write(OffsetIrqEnable, 32'h0000_0011);
+    config_model[12'h018] = 32'h11;
+    start_permit = 1'b1;
+    apb_write(OffsetCtrl, 32'h1);
+    idle(1);
+    end_session(RESULT_FAIL, 4'b0001, 16'h0104);
+    idle(1);
+    apb_check(OffsetError, 32'h1);
+    apb_check(OffsetIrqStatus, 32'h1);
+    apb_check(OffsetFence, 32'h0104);
+    expect_equal("alarm", 32'(lbist_soc_alarm), 32'h1);
+    expect_equal("fence out", 32'(lbist_soc_fence), 32'h0104);
+    expect_equal("irq", 32'(lbist_soc_irq), 32'h1);
+
+    apb_write(OffsetCtrl, 32'h1);
+    idle(1);
+    end_session(RESULT_ABORTED, 4'b1110, 16'h8000);
+    idle(1);
+    apb_check(OffsetError, 32'hF);
+    apb_check(OffsetFence, 32'h8104);
+    apb_check(OffsetCountRun, 32'd2);
+    apb_check(OffsetCountFail, 32'd1);
+    apb_check(OffsetCountAbort, 32'd1);
+
+    // W1C with strobes: the byte without a strobe counts as 0
+    apb_write(OffsetFence, 32'h8100, 4'h1);
+    apb_check(OffsetFence, 32'h8104);
+    apb_write(OffsetFence, 32'h8004, 4'h2);
+    apb_check(OffsetFence, 32'h0104);
+    apb_write(OffsetError, 32'h0000_0003);
+    apb_check(OffsetError, 32'hC);
+    apb_write(OffsetIrqStatus, 32'h1);
+    apb_check(OffsetIrqStatus, 32'h0);
+    idle(1);
+    expect_equal("irq after clears", 32'(lbist_soc_irq), 32'h0);
+    apb_write(OffsetIrqEnable, 32'h0000_0008);
+    config_model[12'h018] = 32'h08;
+    idle(1);
+    expect_equal("irq from ABORT class", 32'(lbist_soc_irq), 32'h1);
+    apb_write(OffsetError, 32'hF);
+    apb_write(OffsetFence, 32'hFFFF);
+    idle(1);
+    expect_equal("irq cleared", 32'(lbist_soc_irq), 32'h0);
+    expect_equal("alarm cleared", 32'(lbist_soc_alarm), 32'h0);
+
+    // A set and a clear in the same cycle: the set wins
+    apb_write(OffsetCtrl, 32'h1);
+    idle(1);
+    apb_psel = 1'b1;
+    apb_pwrite = 1'b1;
+    apb_paddr = OffsetError;
+    apb_pwdata = 32'h1;
+    apb_pstrb = 4'hF;
+    apb_penable = 1'b0;
+    next_cycle();
+    apb_penable = 1'b1;
+    end_session(RESULT_FAIL, 4'b0001, 16'h0002);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_check(OffsetError, 32'h1);
+
+    // Counter clear wins over an increment in the same cycle
+    apb_write(OffsetCtrl, 32'h1);
+    idle(1);
+    apb_psel = 1'b1;
+    apb_pwrite = 1'b1;
+    apb_paddr = OffsetCounterClear;
+    apb_pwdata = 32'h2;
+    apb_pstrb = 4'hF;
+    apb_penable = 1'b0;
+    next_cycle();
+    apb_penable = 1'b1;
+    end_session(RESULT_FAIL, 4'b0001, 16'h0000);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_check(OffsetCountFail, 32'd0);
+    apb_check(OffsetCountRun, 32'd4);
+    apb_write(OffsetCounterClear, 32'hF);
+    apb_check(OffsetCountRun, 32'd0);
+    apb_check(OffsetCountAbort, 32'd0);
+    apb_write(OffsetError, 32'hF);
+    apb_write(OffsetIrqStatus, 32'h1);
+    apb_read(OffsetFence, data);
+    apb_write(OffsetFence, data);
+  endtask
+
+  task automatic test_scheduler();
+    int skip_start_cycle;
+    int starts_before;
+    int sched_starts_before;
+    int periods[$] = {1, 2, 3, 7, 100};
+    logic [31:0] data;
+
+    // Attempt timing, with starts that never leave idle
+    sessions_stay_idle = 1'b1;
+    start_permit = 1'b1;
+    foreach (periods[index]) begin
+      int write_cycle;
+      sched_cycles.delete();
+      apb_write(OffsetSchedPeriod, 32'(periods[index]));
+      write_cycle = last_access_cycle;
+      idle(4 * periods[index] + 3);
+      apb_write(OffsetSchedPeriod, 32'h0);
+      checks++;
+      if (sched_cycles.size() < 4) begin
+        fail($sformatf("period %0d: %0d attempts", periods[index], sched_cycles.size()));
+      end else begin
+        expect_equal($sformatf("period %0d first attempt", periods[index]),
+                     32'(sched_cycles[0] - write_cycle), 32'(periods[index]));
+        for (int attempt = 1; attempt < sched_cycles.size(); attempt++) begin
+          expect_equal($sformatf("period %0d spacing", periods[index]),
+                       32'(sched_cycles[attempt] - sched_cycles[attempt-1]), 32'(periods[index]));
+        end
+      end
+    end
+    sched_cycles.delete();
+    idle(20);
+    expect_equal("no attempt after period 0", 32'(sched_cycles.size()), 32'd0);
+
+    // A rewrite restarts the count
+    apb_write(OffsetSchedPeriod, 32'd10);
+    idle(5);
+    apb_write(OffsetSchedPeriod, 32'd10);
+    begin
+      int write_cycle;
+      write_cycle = last_access_cycle;
+      idle(12);
+      expect_equal("restart attempts", 32'(sched_cycles.size()), 32'd1);
+      if (sched_cycles.size() != 0) begin
+        expect_equal("restart first attempt", 32'(sched_cycles[0] - write_cycle), 32'd10);
+      end
+    end
+    apb_write(OffsetSchedPeriod, 32'h0);
+    apb_check(OffsetCountSkip, 32'd0);
+    sessions_stay_idle = 1'b0;
+
+    // Skips while a start is not allowed
+    start_permit = 1'b0;
+    apb_write(OffsetSchedPeriod, 32'd5);
+    skip_start_cycle = last_access_cycle;
+    idle(51);
+    apb_write(OffsetSchedPeriod, 32'd0, 4'h1);
+    apb_read(OffsetCountSkip, data);
+    expect_equal("skips at period 5", data, 32'((last_access_cycle - 2 - skip_start_cycle) / 5));
+    apb_write(OffsetCounterClear, 32'h8);
+
+    // A scheduler start locks a write in the same cycle, then the session locks
+    start_permit = 1'b1;
+    apb_write(OffsetSchedPeriod, 32'd4);
+    apb_read(OffsetPatterns, data);
+    apb_write(OffsetPatterns, 32'h0000_0777, 4'hF, 1'b1);
+    expect_equal("scheduler start", 32'(busy_q), 32'd1);
+    apb_write(OffsetSchedPeriod, 32'd0);
+    end_session(RESULT_PASS, 4'b0000, 16'h0);
+    apb_check(OffsetPatterns, config_model[12'h020]);
+
+    // An APB start and a scheduler attempt meet: one start and a skip, then one more
+    // skip at the next attempt, which meets the write that stops the scheduler
+    starts_before = starts;
+    sched_starts_before = sched_starts;
+    apb_write(OffsetSchedPeriod, 32'd2);
+    apb_write(OffsetCtrl, 32'h1);
+    apb_write(OffsetSchedPeriod, 32'd0);
+    apb_check(OffsetCountSkip, 32'd2);
+    expect_equal("APB start beside the attempt", 32'(starts - starts_before), 32'd1);
+    expect_equal("no scheduler start", 32'(sched_starts - sched_starts_before), 32'd0);
+    end_session(RESULT_PASS, 4'b0000, 16'h0);
+    apb_write(OffsetCounterClear, 32'hF);
+    apb_write(OffsetIrqStatus, 32'h1);
+  endtask
+
+  task automatic test_tap();
+    logic [31:0] data;
+    logic error;
+    int taken_cycle;
+    int apb_cycle;
+
+    // A TAP request that meets an APB access waits one cycle
+    fork
+      begin
+        apb_read(12'h000, data);
+        apb_cycle = last_access_cycle;
+      end
+      begin
+        logic [31:0] tap_data;
+        next_cycle();
+        tap_transfer(1'b0, OffsetPatterns, 32'h0, tap_data, error, taken_cycle);
+        expect_equal("TAP read", tap_data, config_model[12'h020]);
+      end
+    join
+    expect_equal("APB read beside TAP", data, IdValue);
+    expect_equal("TAP served after APB", 32'(taken_cycle - apb_cycle), 32'd1);
+
+    // TAP writes follow the same rules
+    tap_transfer(1'b1, OffsetPatterns, 32'h0000_0042, data, error, taken_cycle);
+    expect_equal("TAP write error", 32'(error), 32'd0);
+    config_model[12'h020] = 32'h42;
+    apb_check(OffsetPatterns, 32'h42);
+    tap_transfer(1'b1, 12'h04C, 32'h1, data, error, taken_cycle);
+    expect_equal("TAP unmapped error", 32'(error), 32'd1);
+    lock_override = 1'b1;
+    tap_transfer(1'b1, OffsetPatterns, 32'h0000_0043, data, error, taken_cycle);
+    expect_equal("TAP locked error", 32'(error), 32'd1);
+    lock_override = 1'b0;
+    apb_check(OffsetPatterns, 32'h42);
+  endtask
+
+  task automatic test_reset();
+    logic [31:0] data;
+    logic error;
+    int release_cycles;
+    int setup_cycle;
+
+    // Reset in the middle of a transfer: PREADY stays low through reset and release
+    apb_write(OffsetPatterns, 32'h0000_0555);
+    apb_write(OffsetIrqEnable, 32'h1F);
+    apb_psel = 1'b1;
+    apb_pwrite = 1'b1;
+    apb_paddr = OffsetReseedCfg;
+    apb_pwdata = 32'h0000_0033;
+    apb_pstrb = 4'hF;
+    apb_penable = 1'b0;
+    #(HalfPeriod / 2);
+    rst_core_n = 1'b0;
+    next_cycle();
+    apb_penable = 1'b1;
+    repeat (3) begin
+      @(negedge clk);
+      expect_equal("pready in reset", 32'(apb_pready), 32'd0);
+    end
+    rst_core_n = 1'b1;
+    reset_config_model();
+    fifo_model.delete();
+
+    // The waiting access completes once PREADY rises, with its own address. PREADY
+    // stays low for the two cycles of synchronized release.
+    release_cycles = 0;
+    do begin
+      @(negedge clk);
+      error = apb_pslverr;
+      if (apb_pready) break;
+      release_cycles++;
+    end while (release_cycles < 10);
+    expect_equal("release cycles with pready low", 32'(release_cycles), 32'd2);
+    expect_equal("first write after reset error", 32'(error), 32'd0);
+    next_cycle();
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    config_model[12'h02C] = 32'h33;
+    apb_check(OffsetPatterns, 32'h0000_0FFF);
+    apb_check(OffsetIrqEnable, 32'h0);
+    apb_check(OffsetReseedCfg, 32'h33);
+    check_cfg();
+
+    // A setup phase in the first cycle after reset ends
+    rst_core_n = 1'b0;
+    idle(2);
+    @(negedge clk);
+    rst_core_n = 1'b1;
+    next_cycle();
+    next_cycle();
+    setup_cycle = cycle;
+    apb_transfer(1'b0, 12'h000, 32'h0, 4'h0, data, error);
+    expect_equal("read in the first cycle after reset", data, IdValue);
+    expect_equal("two-cycle access after reset", 32'(last_access_cycle - setup_cycle), 32'd1);
+    config_model[12'h02C] = 32'h0;
+    apb_check(OffsetReseedCfg, 32'h0);
+  endtask
+
+  // Cycle watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("FAIL wkl_regs HYBRID=%0d: watchdog after %0d cycles", HYBRID, WatchdogCycles);
+    $fatal(1);
+  end
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    random_state = SEED;
+    pops = 0;
+    starts = 0;
+    aborts = 0;
+    sched_starts = 0;
+    hist_reads = 0;
+    last_hist_index = '0;
+    start_permit = 1'b1;
+    lock_override = 1'b0;
+    sessions_stay_idle = 1'b0;
+    done_pulse = 1'b0;
+    done_result = RESULT_NONE;
+    done_errors = '0;
+    done_failed = '0;
+    last_result = RESULT_NONE;
+    status_load_pattern = '0;
+    status_intervals_voted = '0;
+    status_hist_count = '0;
+    status_hist_unrecorded = 1'b0;
+    status_hist_no_majority = '0;
+    status_hist_data = '0;
+    status_dropped = '0;
+    status_overflow = 1'b0;
+    status_no_majority = 1'b0;
+    status_first_fail = '0;
+    status_vote_fail = '0;
+    misr_signature = '0;
+    sync_abort_pin = 1'b0;
+    sync_pll_lock = 1'b1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = '0;
+    apb_pwdata = '0;
+    apb_pstrb = '0;
+    tap_regs_req = '0;
+    build_config_table();
+    reset_config_model();
+
+    rst_core_n = 1'b1;
+    #1 rst_core_n = 1'b0;
+    idle(3);
+    @(negedge clk);
+    rst_core_n = 1'b1;
+    idle(3);
+
+    test_reset_values();
+    test_read_only();
+    test_settle();
+    test_random_config();
+    test_ctrl();
+    test_parity();
+    test_status_reads();
+    test_reporting();
+    test_scheduler();
+    if (HYBRID) test_tap();
+    test_reset();
+
+    if (errors == 0) begin
+      $display("PASS wkl_regs HYBRID=%0d: %0d checks", HYBRID, checks);
+    end else begin
+      $display("FAIL wkl_regs HYBRID=%0d: %0d of %0d checks failed", HYBRID, errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,118 @@
+// Bound checker for wkl_regs
+module wkl_regs_checker
+  import wkl_pkg::*;
+#(
+    parameter bit HYBRID = 1'b0
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            apb_request_valid,
+    input logic                            apb_granted,
+    input reg_req_t                        tap_regs_req,
+    input logic                            tap_granted,
+    input logic                            report_regs_sched_start,
+    input logic                            session_busy,
+    input logic                            start_allowed,
+    input logic     [FAIL_COUNT_WIDTH-1:0] fifo_count,
+    input cfg_t                            regs_cfg,
+    input logic                            regs_seq_start,
+    input logic                            regs_seq_abort,
+    input logic                            regs_cmp_fifo_pop,
+    input logic                            access_valid,
+    input logic                            access_write,
+    input logic                            access_error,
+    input logic                            report_write_any
+);
+
+  logic config_lock;
+
+  assign config_lock = session_busy || report_regs_sched_start;
+
+  // Register bus grants
+  one_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !(apb_granted && tap_granted));
+
+  apb_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_granted == apb_request_valid);
+
+  tap_grant_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tap_granted |-> tap_regs_req.valid && !apb_request_valid);
+
+  if (HYBRID) begin : g_tap
+    // The requester holds its request until taken, and an APB access can hold it back for
+    // one cycle only, since APB needs a setup cycle between accesses.
+    tap_request_held_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tap_regs_req.valid && !tap_granted |=> tap_regs_req.valid && $stable(
+        tap_regs_req
+    ));
+
+    tap_request_taken_a :
+    assert property (@(posedge clk) disable iff (!rst_n) tap_regs_req.valid |-> ##[0:1] tap_granted);
+  end else begin : g_no_tap
+    tap_idle_a :
+    assert property (@(posedge clk) disable iff (!rst_n) tap_regs_req == '0 && !tap_granted);
+  end
+
+  // Locking and failed writes
+  config_locked_a :
+  assert property (@(posedge clk) disable iff (!rst_n) config_lock |=> $stable(regs_cfg));
+
+  failed_write_no_change_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_valid && access_write && access_error |=> $stable(
+      regs_cfg
+  ));
+
+  failed_write_not_forwarded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_valid && access_write && access_error |-> !report_write_any);
+
+  settle_in_range_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_cfg.settle >= SETTLE_WIDTH'(SETTLE_MIN) && regs_cfg.settle <= SETTLE_WIDTH'(SETTLE_MAX));
+
+  // Session control
+  start_accepted_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_seq_start |-> start_allowed && !regs_seq_abort && !access_error);
+
+  control_from_access_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_seq_start || regs_seq_abort |-> access_valid && access_write);
+
+  // Fail FIFO
+  pop_with_entries_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_cmp_fifo_pop |-> fifo_count != '0 && access_valid && !access_write);
+
+endmodule
+
+bind wkl_regs wkl_regs_checker #(
+    .HYBRID(HYBRID)
+) regs_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .apb_request_valid(apb_regs_req.valid),
+    .apb_granted(regs_apb_rsp.ready),
+    .tap_regs_req(tap_regs_req),
+    .tap_granted(regs_tap_rsp.ready),
+    .report_regs_sched_start(report_regs_sched_start),
+    .session_busy(seq_regs_status.busy),
+    .start_allowed(seq_regs_status.start_allowed),
+    .fifo_count(cmp_regs_status.count),
+    .regs_cfg(regs_cfg),
+    .regs_seq_start(regs_seq_start),
+    .regs_seq_abort(regs_seq_abort),
+    .regs_cmp_fifo_pop(regs_cmp_fifo_pop),
+    .access_valid(access_valid),
+    .access_write(access_write),
+    .access_error(access_error),
+    .report_write_any       (regs_report_write.irq_enable_write ||
+                             regs_report_write.sched_period_write ||
+                             regs_report_write.done_clear ||
+                             (regs_report_write.error_clear != '0) ||
+                             (regs_report_write.fence_clear != '0) ||
+                             (regs_report_write.counter_clear != '0))
+);
