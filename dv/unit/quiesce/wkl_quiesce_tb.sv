@@ -59,6 +59,7 @@ module wkl_quiesce_tb
 
   int errors;
   int edge_now;
+  int stale_acks;
 
   task automatic fail(input string message);
     errors++;
@@ -83,6 +84,7 @@ module wkl_quiesce_tb
   // The acknowledge rises only while the request is high and falls within 16 cycles
   // after the request falls. Its outputs change every cycle.
   int ack_delay;
+  int stale_ack_cycles;
 
   initial begin
     acc_lbist_quiesce_ack = 1'b0;
@@ -95,6 +97,10 @@ module wkl_quiesce_tb
       if (!rst_n) begin
         acc_lbist_quiesce_ack = 1'b0;
         ack_delay = 0;
+      end else if (stale_ack_cycles > 0) begin
+        // An acknowledge left high from an earlier request, outside the integration rules
+        stale_ack_cycles--;
+        acc_lbist_quiesce_ack = (stale_ack_cycles > 0) || lbist_acc_quiesce_req;
       end else if (lbist_acc_quiesce_req != acc_lbist_quiesce_ack) begin
         if (ack_delay == 0) begin
           ack_delay = lbist_acc_quiesce_req ? $urandom_range(1, 12) : $urandom_range(1, 16);
@@ -155,6 +161,12 @@ module wkl_quiesce_tb
     aborted = 1'b0;
 
     // QUIESCE
+    if ($urandom_range(0, 9) == 0) begin
+      stale_ack_cycles = $urandom_range(3, 12);
+      stale_acks++;
+      next_cycle();
+      if (!acc_lbist_quiesce_ack) fail("stale acknowledge not driven");
+    end
     seq_phase = PHASE_QUIESCE;
     cycles = 0;
     while (1) begin
@@ -257,6 +269,8 @@ module wkl_quiesce_tb
   initial begin
     void'($urandom(SEED));
     errors = 0;
+    stale_acks = 0;
+    stale_ack_cycles = 0;
     checks_on = 1'b0;
     seq_phase = PHASE_IDLE;
     occ_functional = 1'b1;
@@ -299,7 +313,8 @@ module wkl_quiesce_tb
     disable fork;
 
     if (errors == 0) begin
-      $display("PASS wkl_quiesce: %0d sessions", SESSIONS);
+      $display("PASS wkl_quiesce: %0d sessions, %0d with a stale acknowledge", SESSIONS,
+               stale_acks);
       $finish;
     end else begin
       $display("FAIL wkl_quiesce: %0d errors", errors);
