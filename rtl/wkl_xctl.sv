@@ -1,9 +1,9 @@
 // Per-shift-cycle mask vectors for the cluster class and the shared partition
 //
-// The response tag is registered first, and in the next cycle its shift cycle is
-// compared with every window entry. A chain is masked when its static mask bit is set or
-// a valid window of its class names it and covers the shift cycle. The masks are ready
-// two cycles after the tag and hold until the next tag replaces them.
+// The tag's shift cycle is compared with every window entry in the tag cycle, and in the
+// next cycle the registered hits are decoded onto the chains. A chain is masked when its
+// static mask bit is set or a valid window of its class names it and covers the shift
+// cycle. The masks are ready two cycles after the tag and hold until the next tag.
 
 module wkl_xctl
   import wkl_pkg::*;
@@ -20,14 +20,22 @@ module wkl_xctl
 );
 
   logic tag_valid_q;
-  shift_t tag_shift_q;
   logic [NUM_WINDOWS-1:0] window_hit;
+  logic [NUM_WINDOWS-1:0] window_hit_q;
   cluster_chains_t cluster_mask;
   shared_chains_t shared_mask;
   cluster_chains_t cluster_mask_q;
   shared_chains_t shared_mask_q;
 
-  // Tag stage
+  // Window compares in the tag cycle
+  always_comb begin
+    for (int window = 0; window < NUM_WINDOWS; window++) begin
+      window_hit[window] = regs_cfg.windows[window].valid &&
+          (regs_cfg.windows[window].first <= seq_resp_tag.shift) &&
+          (seq_resp_tag.shift <= regs_cfg.windows[window].last);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_valid_q <= 1'b0;
@@ -38,18 +46,9 @@ module wkl_xctl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_shift_q <= '0;
+      window_hit_q <= '0;
     end else if (seq_resp_tag.valid) begin
-      tag_shift_q <= seq_resp_tag.shift;
-    end
-  end
-
-  // Window compares
-  always_comb begin
-    for (int window = 0; window < NUM_WINDOWS; window++) begin
-      window_hit[window] = regs_cfg.windows[window].valid &&
-          (regs_cfg.windows[window].first <= tag_shift_q) &&
-          (tag_shift_q <= regs_cfg.windows[window].last);
+      window_hit_q <= window_hit;
     end
   end
 
@@ -60,13 +59,13 @@ module wkl_xctl
     shared_mask  = regs_cfg.static_mask_shared;
     for (int window = 0; window < NUM_WINDOWS; window++) begin
       for (int chain = 0; chain < CLUSTER_CHAINS; chain++) begin
-        if (window_hit[window] && !regs_cfg.windows[window].shared_class &&
+        if (window_hit_q[window] && !regs_cfg.windows[window].shared_class &&
             (regs_cfg.windows[window].chain == 6'(chain))) begin
           cluster_mask[chain] = 1'b1;
         end
       end
       for (int chain = 0; chain < SHARED_CHAINS; chain++) begin
-        if (window_hit[window] && regs_cfg.windows[window].shared_class &&
+        if (window_hit_q[window] && regs_cfg.windows[window].shared_class &&
             (regs_cfg.windows[window].chain == 6'(chain))) begin
           shared_mask[chain] = 1'b1;
         end
