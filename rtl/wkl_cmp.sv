@@ -62,24 +62,22 @@ module wkl_cmp
 
   // Stage 1: per-position counts
   logic [COMPACT_WIDTH-1:0][NUM_CLUSTERS-1:0] position_bits;
-  logic [CountWidth-1:0] position_count[COMPACT_WIDTH];
+  logic [COMPACT_WIDTH-1:0][CountWidth-1:0] position_count;
 
   logic valid_s1;
   compact_t [NUM_CLUSTERS-1:0] word_s1;
   cluster_mask_t enable_s1;
   logic [CountWidth-1:0] enabled_count_s1;
-  logic [CountWidth-1:0] count_s1[COMPACT_WIDTH];
+  logic [COMPACT_WIDTH-1:0][CountWidth-1:0] count_s1;
   pattern_t pattern_s1;
   shift_t shift_s1;
 
-  always_comb begin
-    for (int position = 0; position < COMPACT_WIDTH; position++) begin
-      for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-        position_bits[position][cluster] = compactor_word[cluster][position] &&
-            compare_enable[cluster];
-      end
-      position_count[position] = popcount16(position_bits[position]);
+  for (genvar position = 0; position < COMPACT_WIDTH; position++) begin : g_position_count
+    for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_cluster
+      assign position_bits[position][cluster] = compactor_word[cluster][position] &&
+          compare_enable[cluster];
     end
+    assign position_count[position] = popcount16(position_bits[position]);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -114,26 +112,23 @@ module wkl_cmp
   assign enabled_twice = {1'b0, enabled_count_s1};
   assign too_few = (enabled_count_s1 < MinimumClusters);
 
-  always_comb begin
-    for (int position = 0; position < COMPACT_WIDTH; position++) begin
-      majority_word[position] = ({count_s1[position], 1'b0} > enabled_twice);
-      tie_word[position] = ({count_s1[position], 1'b0} == enabled_twice);
-    end
+  for (genvar position = 0; position < COMPACT_WIDTH; position++) begin : g_majority
+    assign majority_word[position] = ({count_s1[position], 1'b0} > enabled_twice);
+    assign tie_word[position] = ({count_s1[position], 1'b0} == enabled_twice);
   end
 
   assign no_majority = too_few || (tie_word != '0);
 
-  always_comb begin
-    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      mismatch[cluster] = enable_s1[cluster] ? (word_s1[cluster] ^ majority_word) : '0;
-      failing[cluster]  = (mismatch[cluster] != '0);
-    end
+  for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_mismatch
+    assign mismatch[cluster] = enable_s1[cluster] ? (word_s1[cluster] ^ majority_word) : '0;
+    assign failing[cluster]  = (mismatch[cluster] != '0);
   end
 
   logic fresh_s2;
   logic no_majority_s2;
   cluster_mask_t pending_s2;
   logic [SlotWidth-1:0] slot_s2;
+  compact_t [NUM_CLUSTERS-1:0] mismatch_load;
   compact_t [NUM_CLUSTERS-1:0] mismatch_s2;
   pattern_t pattern_s2;
   shift_t shift_s2;
@@ -159,31 +154,34 @@ module wkl_cmp
   end
 
   // A word without a majority leaves one entry for cluster 0 that carries the ties
+  cluster_mask_t pending_next;
+
+  assign pending_next = (seq_session_clear || (push_valid && push_last_slot && !valid_s1)) ? '0 :
+      valid_s1 ? (no_majority ? cluster_mask_t'(1) : failing) : push_remaining;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_s2 <= '0;
       slot_s2 <= '0;
-    end else if (seq_session_clear) begin
-      pending_s2 <= '0;
-      slot_s2 <= '0;
-    end else if (valid_s1) begin
-      pending_s2 <= no_majority ? cluster_mask_t'(1) : failing;
-      slot_s2 <= '0;
-    end else if (push_valid) begin
-      pending_s2 <= push_last_slot ? '0 : push_remaining;
-      slot_s2 <= slot_s2 + 1'b1;
+    end else if (seq_session_clear || valid_s1 || push_valid) begin
+      pending_s2 <= pending_next;
+      slot_s2 <= (seq_session_clear || valid_s1) ? '0 : slot_s2 + 1'b1;
+    end
+  end
+
+  always_comb begin
+    mismatch_load = mismatch;
+    if (no_majority) begin
+      mismatch_load[0] = too_few ? '1 : tie_word;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       no_majority_s2 <= no_majority;
-      mismatch_s2 <= mismatch;
-      if (no_majority) begin
-        mismatch_s2[0] <= too_few ? '1 : tie_word;
-      end
+      mismatch_s2 <= mismatch_load;
       pattern_s2 <= pattern_s1;
-      shift_s2   <= shift_s1;
+      shift_s2 <= shift_s1;
     end
   end
 
@@ -239,10 +237,8 @@ module wkl_cmp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_increment_q <= '0;
-    end else if (seq_session_clear) begin
-      drop_increment_q <= '0;
     end else begin
-      drop_increment_q <= slot_drops + IncrementWidth'(full_drop);
+      drop_increment_q <= seq_session_clear ? '0 : slot_drops + IncrementWidth'(full_drop);
     end
   end
 
@@ -252,40 +248,48 @@ module wkl_cmp
     if (!rst_n) begin
       dropped_q  <= '0;
       overflow_q <= 1'b0;
-    end else if (seq_session_clear) begin
-      dropped_q  <= '0;
-      overflow_q <= 1'b0;
-    end else if (drop_increment_q != '0) begin
-      dropped_q  <= dropped_sum[DROP_COUNT_WIDTH] ? '1 : dropped_sum[DROP_COUNT_WIDTH-1:0];
-      overflow_q <= 1'b1;
+    end else if (seq_session_clear || (drop_increment_q != '0)) begin
+      dropped_q <= seq_session_clear ? '0 :
+          dropped_sum[DROP_COUNT_WIDTH] ? '1 : dropped_sum[DROP_COUNT_WIDTH-1:0];
+      overflow_q <= !seq_session_clear;
     end
   end
 
   // First fails
   // In the first push cycle the pending mask still holds every failing cluster.
   first_fail_t [NUM_CLUSTERS-1:0] first_fail_q;
+  first_fail_t first_fail_new;
   logic record_first_fail;
 
   assign record_first_fail = fresh_s2 && !no_majority_s2;
 
+  always_comb begin
+    first_fail_new         = '0;
+    first_fail_new.valid   = 1'b1;
+    first_fail_new.pattern = pattern_s2;
+    first_fail_new.shift   = shift_s2;
+  end
+
   for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_first_fail
+    first_fail_t record_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        first_fail_q[cluster] <= '0;
-      end else if (seq_session_clear) begin
-        first_fail_q[cluster] <= '0;
-      end else if (record_first_fail && pending_s2[cluster] && !first_fail_q[cluster].valid) begin
-        first_fail_q[cluster].valid   <= 1'b1;
-        first_fail_q[cluster].pattern <= pattern_s2;
-        first_fail_q[cluster].shift   <= shift_s2;
+        record_q <= '0;
+      end else if (seq_session_clear ||
+                   (record_first_fail && pending_s2[cluster] && !record_q.valid)) begin
+        record_q <= seq_session_clear ? '0 : first_fail_new;
       end
     end
+
+    assign first_fail_q[cluster] = record_q;
   end
 
   // Interval vote
   cluster_mask_t vote_cmp_differ;
   logic vote_cmp_busy;
   vote_fail_t [NUM_CLUSTERS-1:0] vote_fail_q;
+  vote_fail_t vote_fail_new;
   logic record_vote_fail;
 
   wkl_cmp_vote u_vote (
@@ -301,31 +305,39 @@ module wkl_cmp
 
   assign record_vote_fail = cmp_seq_vote.valid && !cmp_seq_vote.no_majority;
 
+  always_comb begin
+    vote_fail_new          = '0;
+    vote_fail_new.valid    = 1'b1;
+    vote_fail_new.interval = cmp_seq_vote.interval;
+  end
+
   for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_vote_fail
+    vote_fail_t record_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        vote_fail_q[cluster] <= '0;
-      end else if (seq_session_clear) begin
-        vote_fail_q[cluster] <= '0;
-      end else if (record_vote_fail && vote_cmp_differ[cluster] && !vote_fail_q[cluster].valid)
-      begin
-        vote_fail_q[cluster].valid    <= 1'b1;
-        vote_fail_q[cluster].interval <= cmp_seq_vote.interval;
+        record_q <= '0;
+      end else if (seq_session_clear ||
+                   (record_vote_fail && vote_cmp_differ[cluster] && !record_q.valid)) begin
+        record_q <= seq_session_clear ? '0 : vote_fail_new;
       end
     end
+
+    assign vote_fail_q[cluster] = record_q;
   end
 
   // No-majority flag, from a compared word or an interval
   logic no_majority_q;
+  logic no_majority_seen;
+
+  assign no_majority_seen = (fresh_s2 && no_majority_s2) ||
+      (cmp_seq_vote.valid && cmp_seq_vote.no_majority);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       no_majority_q <= 1'b0;
-    end else if (seq_session_clear) begin
-      no_majority_q <= 1'b0;
-    end else if ((fresh_s2 && no_majority_s2) || (cmp_seq_vote.valid && cmp_seq_vote.no_majority))
-    begin
-      no_majority_q <= 1'b1;
+    end else if (seq_session_clear || no_majority_seen) begin
+      no_majority_q <= !seq_session_clear;
     end
   end
 

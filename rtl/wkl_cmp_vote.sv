@@ -49,8 +49,10 @@ module wkl_cmp_vote
   endfunction
 
   vote_state_e state_q;
+  vote_state_e state_next;
   logic [CLUSTER_WIDTH-1:0] index_q;
   logic start;
+  logic stepping;
   logic last_index;
 
   signature_t [NUM_CLUSTERS-1:0] signature_q;
@@ -69,32 +71,29 @@ module wkl_cmp_vote
   logic majority;
 
   assign start = seq_cmp_snapshot.valid && (state_q == VOTE_IDLE) && !seq_session_clear;
+  assign stepping = (state_q == VOTE_ELECT) || (state_q == VOTE_COUNT);
   assign last_index = (index_q == LastCluster);
 
   // Control
+  // Ternaries rather than a case statement, so that elaboration infers no don't-care
+  assign state_next = vote_state_e'(start ? VOTE_ELECT :
+      ((state_q == VOTE_ELECT) && last_index) ? VOTE_COUNT :
+      ((state_q == VOTE_COUNT) && last_index) ? VOTE_DECIDE :
+      (state_q == VOTE_DECIDE) ? VOTE_IDLE : state_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= VOTE_IDLE;
-    end else if (seq_session_clear) begin
-      state_q <= VOTE_IDLE;
     end else begin
-      unique case (state_q)
-        VOTE_IDLE:   if (start) state_q <= VOTE_ELECT;
-        VOTE_ELECT:  if (last_index) state_q <= VOTE_COUNT;
-        VOTE_COUNT:  if (last_index) state_q <= VOTE_DECIDE;
-        VOTE_DECIDE: state_q <= VOTE_IDLE;
-        default:     state_q <= VOTE_IDLE;
-      endcase
+      state_q <= vote_state_e'(seq_session_clear ? VOTE_IDLE : state_next);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       index_q <= '0;
-    end else if (start || seq_session_clear) begin
-      index_q <= '0;
-    end else if ((state_q == VOTE_ELECT) || (state_q == VOTE_COUNT)) begin
-      index_q <= index_q + 1'b1;
+    end else if (start || seq_session_clear || stepping) begin
+      index_q <= (start || seq_session_clear) ? '0 : index_q + 1'b1;
     end
   end
 
@@ -131,14 +130,10 @@ module wkl_cmp_vote
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       candidate_count_q <= '0;
-    end else if (start) begin
-      candidate_count_q <= '0;
-    end else if ((state_q == VOTE_ELECT) && selected_enabled) begin
-      if ((candidate_count_q == '0) || selected_match) begin
-        candidate_count_q <= candidate_count_q + 1'b1;
-      end else begin
-        candidate_count_q <= candidate_count_q - 1'b1;
-      end
+    end else if (start || ((state_q == VOTE_ELECT) && selected_enabled)) begin
+      candidate_count_q <= start ? '0 :
+          ((candidate_count_q == '0) || selected_match) ? candidate_count_q + 1'b1 :
+          candidate_count_q - 1'b1;
     end
   end
 
@@ -147,10 +142,8 @@ module wkl_cmp_vote
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tally_q <= '0;
-    end else if (start) begin
-      tally_q <= '0;
-    end else if ((state_q == VOTE_COUNT) && selected_enabled && selected_match) begin
-      tally_q <= tally_q + 1'b1;
+    end else if (start || ((state_q == VOTE_COUNT) && selected_enabled && selected_match)) begin
+      tally_q <= start ? '0 : tally_q + 1'b1;
     end
   end
 

@@ -56,30 +56,24 @@ module wkl_fifo #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_pointer_q <= '0;
-    end else if (clear) begin
-      write_pointer_q <= '0;
-    end else if (push_accept) begin
-      write_pointer_q <= (write_pointer_q == LastSlot) ? '0 : write_pointer_q + 1'b1;
+    end else if (clear || push_accept) begin
+      write_pointer_q <= (clear || write_pointer_q == LastSlot) ? '0 : write_pointer_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_pointer_q <= '0;
-    end else if (clear) begin
-      read_pointer_q <= '0;
-    end else if (pop_accept) begin
-      read_pointer_q <= (read_pointer_q == LastSlot) ? '0 : read_pointer_q + 1'b1;
+    end else if (clear || pop_accept) begin
+      read_pointer_q <= (clear || read_pointer_q == LastSlot) ? '0 : read_pointer_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q <= '0;
-    end else if (clear) begin
-      count_q <= '0;
-    end else if (push_accept != pop_accept) begin
-      count_q <= push_accept ? count_q + 1'b1 : count_q - 1'b1;
+    end else if (clear || (push_accept != pop_accept)) begin
+      count_q <= clear ? '0 : push_accept ? count_q + 1'b1 : count_q - 1'b1;
     end
   end
 

@@ -6,17 +6,20 @@ module wkl_cmp_checker
     input logic                                 rst_n,
     input logic                                 seq_session_clear,
     input cluster_mask_t                        compare_enable,
-    input tag_t                                 compactor_tag,
+    input logic                                 word_valid,
     input logic                                 valid_s1,
     input cluster_mask_t                        pending_s2,
     input logic                                 push_last_slot,
     input logic                                 push_valid,
-    input fail_entry_t                          push_entry,
+    input cluster_t                             push_cluster,
+    input logic                                 push_no_majority,
     input logic          [FAIL_COUNT_WIDTH-1:0] fifo_count,
     input logic          [DROP_COUNT_WIDTH-1:0] dropped_q,
     input logic                                 overflow_q,
-    input snapshot_t                            seq_cmp_snapshot,
-    input vote_t                                cmp_seq_vote,
+    input logic                                 snapshot_valid,
+    input logic                                 vote_valid,
+    input logic                                 vote_no_majority,
+    input signature_t                           vote_majority,
     input cluster_mask_t                        cmp_seq_failed,
     input logic                                 cmp_seq_busy
 );
@@ -36,7 +39,7 @@ module wkl_cmp_checker
       pushes_q <= 0;
     end else if (push_valid) begin
       pushes_q <= pushes_q + 1;
-      last_cluster_q <= push_entry.cluster;
+      last_cluster_q <= push_cluster;
     end
   end
 
@@ -46,15 +49,14 @@ module wkl_cmp_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vote_outstanding_q <= 1'b0;
-    end else if (seq_session_clear || seq_cmp_snapshot.valid || cmp_seq_vote.valid) begin
-      vote_outstanding_q <= !seq_session_clear && seq_cmp_snapshot.valid;
+    end else if (seq_session_clear || snapshot_valid || vote_valid) begin
+      vote_outstanding_q <= !seq_session_clear && snapshot_valid;
     end
   end
 
   // Input spacing
   words_spaced_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      compactor_tag.valid |=> !compactor_tag.valid [* 3]);
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid |=> !word_valid [* 3]);
 
   // Push schedule
   pushes_per_word_a :
@@ -62,15 +64,15 @@ module wkl_cmp_checker
 
   pushes_ascending_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_valid && (pushes_q != 0) |-> push_entry.cluster > last_cluster_q);
+      push_valid && (pushes_q != 0) |-> push_cluster > last_cluster_q);
 
   push_cluster_enabled_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_valid && !push_entry.no_majority |-> compare_enable[push_entry.cluster]);
+      push_valid && !push_no_majority |-> compare_enable[push_cluster]);
 
   no_majority_entry_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      push_valid && push_entry.no_majority |-> push_entry.cluster == '0 && pushes_q == 0);
+      push_valid && push_no_majority |-> push_cluster == '0 && pushes_q == 0);
 
   previous_word_done_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -90,18 +92,18 @@ module wkl_cmp_checker
 
   // Vote handshake
   snapshot_when_idle_a :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_cmp_snapshot.valid |-> !cmp_seq_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot_valid |-> !cmp_seq_busy);
 
   vote_after_snapshot_a :
-  assert property (@(posedge clk) disable iff (!rst_n) cmp_seq_vote.valid |-> vote_outstanding_q);
+  assert property (@(posedge clk) disable iff (!rst_n) vote_valid |-> vote_outstanding_q);
 
   vote_latency_a :
   assert property (@(posedge clk) disable iff (!rst_n || seq_session_clear)
-      seq_cmp_snapshot.valid |-> ##VoteLatency cmp_seq_vote.valid);
+      snapshot_valid |-> ##VoteLatency vote_valid);
 
   vote_majority_zero_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      cmp_seq_vote.valid && cmp_seq_vote.no_majority |-> cmp_seq_vote.majority == '0);
+      vote_valid && vote_no_majority |-> vote_majority == '0);
 
   // Failed clusters only grow within a session
   failed_grow_a :
@@ -117,7 +119,7 @@ module wkl_cmp_checker
 
   controls_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {compactor_tag.valid, seq_cmp_snapshot.valid, cmp_seq_vote.valid, cmp_seq_busy, push_valid}
+      {word_valid, snapshot_valid, vote_valid, cmp_seq_busy, push_valid}
   ));
 
 endmodule
@@ -127,17 +129,20 @@ bind wkl_cmp wkl_cmp_checker cmp_checker (
     .rst_n            (rst_n),
     .seq_session_clear(seq_session_clear),
     .compare_enable   (compare_enable),
-    .compactor_tag    (compactor_tag),
+    .word_valid       (compactor_tag.valid),
     .valid_s1         (valid_s1),
     .pending_s2       (pending_s2),
     .push_last_slot   (push_last_slot),
     .push_valid       (push_valid),
-    .push_entry       (push_entry),
+    .push_cluster     (push_entry.cluster),
+    .push_no_majority (push_entry.no_majority),
     .fifo_count       (fifo_count),
     .dropped_q        (dropped_q),
     .overflow_q       (overflow_q),
-    .seq_cmp_snapshot (seq_cmp_snapshot),
-    .cmp_seq_vote     (cmp_seq_vote),
+    .snapshot_valid   (seq_cmp_snapshot.valid),
+    .vote_valid       (cmp_seq_vote.valid),
+    .vote_no_majority (cmp_seq_vote.no_majority),
+    .vote_majority    (cmp_seq_vote.majority),
     .cmp_seq_failed   (cmp_seq_failed),
     .cmp_seq_busy     (cmp_seq_busy)
 );

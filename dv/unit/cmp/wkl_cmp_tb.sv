@@ -64,13 +64,9 @@ module wkl_cmp_tb #(
   endfunction
 
   // Model state
-  typedef struct {
-    int          cycle;
-    fail_entry_t entry;
-  } scheduled_t;
-
   fail_entry_t model_fifo[$];
-  scheduled_t model_schedule[$];
+  int schedule_cycle[$];
+  fail_entry_t schedule_entry[$];
   int unsigned model_dropped;
   bit model_overflow;
   bit model_no_majority;
@@ -127,7 +123,8 @@ module wkl_cmp_tb #(
 
   task automatic model_clear();
     model_fifo.delete();
-    model_schedule.delete();
+    schedule_cycle.delete();
+    schedule_entry.delete();
     model_dropped = 0;
     model_overflow = 1'b0;
     model_no_majority = 1'b0;
@@ -146,6 +143,23 @@ module wkl_cmp_tb #(
     if (model_dropped == DropSaturation) saturations++;
     model_overflow   = 1'b1;
     last_event_cycle = cycle;
+  endtask
+
+  function automatic fail_entry_t make_entry(input bit no_majority, input int cluster,
+                                             input compact_t mismatch, input shift_t shift,
+                                             input pattern_t pattern);
+    fail_entry_t entry;
+    entry.no_majority = no_majority;
+    entry.cluster = cluster_t'(cluster);
+    entry.mismatch = mismatch;
+    entry.shift = shift;
+    entry.pattern = pattern;
+    return entry;
+  endfunction
+
+  task automatic schedule_push(input int push_cycle, input fail_entry_t entry);
+    schedule_cycle.push_back(push_cycle);
+    schedule_entry.push_back(entry);
   endtask
 
   // Cycle compare rules, applied to a word that enters in this cycle
@@ -177,14 +191,8 @@ module wkl_cmp_tb #(
     if (enabled < 3 || tie != '0) begin
       if (enabled < 3) too_few_words++;
       else tie_words++;
-      entry = '{
-          no_majority: 1'b1,
-          cluster: '0,
-          mismatch: (enabled < 3) ? '1 : tie,
-          shift: shift,
-          pattern: pattern
-      };
-      model_schedule.push_back('{cycle: cycle + PushLatency, entry: entry});
+      entry = make_entry(1'b1, 0, (enabled < 3) ? '1 : tie, shift, pattern);
+      schedule_push(cycle + PushLatency, entry);
       model_no_majority = 1'b1;
       return;
     end
@@ -195,21 +203,17 @@ module wkl_cmp_tb #(
       mismatch = words[c] ^ majority;
       if (enable[c] && mismatch != '0) begin
         if (slot < PushSlots) begin
-          entry = '{
-              no_majority: 1'b0,
-              cluster: cluster_t'(c),
-              mismatch: mismatch,
-              shift: shift,
-              pattern: pattern
-          };
-          model_schedule.push_back('{cycle: cycle + PushLatency + slot, entry: entry});
+          entry = make_entry(1'b0, c, mismatch, shift, pattern);
+          schedule_push(cycle + PushLatency + slot, entry);
         end else begin
           model_drop(1);
           slot_drops++;
           if (!model_first_fail[c].valid) unpushed_first_fails++;
         end
         if (!model_first_fail[c].valid) begin
-          model_first_fail[c] = '{valid: 1'b1, pattern: pattern, shift: shift};
+          model_first_fail[c].valid   = 1'b1;
+          model_first_fail[c].pattern = pattern;
+          model_first_fail[c].shift   = shift;
         end
         slot++;
       end
@@ -239,12 +243,10 @@ module wkl_cmp_tb #(
         majority = snapshot.cluster_signature[c];
       end
     end
-    expected_vote = '{
-        valid: 1'b1,
-        interval: snapshot.interval,
-        no_majority: !found,
-        majority: majority
-    };
+    expected_vote.valid = 1'b1;
+    expected_vote.interval = snapshot.interval;
+    expected_vote.no_majority = !found;
+    expected_vote.majority = majority;
     expected_differ = '0;
     if (found) begin
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
@@ -275,14 +277,15 @@ module wkl_cmp_tb #(
         fail("vote result without a snapshot");
       end else begin
         if (cmp_seq_vote !== expected_vote) begin
-          fail($sformatf("vote %p, model %p", cmp_seq_vote, expected_vote));
+          fail($sformatf("vote %h, model %h", cmp_seq_vote, expected_vote));
         end
         if (expected_vote.no_majority) votes_none++;
         else votes_majority++;
         if (expected_vote.no_majority) model_no_majority = 1'b1;
         for (int c = 0; c < NUM_CLUSTERS; c++) begin
           if (expected_differ[c] && !model_vote_fail[c].valid) begin
-            model_vote_fail[c] = '{valid: 1'b1, interval: expected_vote.interval};
+            model_vote_fail[c].valid = 1'b1;
+            model_vote_fail[c].interval = expected_vote.interval;
             vote_fails_set++;
           end
         end
@@ -296,8 +299,8 @@ module wkl_cmp_tb #(
 
     // Busy covers words in flight, entries still to push and a running vote
     pushes_ahead = 1'b0;
-    foreach (model_schedule[index]) begin
-      if (model_schedule[index].cycle > cycle) pushes_ahead = 1'b1;
+    for (int index = 0; index < schedule_cycle.size(); index++) begin
+      if (schedule_cycle[index] > cycle) pushes_ahead = 1'b1;
     end
     if (!cmp_seq_busy && (pushes_ahead || (cycle - last_word_cycle <= 2) ||
                           (vote_outstanding && !cmp_seq_vote.valid))) begin
@@ -321,12 +324,12 @@ module wkl_cmp_tb #(
       for (int c = 0; c < NUM_CLUSTERS; c++) begin
         if (cmp_regs_status.first_fail[c] !== model_first_fail[c]) begin
           fail($sformatf(
-               "first fail %0d: %p, model %p", c, cmp_regs_status.first_fail[c], model_first_fail[c]
+               "first fail %0d: %h, model %h", c, cmp_regs_status.first_fail[c], model_first_fail[c]
                ));
         end
         if (cmp_regs_status.vote_fail[c] !== model_vote_fail[c]) begin
           fail($sformatf(
-               "vote fail %0d: %p, model %p", c, cmp_regs_status.vote_fail[c], model_vote_fail[c]));
+               "vote fail %0d: %h, model %h", c, cmp_regs_status.vote_fail[c], model_vote_fail[c]));
         end
       end
     end
@@ -345,7 +348,6 @@ module wkl_cmp_tb #(
     bit popped;
     bit was_full;
     fail_entry_t pushed;
-    scheduled_t next_push;
 
     @(negedge clk);
     if (release_pending) begin
@@ -380,12 +382,12 @@ module wkl_cmp_tb #(
       model_clear();
       snapshot_pending = 1'b0;
     end else begin
-      push_now = (model_schedule.size() != 0) && (model_schedule[0].cycle == cycle);
+      push_now = (schedule_cycle.size() != 0) && (schedule_cycle[0] == cycle);
       if (push_now) begin
-        next_push = model_schedule.pop_front();
-        pushed = next_push.entry;
+        void'(schedule_cycle.pop_front());
+        pushed = schedule_entry.pop_front();
       end
-      if (model_schedule.size() != 0 && model_schedule[0].cycle <= cycle) begin
+      if (schedule_cycle.size() != 0 && schedule_cycle[0] <= cycle) begin
         fail("model scheduled two pushes in one cycle");
       end
       was_full = (model_fifo.size() == FAIL_FIFO_DEPTH);
