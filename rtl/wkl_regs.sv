@@ -404,11 +404,9 @@ module wkl_regs
     regs_cfg.static_mask_cluster = {static_mask_q[1][CLUSTER_CHAINS-33:0], static_mask_q[0]};
     regs_cfg.static_mask_shared  = {static_mask_q[3], static_mask_q[2]};
     regs_cfg.windows             = window_q;
-    for (int seed = 0; seed < NUM_SEEDS; seed++) begin
-      regs_cfg.seeds[seed] = {protected_word_q[2*seed+1], protected_word_q[2*seed]};
-    end
-    regs_cfg.golden_cluster = protected_word_q[NUM_PROTECTED_WORDS-2];
-    regs_cfg.golden_shared  = protected_word_q[NUM_PROTECTED_WORDS-1];
+    regs_cfg.seeds               = protected_word_q[2*NUM_SEEDS-1:0];
+    regs_cfg.golden_cluster      = protected_word_q[NUM_PROTECTED_WORDS-2];
+    regs_cfg.golden_shared       = protected_word_q[NUM_PROTECTED_WORDS-1];
   end
 
   // Writes forwarded to reporting
@@ -460,6 +458,9 @@ module wkl_regs
   logic [SettingsIndexWidth-1:0] settings_index;
   logic [1:0] hist_no_majority_index;
   word_t hist_no_majority_word;
+  first_fail_t [NUM_CLUSTERS-1:0] first_fail_all;
+  vote_fail_t [NUM_CLUSTERS-1:0] vote_fail_all;
+  word_t [HIST_DEPTH/REG_DATA_WIDTH-1:0] hist_no_majority_all;
   first_fail_t first_fail_read;
   vote_fail_t vote_fail_read;
   fail_entry_t fifo_head;
@@ -492,12 +493,17 @@ module wkl_regs
 
   assign fail_entry_hi_word = fifo_not_empty ? {fifo_not_empty, 15'd0, fifo_head.pattern} : '0;
 
-  assign first_fail_read = cmp_regs_status.first_fail[word_addr[CLUSTER_WIDTH-1:0]];
+  // The status arrays are copied out of their structs before the indexed select
+  assign first_fail_all = cmp_regs_status.first_fail;
+  assign vote_fail_all = cmp_regs_status.vote_fail;
+  assign hist_no_majority_all = seq_regs_status.hist_no_majority;
+
+  assign first_fail_read = first_fail_all[word_addr[CLUSTER_WIDTH-1:0]];
   assign first_fail_word = {
     first_fail_read.valid, 7'd0, first_fail_read.pattern, first_fail_read.shift
   };
 
-  assign vote_fail_read = cmp_regs_status.vote_fail[word_addr[CLUSTER_WIDTH-1:0]];
+  assign vote_fail_read = vote_fail_all[word_addr[CLUSTER_WIDTH-1:0]];
   assign vote_fail_word = {
     vote_fail_read.valid, (31 - INTERVAL_WIDTH)'(0), vote_fail_read.interval
   };
@@ -508,7 +514,7 @@ module wkl_regs
 
   assign settings_index = SettingsIndexWidth'(word_addr - AddrPatterns);
   assign hist_no_majority_index = 2'(word_addr - AddrHistNoMajority0);
-  assign hist_no_majority_word = seq_regs_status.hist_no_majority[32*hist_no_majority_index+:32];
+  assign hist_no_majority_word = hist_no_majority_all[hist_no_majority_index];
   assign settings_word = settings_q[settings_index];
 
   // Read mux
