@@ -220,9 +220,7 @@ module wkl_occ
         shift_q <= '0;
       end else begin
         phase_q <= phase_q + PhaseWidth'(1);
-        if (phase_q == LastPhase) begin
-          shift_q <= shift_q + SHIFT_WIDTH'(1);
-        end
+        shift_q <= (phase_q == LastPhase) ? shift_q + SHIFT_WIDTH'(1) : shift_q;
       end
     end
   end
@@ -249,7 +247,8 @@ module wkl_occ
         event_active_q <= 1'b0;
         event_q        <= '0;
       end else begin
-        event_q <= event_q + count_t'(1);
+        event_active_q <= 1'b1;
+        event_q        <= event_q + count_t'(1);
       end
     end
   end
@@ -356,13 +355,19 @@ module wkl_occ
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sample_q <= '0;
+      sample_q.valid <= 1'b0;
     end else begin
       sample_q.valid <= shift_slot;
-      if (shift_slot) begin
-        sample_q.shift <= shift_q;
-        sample_q.last  <= (shift_q == shift_last_q);
-      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_q.shift <= '0;
+      sample_q.last  <= 1'b0;
+    end else if (shift_slot) begin
+      sample_q.shift <= shift_q;
+      sample_q.last  <= (shift_q == shift_last_q);
     end
   end
 
