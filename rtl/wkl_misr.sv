@@ -28,10 +28,8 @@ module wkl_misr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       signature_q <= '0;
-    end else if (seq_session_clear) begin
-      signature_q <= '0;
-    end else if (step) begin
-      signature_q <= signature_next;
+    end else if (seq_session_clear || step) begin
+      signature_q <= seq_session_clear ? '0 : signature_next;
     end
   end
 

@@ -59,12 +59,9 @@ module wkl_phase_shifter
     if (!rst_n) begin
       cluster_hold_q <= '0;
       shared_hold_q  <= '0;
-    end else if (seq_session_clear) begin
-      cluster_hold_q <= '0;
-      shared_hold_q  <= '0;
-    end else if (hold_enable) begin
-      cluster_hold_q <= cluster_shift;
-      shared_hold_q  <= shared_shift;
+    end else if (seq_session_clear || hold_enable) begin
+      cluster_hold_q <= seq_session_clear ? '0 : cluster_shift;
+      shared_hold_q  <= seq_session_clear ? '0 : shared_shift;
     end
   end
 

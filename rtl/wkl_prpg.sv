@@ -22,6 +22,8 @@ module wkl_prpg
 
   prpg_t state_q;
   prpg_t state_next;
+  prpg_t state_write;
+  logic  state_enable;
   prpg_t inject_by_stage;
 
   // Injection sites
@@ -40,15 +42,15 @@ module wkl_prpg
   end
 
   // State register
+  assign state_enable = seq_prpg_load || decomp_prpg_clear || occ_prpg_advance;
+
+  assign state_write  = seq_prpg_load ? seq_prpg_seed : decomp_prpg_clear ? '0 : state_next;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= '0;
-    end else if (seq_prpg_load) begin
-      state_q <= seq_prpg_seed;
-    end else if (decomp_prpg_clear) begin
-      state_q <= '0;
-    end else if (occ_prpg_advance) begin
-      state_q <= state_next;
+    end else if (state_enable) begin
+      state_q <= state_write;
     end
   end
 
