@@ -123,63 +123,25 @@ module wkl_occ
 
   // Next state
   always_comb begin
-    state_next = state_q;
     unique case (state_q)
-      STATE_FUNCTIONAL: begin
-        if (seq_occ.test_mode) begin
-          state_next = STATE_ENTER;
-        end
-      end
-      STATE_ENTER: begin
-        if (!seq_occ.test_mode) begin
-          state_next = STATE_EXIT;
-        end else if (count_q == settle_q) begin
-          state_next = STATE_READY;
-        end
-      end
-      STATE_READY: begin
-        if (!seq_occ.test_mode) begin
-          state_next = STATE_EXIT;
-        end else if (seq_occ.run) begin
-          state_next = STATE_SHIFT;
-        end
-      end
-      STATE_SHIFT: begin
-        if (!seq_occ.test_mode) begin
-          state_next = STATE_EXIT;
-        end else if (pass_last_cycle) begin
-          if (seq_occ.last_pass) begin
-            state_next = STATE_FINISH;
-          end else if (window_cycles_q != '0) begin
-            state_next = STATE_WINDOW;
-          end
-        end
-      end
-      STATE_WINDOW: begin
-        if (!seq_occ.test_mode) begin
-          state_next = STATE_EXIT;
-        end else if (count_q == window_cycles_q - count_t'(1)) begin
-          state_next = STATE_SHIFT;
-        end
-      end
-      STATE_FINISH: begin
-        if (!seq_occ.test_mode) begin
-          state_next = STATE_EXIT;
-        end else if (count_q == settle_q - count_t'(1)) begin
-          state_next = STATE_DONE;
-        end
-      end
-      STATE_DONE: begin
-        if (!seq_occ.test_mode) begin
-          state_next = STATE_EXIT;
-        end
-      end
-      STATE_EXIT: begin
-        if (exit_ready) begin
-          state_next = STATE_FUNCTIONAL;
-        end
-      end
-      default: state_next = STATE_FUNCTIONAL;
+      STATE_FUNCTIONAL: state_next = seq_occ.test_mode ? STATE_ENTER : STATE_FUNCTIONAL;
+      STATE_ENTER:
+      state_next = !seq_occ.test_mode ? STATE_EXIT :
+          (count_q == settle_q) ? STATE_READY : STATE_ENTER;
+      STATE_READY:
+      state_next = !seq_occ.test_mode ? STATE_EXIT : seq_occ.run ? STATE_SHIFT : STATE_READY;
+      STATE_SHIFT:
+      state_next = !seq_occ.test_mode ? STATE_EXIT : !pass_last_cycle ? STATE_SHIFT :
+          seq_occ.last_pass ? STATE_FINISH : (window_cycles_q != '0) ? STATE_WINDOW : STATE_SHIFT;
+      STATE_WINDOW:
+      state_next = !seq_occ.test_mode ? STATE_EXIT :
+          (count_q == window_cycles_q - count_t'(1)) ? STATE_SHIFT : STATE_WINDOW;
+      STATE_FINISH:
+      state_next = !seq_occ.test_mode ? STATE_EXIT :
+          (count_q == settle_q - count_t'(1)) ? STATE_DONE : STATE_FINISH;
+      STATE_DONE: state_next = !seq_occ.test_mode ? STATE_EXIT : STATE_DONE;
+      // STATE_EXIT
+      default: state_next = exit_ready ? STATE_FUNCTIONAL : STATE_EXIT;
     endcase
   end
 
@@ -207,21 +169,23 @@ module wkl_occ
 
   // Shift period phase and shift cycle
   logic shift_enable;
+  logic shift_restart;
+  logic [PhaseWidth-1:0] phase_next;
+  shift_t shift_next;
 
   assign shift_enable = (state_q == STATE_SHIFT);
+  assign shift_restart = (state_next != STATE_SHIFT) || pass_last_cycle;
+  assign phase_next = shift_restart ? '0 : phase_q + PhaseWidth'(1);
+  assign shift_next = shift_restart ? '0 :
+      (phase_q == LastPhase) ? shift_q + SHIFT_WIDTH'(1) : shift_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= '0;
       shift_q <= '0;
     end else if (shift_enable) begin
-      if (state_next != STATE_SHIFT || pass_last_cycle) begin
-        phase_q <= '0;
-        shift_q <= '0;
-      end else begin
-        phase_q <= phase_q + PhaseWidth'(1);
-        shift_q <= (phase_q == LastPhase) ? shift_q + SHIFT_WIDTH'(1) : shift_q;
-      end
+      phase_q <= phase_next;
+      shift_q <= shift_next;
     end
   end
 
@@ -229,27 +193,25 @@ module wkl_occ
   // The counter starts on the edge after the last shift pulse of a pass is decided
   // and keeps counting into the next pass. An exit before the launch slot cancels the
   // window, and an exit at or after it lets the capture pulse follow.
-  logic event_enable;
-  logic event_cancel;
+  logic   event_enable;
+  logic   event_cancel;
+  logic   event_stop;
+  logic   event_active_next;
+  count_t event_next;
 
   assign event_cancel = exit_entry && (event_q < launch_at_q);
+  assign event_stop = event_cancel || (event_q == window_last_q);
   assign event_enable = window_start || event_active_q;
+  assign event_active_next = window_start || !event_stop;
+  assign event_next = (window_start || event_stop) ? '0 : event_q + count_t'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_active_q <= 1'b0;
       event_q        <= '0;
     end else if (event_enable) begin
-      if (window_start) begin
-        event_active_q <= 1'b1;
-        event_q        <= '0;
-      end else if (event_cancel || event_q == window_last_q) begin
-        event_active_q <= 1'b0;
-        event_q        <= '0;
-      end else begin
-        event_active_q <= 1'b1;
-        event_q        <= event_q + count_t'(1);
-      end
+      event_active_q <= event_active_next;
+      event_q        <= event_next;
     end
   end
 

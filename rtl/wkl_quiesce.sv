@@ -59,17 +59,8 @@ module wkl_quiesce
   logic request_next;
   logic wrapper_hold_q;
 
-  always_comb begin
-    if (phase_quiesce) begin
-      request_next = request_q || !acc_lbist_quiesce_ack;
-    end else if (phase_held) begin
-      request_next = request_q;
-    end else if (phase_release) begin
-      request_next = request_q && wrapper_hold_q;
-    end else begin
-      request_next = 1'b0;
-    end
-  end
+  assign request_next = phase_quiesce ? (request_q || !acc_lbist_quiesce_ack) :
+      phase_held ? request_q : phase_release ? (request_q && wrapper_hold_q) : 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,47 +123,39 @@ module wkl_quiesce
     end
   end
 
+  logic restore_count_enable;
+  restore_count_t restore_count_next;
+
+  assign restore_count_enable = !phase_restore ||
+      (restore_counting && restore_count_q != restore_count_t'(LastRelease));
+  assign restore_count_next = phase_restore ? restore_count_q + restore_count_t'(1) : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restore_count_q <= '0;
-    end else if (!phase_restore) begin
-      restore_count_q <= '0;
-    end else if (restore_counting && restore_count_q != restore_count_t'(LastRelease)) begin
-      restore_count_q <= restore_count_q + restore_count_t'(1);
+    end else if (restore_count_enable) begin
+      restore_count_q <= restore_count_next;
     end
   end
 
-  always_comb begin
-    reset_release[SHARED_PARTITION] = (restore_count_q >= restore_count_t'(SharedRelease));
-    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      reset_release[cluster] = (restore_count_q >=
-          restore_count_t'(SharedRelease + RESET_STAGGER_CYCLES * (cluster + 1)));
-    end
+  assign reset_release[SHARED_PARTITION] = (restore_count_q >= restore_count_t'(SharedRelease));
+
+  for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_cluster_release
+    assign reset_release[cluster] = (restore_count_q >=
+        restore_count_t'(SharedRelease + RESET_STAGGER_CYCLES * (cluster + 1)));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       part_rst_n_q <= '1;
-    end else if (!phase_restore) begin
-      part_rst_n_q <= '1;
-    end else if (!restore_started_q) begin
-      part_rst_n_q <= '0;
     end else begin
-      part_rst_n_q <= reset_release;
+      part_rst_n_q <= !phase_restore ? '1 : !restore_started_q ? '0 : reset_release;
     end
   end
 
   assign lbist_part_rst_n = part_rst_n_q;
 
-  always_comb begin
-    if (hold_entry) begin
-      wblock_next = 1'b1;
-    end else if (!phase_held || restore_counting) begin
-      wblock_next = 1'b0;
-    end else begin
-      wblock_next = wblock_q;
-    end
-  end
+  assign wblock_next = hold_entry || (wblock_q && phase_held && !restore_counting);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
