@@ -353,10 +353,8 @@ module wkl_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         protected_parity_q[index] <= 1'b0;
-      end else if (word_write) begin
-        protected_parity_q[index] <= ^merged;
-      end else if (parity_flip) begin
-        protected_parity_q[index] <= !protected_parity_q[index];
+      end else if (word_write || parity_flip) begin
+        protected_parity_q[index] <= word_write ? ^merged : !protected_parity_q[index];
       end
     end
 
@@ -458,6 +456,12 @@ module wkl_regs
   logic [SettingsIndexWidth-1:0] settings_index;
   logic [1:0] hist_no_majority_index;
   word_t hist_no_majority_word;
+  localparam int unsigned SettingsSlots = 2 ** SettingsIndexWidth;
+  localparam int unsigned ProtectedSlots = 2 ** PROTECTED_INDEX_WIDTH;
+  word_t [SettingsSlots-1:0] settings_padded;
+  word_t [ProtectedSlots-1:0] protected_padded;
+  word_t protected_word;
+  signature_t [NUM_CLUSTERS-1:0] cluster_signature;
   first_fail_t [NUM_CLUSTERS-1:0] first_fail_all;
   vote_fail_t [NUM_CLUSTERS-1:0] vote_fail_all;
   word_t [HIST_DEPTH/REG_DATA_WIDTH-1:0] hist_no_majority_all;
@@ -509,13 +513,22 @@ module wkl_regs
   };
 
   // SIGNATURE16 sits at the one address above the fifteen below it
+  assign cluster_signature = misr_regs_signature[NUM_CLUSTERS-1:0];
   assign signature_word = word_addr[4] ? misr_regs_signature[SHARED_PARTITION] :
-      misr_regs_signature[word_addr[CLUSTER_WIDTH-1:0]];
+      cluster_signature[word_addr[CLUSTER_WIDTH-1:0]];
 
   assign settings_index = SettingsIndexWidth'(word_addr - AddrPatterns);
   assign hist_no_majority_index = 2'(word_addr - AddrHistNoMajority0);
   assign hist_no_majority_word = hist_no_majority_all[hist_no_majority_index];
-  assign settings_word = settings_q[settings_index];
+  assign settings_word = settings_padded[settings_index];
+  assign protected_word = protected_padded[protected_index];
+
+  // The selects index arrays padded with zero words up to a power of two, so no index
+  // falls outside them.
+  assign settings_padded = {{(SettingsSlots - NumSettings) {word_t'(0)}}, settings_q};
+  assign protected_padded = {
+    {(ProtectedSlots - NUM_PROTECTED_WORDS) {word_t'(0)}}, protected_word_q
+  };
 
   // Read mux
   // Single registers decode the whole address, and the groups are ORed in under their
@@ -528,7 +541,7 @@ module wkl_regs
       ({REG_DATA_WIDTH{in_first_fail}} & first_fail_word) |
       ({REG_DATA_WIDTH{in_vote_fail}} & vote_fail_word) |
       ({REG_DATA_WIDTH{in_signature}} & signature_word) |
-      ({REG_DATA_WIDTH{in_protected}} & protected_word_q[protected_index]) |
+      ({REG_DATA_WIDTH{in_protected}} & protected_word) |
       ({REG_DATA_WIDTH{in_static_mask}} & static_mask_q[word_addr[1:0]]) |
       ({REG_DATA_WIDTH{in_window}} & word_t'(window_q[word_addr[3:0]]));
 

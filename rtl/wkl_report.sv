@@ -100,7 +100,9 @@ module wkl_report
   logic period_enabled_q;
   logic period_is_one_q;
   period_t count_q;
+  period_t count_next;
   logic attempt_q;
+  logic attempt_next;
   logic sched_skip;
   period_t period_written;
 
@@ -118,21 +120,19 @@ module wkl_report
     end
   end
 
+  assign count_next = regs_report_write.sched_period_write ? period_written :
+      attempt_q ? period_q : count_q - 1'b1;
+  assign attempt_next = regs_report_write.sched_period_write ?
+      (period_written == PeriodWidth'(1)) : attempt_q ? period_is_one_q :
+      (count_q == PeriodWidth'(2));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count_q   <= '0;
       attempt_q <= 1'b0;
-    end else if (regs_report_write.sched_period_write) begin
-      count_q   <= period_written;
-      attempt_q <= (period_written == PeriodWidth'(1));
-    end else if (period_enabled_q) begin
-      if (attempt_q) begin
-        count_q   <= period_q;
-        attempt_q <= period_is_one_q;
-      end else begin
-        count_q   <= count_q - 1'b1;
-        attempt_q <= (count_q == PeriodWidth'(2));
-      end
+    end else if (regs_report_write.sched_period_write || period_enabled_q) begin
+      count_q   <= count_next;
+      attempt_q <= attempt_next;
     end
   end
 
@@ -156,10 +156,9 @@ module wkl_report
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         counter_q[counter] <= '0;
-      end else if (regs_report_write.counter_clear[counter]) begin
-        counter_q[counter] <= '0;
-      end else if (counter_increment[counter]) begin
-        counter_q[counter] <= counter_q[counter] + 1'b1;
+      end else if (regs_report_write.counter_clear[counter] || counter_increment[counter]) begin
+        counter_q[counter] <= regs_report_write.counter_clear[counter] ? '0 :
+            counter_q[counter] + 1'b1;
       end
     end
   end
