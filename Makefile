@@ -160,8 +160,49 @@ test:
 	@MAKE="$(MAKE)" RESULTS_DIR=$(RESULTS_DIR) TEST_TIMEOUT=$(TEST_TIMEOUT) \
 	  scripts/run_tests.sh $(ALL_TESTS)
 
+# Synthesis of the in-system build on ASAP7 and its pre-placement timing
+# The flow runs from a clean synthesis stage every time, so that a change to
+# the configuration or the SDC is never missed. Negative slack is printed, and
+# only a failed run or a missing report section fails the target.
+SYN_DIR := $(BUILD_DIR)/syn
+SYN_TOP := wkl_lbist_insys
+SYN_RESULTS := $(SYN_DIR)/results/asap7/$(SYN_TOP)/base
+SYN_REPORT := $(SYN_DIR)/report.txt
+SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
+SYN_SECTIONS := "Cell count:" "Area:" "Worst setup slack (WC):" \
+  "Worst hold slack (BC):" "Ten worst setup paths (WC):"
+
+synth:
+	@test -n "$${FLOW_HOME:-}" && test -f "$${FLOW_HOME}/Makefile" \
+	  || { echo "FAIL synth: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+	@command -v sta > /dev/null || { echo "FAIL synth: sta is not on PATH"; exit 1; }
+	@mkdir -p $(SYN_DIR)
+	@rm -f $(SYN_REPORT)
+	$(SYN_FLOW) clean_synth > /dev/null
+	TMPDIR=/tmp $(SYN_FLOW) NUM_CORES=4 synth > $(SYN_DIR)/flow.log 2>&1 \
+	  || { tail -n 30 $(SYN_DIR)/flow.log; echo "FAIL synth: flow, log in $(SYN_DIR)/flow.log"; exit 1; }
+	WC_LIB_FILES="$$($(SYN_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	BC_LIB_FILES="$$($(SYN_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v SYN_SDC=syn/constraints.sdc \
+	SYN_REPORT=$(SYN_REPORT) SYN_TOP=$(SYN_TOP) \
+	  sta -no_init -exit syn/report.tcl > $(SYN_DIR)/sta.log 2>&1 \
+	  || { tail -n 30 $(SYN_DIR)/sta.log; echo "FAIL synth: timing run, log in $(SYN_DIR)/sta.log"; exit 1; }
+	@# Library warnings are expected, any other warning or error is a failure
+	@if grep -E '^(Warning|Error)' $(SYN_DIR)/sta.log | grep -vE '^Warning (1111|1212)\b'; then \
+	  echo "FAIL synth: timing run reported the problems above"; exit 1; fi
+	@for section in $(SYN_SECTIONS); do \
+	  grep -qF "$$section" $(SYN_REPORT) \
+	    || { echo "FAIL synth: section '$$section' missing from $(SYN_REPORT)"; exit 1; }; done
+	@grep -qE '^ +-?[0-9.]+  \S+ -> \S+$$' $(SYN_REPORT) \
+	  || { echo "FAIL synth: no timed setup path in $(SYN_REPORT)"; exit 1; }
+	@sed -n '1,5p' $(SYN_REPORT)
+	@awk '/^Worst (setup|hold) slack/ && $$(NF-1) < 0 \
+	  { print "NEGATIVE SLACK: " $$0 }' $(SYN_REPORT)
+	@echo "DONE synth, report in $(SYN_REPORT)"
+
 # Not built yet
-synth mutants:
+mutants:
 	@echo "$@: not yet built"
 	@exit 1
 

@@ -1,0 +1,80 @@
+# Pre-placement timing and size report of the synthesized netlist
+#
+# Run as: sta -exit syn/report.tcl with SYN_NETLIST, SYN_SDC, SYN_REPORT,
+# SYN_TOP, WC_LIB_FILES and BC_LIB_FILES set in the environment.
+
+set netlist $::env(SYN_NETLIST)
+set report_file $::env(SYN_REPORT)
+
+# Corners
+# A library that both corners share (the register-file macro has one corner
+# only) is read the second time from a copy under another library name, since
+# the tool keeps only the first library of a name.
+define_corners WC BC
+set libraries_read {}
+foreach corner {WC BC} {
+  foreach lib $::env(${corner}_LIB_FILES) {
+    if {[lsearch -exact $libraries_read $lib] >= 0} {
+      set copy [file join [file dirname $report_file] "[file rootname [file tail $lib]]_$corner.lib"]
+      set source [open $lib r]
+      set text [read $source]
+      close $source
+      regsub {library\s*\(\s*([A-Za-z0-9_]+)\s*\)} $text "library(\\1_$corner)" text
+      set target [open $copy w]
+      puts -nonewline $target $text
+      close $target
+      set lib $copy
+    }
+    read_liberty -corner $corner $lib
+    lappend libraries_read $lib
+  }
+}
+
+read_verilog $netlist
+link_design $::env(SYN_TOP)
+read_sdc $::env(SYN_SDC)
+
+# Clocks stay ideal and reset pins are left out, because the clock and reset
+# trees are only built at placement.
+unset_propagated_clock [all_clocks]
+set sta_recovery_removal_checks_enabled 0
+
+set report [open $report_file w]
+
+# Size
+set cell_count 0
+set area 0.0
+foreach cell [get_cells *] {
+  incr cell_count
+  set area [expr {$area + [get_property [get_property $cell liberty_cell] area]}]
+}
+puts $report "Cell count: $cell_count"
+puts $report [format "Area: %.1f um2" $area]
+
+# Worst slacks
+set setup_slack [worst_slack -max -corner WC]
+set hold_slack [worst_slack -min -corner BC]
+puts $report [format "Worst setup slack (WC): %.1f ps" $setup_slack]
+puts $report [format "Worst hold slack (BC): %.1f ps" $hold_slack]
+puts $report [format "Total negative setup slack (WC): %.1f ps" [total_negative_slack -max -corner WC]]
+puts $report ""
+
+# Ten worst setup paths
+set paths [find_timing_paths -path_delay max -corner WC -group_path_count 10 \
+  -endpoint_path_count 1 -sort_by_slack]
+set rows {}
+foreach path $paths {
+  lappend rows [list [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] \
+    [get_full_name [get_property $path endpoint]]]
+}
+set rows [lrange [lsort -real -index 0 $rows] 0 9]
+puts $report "Ten worst setup paths (WC):"
+puts $report [format "%10s  %s" "slack/ps" "startpoint -> endpoint"]
+foreach row $rows {
+  puts $report [format "%10.1f  %s -> %s" {*}$row]
+}
+close $report
+
+report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
+  -sort_by_slack -fields {fanout cap slew} >> $report_file
