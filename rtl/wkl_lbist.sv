@@ -92,7 +92,10 @@ module wkl_lbist
   reg_req_t apb_regs_req;
   reg_rsp_t regs_apb_rsp;
   reg_req_t tap_regs_req;
+  // Only the hybrid build's TAP crossing takes the response
+  /* verilator lint_off UNUSEDSIGNAL */
   reg_rsp_t regs_tap_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wkl_apb u_apb (
       .clk         (clk_core),
