@@ -228,7 +228,8 @@ module wkl_regs
   logic ctrl_abort;
   logic start_refused;
   logic access_error;
-  logic write_accept;
+  logic write_valid;
+  logic locked_write;
 
   assign config_lock = seq_regs_status.busy || report_regs_sched_start;
 
@@ -242,7 +243,11 @@ module wkl_regs
       (access_write && addr_locked && config_lock) ||
       (ctrl_write && start_refused);
 
-  assign write_accept = access_valid && access_write && !access_error;
+  // Write enables are decoded beside the error, not through it. Only a locked register
+  // can fail a write to a mapped writable address, and CTRL holds no state here, so the
+  // lock stays off every other enable path.
+  assign write_valid = access_valid && access_write;
+  assign locked_write = write_valid && !config_lock;
 
   // Session control
   // START and ABORT in one write fails the access, yet the abort still goes out. The
@@ -258,7 +263,7 @@ module wkl_regs
   for (genvar index = 0; index < NumSettings; index++) begin : g_settings
     word_t merged;
 
-    assign settings_write[index] = write_accept && (word_addr == AddrPatterns + word_addr_t'(index));
+    assign settings_write[index] = locked_write && (word_addr == AddrPatterns + word_addr_t'(index));
     assign merged = merge_bytes(settings_q[index], write_data, write_mask) & SettingsBits[index];
 
     if (index == SettingClock) begin : g_settle
@@ -290,7 +295,7 @@ module wkl_regs
   for (genvar index = 0; index < NumStaticMasks; index++) begin : g_static_mask
     logic mask_write;
 
-    assign mask_write = write_accept && (word_addr == AddrStaticMask0 + word_addr_t'(index));
+    assign mask_write = locked_write && (word_addr == AddrStaticMask0 + word_addr_t'(index));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -305,7 +310,7 @@ module wkl_regs
   for (genvar index = 0; index < NUM_WINDOWS; index++) begin : g_window
     logic window_write;
 
-    assign window_write = write_accept && (word_addr == AddrWindow0 + word_addr_t'(index));
+    assign window_write = locked_write && (word_addr == AddrWindow0 + word_addr_t'(index));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -329,7 +334,7 @@ module wkl_regs
 
   assign protected_index = word_addr[PROTECTED_INDEX_WIDTH-1:0];
 
-  assign inject_write = write_accept && (word_addr == AddrErrInject);
+  assign inject_write = write_valid && (word_addr == AddrErrInject);
   assign inject_flip = write_data[REG_DATA_WIDTH-1] && write_strobe[REG_STRB_WIDTH-1];
   assign inject_index = write_data[PROTECTED_INDEX_WIDTH-1:0] & {PROTECTED_INDEX_WIDTH{write_strobe[0]}};
 
@@ -338,7 +343,7 @@ module wkl_regs
     logic  parity_flip;
     word_t merged;
 
-    assign word_write = write_accept && (word_addr == AddrSeed0Lo + word_addr_t'(index));
+    assign word_write = locked_write && (word_addr == AddrSeed0Lo + word_addr_t'(index));
     assign parity_flip = inject_write && inject_flip && (inject_index == PROTECTED_INDEX_WIDTH'(index));
     assign merged = merge_bytes(protected_word_q[index], write_data, write_mask);
 
@@ -369,7 +374,7 @@ module wkl_regs
   logic hist_index_write;
   logic [HIST_INDEX_WIDTH-1:0] hist_index_merged;
 
-  assign hist_index_write = write_accept && (word_addr == AddrHistIndex);
+  assign hist_index_write = write_valid && (word_addr == AddrHistIndex);
   assign hist_index_merged = (hist_index_q & ~write_mask[HIST_INDEX_WIDTH-1:0]) |
       (write_data[HIST_INDEX_WIDTH-1:0] & write_mask[HIST_INDEX_WIDTH-1:0]);
 
@@ -419,10 +424,10 @@ module wkl_regs
   // Bytes with a clear strobe count as written with 0 for W1C and WO registers
   assign written_ones = write_data[NUM_CLUSTERS-1:0] & write_mask[NUM_CLUSTERS-1:0];
 
-  assign report_error_write = write_accept && (word_addr == AddrError);
-  assign report_done_write = write_accept && (word_addr == AddrIrqStatus);
-  assign report_fence_write = write_accept && (word_addr == AddrFence);
-  assign report_counter_write = write_accept && (word_addr == AddrCounterClear);
+  assign report_error_write = write_valid && (word_addr == AddrError);
+  assign report_done_write = write_valid && (word_addr == AddrIrqStatus);
+  assign report_fence_write = write_valid && (word_addr == AddrFence);
+  assign report_counter_write = write_valid && (word_addr == AddrCounterClear);
   assign sched_period_merged = merge_bytes(report_regs_status.sched_period, write_data, write_mask);
   assign irq_enable_merged = (report_regs_status.irq_enable & ~write_mask[NUM_ERROR_CLASSES:0]) |
       (write_data[NUM_ERROR_CLASSES:0] & write_mask[NUM_ERROR_CLASSES:0]);
@@ -430,10 +435,10 @@ module wkl_regs
   always_comb begin
     regs_report_write.error_clear = report_error_write ? written_ones[NUM_ERROR_CLASSES-1:0] : '0;
     regs_report_write.done_clear = report_done_write && written_ones[0];
-    regs_report_write.irq_enable_write = write_accept && (word_addr == AddrIrqEnable);
+    regs_report_write.irq_enable_write = write_valid && (word_addr == AddrIrqEnable);
     regs_report_write.irq_enable = irq_enable_merged;
     regs_report_write.fence_clear = report_fence_write ? written_ones : '0;
-    regs_report_write.sched_period_write = write_accept && (word_addr == AddrSchedPeriod);
+    regs_report_write.sched_period_write = write_valid && (word_addr == AddrSchedPeriod);
     regs_report_write.sched_period = sched_period_merged;
     regs_report_write.counter_clear = report_counter_write ? written_ones[3:0] : '0;
   end
