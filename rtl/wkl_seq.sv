@@ -259,7 +259,7 @@ module wkl_seq
       check_state_q <= CHECK_DRAIN;
       check_index_q <= '0;
     end else begin
-      unique case (check_state_q)
+      case (check_state_q)
         CHECK_DRAIN: begin
           if (history_drained) begin
             check_state_q <= regs_cfg.golden_enable ? CHECK_GOLDEN : CHECK_FINISH;
@@ -318,7 +318,7 @@ module wkl_seq
   // Phase register
   always_comb begin
     phase_next = phase_q;
-    unique case (phase_q)
+    case (phase_q)
       PHASE_IDLE: begin
         if (start_accept) begin
           phase_next = PHASE_QUIESCE;

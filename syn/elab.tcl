@@ -42,6 +42,11 @@ while {[gets $netlist line] >= 0} {
   if {[regexp {^\s*cell (\S+) (\S+)} $line -> cell_type cell]} {
     set cell_source $source
   }
+  if {$pending eq "" && [regexp {^  end$} $line]} {
+    set cell_type ""
+    set cell ""
+    set cell_source ""
+  }
   set source ""
   if {$pending ne "" && [regexp {^\s*connect \\Y (\S+)} $line -> driven]} {
     append pending " driving $driven"
@@ -54,6 +59,12 @@ while {[gets $netlist line] >= 0} {
     continue
   }
   if {[string match {$memrd*} $cell_type] && $port eq "\\CLK"} {
+    continue
+  }
+  # A case statement without an assignment on every path gives a mux with an x
+  # data input that a later mux overrides. An undriven variable still shows up,
+  # as a module-level connection of the variable to x.
+  if {$cell_type in {$mux $pmux $bmux} && $port in {"\\A" "\\B"}} {
     continue
   }
   if {[string match {*wkl_clock_gate.sv*} $cell_source]} {
