@@ -171,7 +171,8 @@ SYN_REPORT := $(SYN_DIR)/report.txt
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
 SYN_SECTIONS := "Cell count:" "Area:" "Worst setup slack (WC):" \
-  "Worst hold slack (BC):" "Ten worst setup paths (WC):"
+  "Worst hold slack (BC):" "Ten worst setup paths (WC):" \
+  "Ten worst setup paths between flops (WC):"
 
 synth:
 	@test -n "$${FLOW_HOME:-}" && test -f "$${FLOW_HOME}/Makefile" \

@@ -59,21 +59,27 @@ puts $report [format "Worst hold slack (BC): %.1f ps" $hold_slack]
 puts $report [format "Total negative setup slack (WC): %.1f ps" [total_negative_slack -max -corner WC]]
 puts $report ""
 
-# Ten worst setup paths
-set paths [find_timing_paths -path_delay max -corner WC -group_path_count 10 \
-  -endpoint_path_count 1 -sort_by_slack]
-set rows {}
-foreach path $paths {
-  lappend rows [list [get_property $path slack] \
-    [get_full_name [get_property $path startpoint]] \
-    [get_full_name [get_property $path endpoint]]]
+# Ten worst setup paths, over all ports and then between flops
+proc worst_paths {report title args} {
+  set paths [find_timing_paths -path_delay max -corner WC -group_path_count 10 \
+    -endpoint_path_count 1 -sort_by_slack {*}$args]
+  set rows {}
+  foreach path $paths {
+    lappend rows [list [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+  puts $report "$title:"
+  puts $report [format "%10s  %s" "slack/ps" "startpoint -> endpoint"]
+  foreach row [lrange [lsort -real -index 0 $rows] 0 9] {
+    puts $report [format "%10.1f  %s -> %s" {*}$row]
+  }
+  puts $report ""
 }
-set rows [lrange [lsort -real -index 0 $rows] 0 9]
-puts $report "Ten worst setup paths (WC):"
-puts $report [format "%10s  %s" "slack/ps" "startpoint -> endpoint"]
-foreach row $rows {
-  puts $report [format "%10.1f  %s -> %s" {*}$row]
-}
+
+worst_paths $report "Ten worst setup paths (WC)"
+worst_paths $report "Ten worst setup paths between flops (WC)" \
+  -from [all_registers -clock_pins] -to [all_registers -data_pins]
 close $report
 
 report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
