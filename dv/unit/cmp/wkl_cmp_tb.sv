@@ -6,7 +6,7 @@ module wkl_cmp_tb #(
 
   localparam int HalfPeriod = 5;
   localparam int Sessions = 160;
-  localparam int SaturationWords = 4200;
+  localparam int SaturationWords = 4600;
   localparam int WatchdogCycles = 600000;
 
   // Entry k of a word that enters in cycle t is pushed in cycle t + 2 + k
@@ -570,11 +570,12 @@ module wkl_cmp_tb #(
     idle(60);
   endtask
 
-  // The drop counter saturates at 16 bits
+  // The drop counter saturates at 16 bits. The few pops meet pushes on a full FIFO.
   task automatic run_saturation();
     session_enable = '1;
     pop_percent = 0;
     step(1'b0, 1'b0, '0, '0, '0, 1'b1);
+    pop_percent = 10;
     for (int word = 0; word < SaturationWords; word++) begin
       step(1'b1, 1'b1, make_words(WORDS_ALL_FAIL), pattern_t'(word), shift_t'(word), 1'b0);
       idle(3);
