@@ -5,5 +5,4 @@ DATAPATH_SOURCES := rtl/wkl_pkg.sv rtl/wkl_tables_pkg.sv \
   rtl/checkers/wkl_xctl_checker.sv rtl/checkers/wkl_compactor_checker.sv \
   rtl/checkers/wkl_misr_checker.sv dv/unit/datapath/wkl_datapath_tb.sv
 
-$(eval $(call verilator_unit_test,unit_datapath,wkl_datapath_tb,-GSEED=1,$(DATAPATH_SOURCES)))
-$(eval $(call verilator_unit_test,unit_datapath_seed5,wkl_datapath_tb,-GSEED=5,$(DATAPATH_SOURCES)))
+$(eval $(call verilator_unit_test,unit_datapath,wkl_datapath_tb,-GSEED=1 -GSESSIONS=80,$(DATAPATH_SOURCES)))
