@@ -526,7 +526,8 @@ def render_rst(tables):
         "The separation of two outputs a and b is the smallest t with mask_a * A^t = mask_b, where A is the "
         "ring generator's transition matrix. Output b then repeats the sequence of output a delayed by t cycles. "
         f"The minimum separation over all ordered pairs of the 124 outputs is {separation} cycles "
-        f"(from {output_name(tables, first)} to {output_name(tables, second)}), far beyond a 256-cycle shift pass."
+        f"(from {output_name(tables, first)} to {output_name(tables, second)}), far beyond a 256-cycle shift pass. "
+        "The figure is computed by ``make tables`` from discrete logarithms and again, independently, by ``make test``."
     )
     out.append("")
     cluster_rows = [(index, f"64'h{mask:016x}", ", ".join(str(bit) for bit in bits_of(mask))) for index, mask in enumerate(tables["cluster_masks"])]
@@ -541,7 +542,7 @@ def render_rst(tables):
     out.append(
         "Each MISR is 32 bits wide with 16 inputs. The next state is "
         "``{m[30:0], 1'b0} ^ (m[31] ? MISR_POLY : 32'h0) ^ {16'h0, d[15:0]}``, "
-        f"with MISR_POLY = 32'h{tables['misr_poly']:08x}. This is the primitive polynomial"
+        f"with MISR_POLY = 32'h{tables['misr_poly']:08x}. This is the primitive polynomial:"
     )
     out.append("")
     out.append(f"    {poly_text(MISR_WIDTH, bits_of(tables['misr_poly']))}")
