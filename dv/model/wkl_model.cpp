@@ -488,6 +488,16 @@ Session Model::run(const Observer& observer) {
         }
       }
     };
+    auto clear_above_length = [&](env::PartitionState& state, int cls) {
+      for (int chain = 0; chain < kSharedChains; ++chain) {
+        int chain_len = chain_length[cls][chain];
+        if (chain_len == 0) {
+          state.known[chain].reset();
+        } else {
+          state.known[chain] &= ~(env::ChainBits().set() << chain_len);
+        }
+      }
+    };
     if (observer) {
       for (int partition = 0; partition < kPartitions; ++partition) {
         to_state(groups[group_of[partition]], view_loaded[partition]);
@@ -500,11 +510,18 @@ Session Model::run(const Observer& observer) {
         if (!group.capture) continue;
         to_state(group, scratch);
         env::capture(setup_, group.partition, true, scratch, nullptr);
-        if (!config_.single_pulse) env::capture(setup_, group.partition, true, scratch, nullptr);
+        if (!config_.single_pulse) {
+          clear_above_length(scratch, group.shared ? 1 : 0);
+          env::capture(setup_, group.partition, true, scratch, nullptr);
+        }
+        // Known bits above a chain's length are kept at 0. The capture function rotates
+        // the known vectors, and set bits there would mark wrapped unknown cells known.
+        const int cls = group.shared ? 1 : 0;
         const int chains = group.shared ? kSharedChains : kClusterChains;
         for (int chain = 0; chain < chains; ++chain) {
-          group.value[chain] = to_bits(scratch.value[chain]);
-          group.known[chain] = to_bits(scratch.known[chain]);
+          const Bits256 cells = Bits256::ones(chain_length[cls][chain]);
+          group.value[chain] = to_bits(scratch.value[chain]) & cells;
+          group.known[chain] = to_bits(scratch.known[chain]) & cells;
         }
       }
     }

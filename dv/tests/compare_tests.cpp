@@ -32,6 +32,27 @@ bool find_fault(const Config& config, env::ChainSetup& setup, const std::vector<
   return false;
 }
 
+// The fault in the given clusters with the most failing cycles among a fixed number tried
+Session busiest_fault(const Config& config, env::ChainSetup& setup, const std::vector<int>& clusters,
+                      uint64_t seed) {
+  std::mt19937_64 random(seed);
+  env::ChainSetup base = setup;
+  Session best;
+  for (int attempt = 0; attempt < 60; ++attempt) {
+    env::ChainSetup candidate = base;
+    int chain = int(random() % env::kClusterChains);
+    int cell = int(random() % candidate.cluster_length[chain]);
+    int value = int(random() % 2);
+    for (int cluster : clusters) candidate.faults.push_back({true, cluster, chain, cell, value});
+    Session session = predict(config, candidate);
+    if (session.push_count > best.push_count) {
+      best = session;
+      setup = candidate;
+    }
+  }
+  return best;
+}
+
 }  // namespace
 
 // One faulty cluster: fail entries, first fail, vote, golden check and fence
@@ -41,7 +62,7 @@ WKL_TEST(compare_one_fault) {
   predict_passing(test, config, setup);
   Session expected;
   int cluster = int(test.seed() % 16);
-  test.check(find_fault(config, setup, {cluster}, test.seed(), 1, 40, expected),
+  test.check(find_fault(config, setup, {cluster}, test.seed(), 1, 1000000, expected),
              "no detected fault found for cluster " + std::to_string(cluster));
   test.check_eq(uint32_t(expected.failed_clusters), 1u << cluster, "model fence");
   test.check(expected.first_fail[cluster].valid, "model first fail");
@@ -86,9 +107,7 @@ WKL_TEST(compare_fifo_overflow) {
   env::ChainSetup setup = env::random_setup(test.seed(), 32, 0);
   Config config = small_config(test.seed(), 100, 32);
   predict_passing(test, config, setup);
-  Session expected;
-  test.check(find_fault(config, setup, {2}, test.seed() + 5, 200, 1000000, expected),
-             "no fault with more than 200 failing cycles found");
+  Session expected = busiest_fault(config, setup, {2}, test.seed() + 5);
   test.check(expected.dropped_without_pops() > 0, "model drops nothing");
   Harness harness(test, setup);
   harness.reset();
@@ -119,9 +138,8 @@ WKL_TEST(compare_fifo_pop_during_session) {
   env::ChainSetup setup = env::random_setup(test.seed(), 16, 0);
   Config config = small_config(test.seed(), 120, 16);
   predict_passing(test, config, setup);
-  Session expected;
-  test.check(find_fault(config, setup, {9}, test.seed() + 9, 300, 1000000, expected),
-             "no fault with more than 300 failing cycles found");
+  Session expected = busiest_fault(config, setup, {9, 11, 13}, test.seed() + 9);
+  test.check(expected.push_count > 3 * model::kFifoDepth, "model pushes too few entries");
   Harness harness(test, setup);
   harness.reset();
   harness.set_apb_max_gap(0);

@@ -122,12 +122,17 @@ struct CycleReference {
         if (pattern % 64 == 63 || pattern == patterns - 1) vote(misr, misr_known, enabled, enabled_count);
       }
 
-      // Capture
+      // Capture, with the known bits above each chain's length cleared first
       if (pass < patterns) {
         for (int p = 0; p < 17; ++p) {
           if (!((config.capture_enable >> p) & 1)) continue;
-          env::capture(setup, p, true, chains[p], nullptr);
-          if (!config.single_pulse) env::capture(setup, p, true, chains[p], nullptr);
+          for (int pulse = 0; pulse < (config.single_pulse ? 1 : 2); ++pulse) {
+            for (int chain = 0; chain < env::chain_count(p); ++chain) {
+              int length = env::chain_length(setup, p, chain);
+              for (int cell = length; cell < env::kMaxLength; ++cell) chains[p].known[chain][cell] = false;
+            }
+            env::capture(setup, p, true, chains[p], nullptr);
+          }
         }
       }
     }

@@ -126,12 +126,14 @@ inline uint64_t session_cycle_bound(const Config& config) {
 inline std::vector<model::FailEntry> drain_fifo(TestContext& test, Harness& harness, int limit = 128) {
   std::vector<model::FailEntry> entries;
   for (int count = 0; count < limit; ++count) {
+    // HI is read only after a valid LO, since a push between the two reads would be
+    // popped unseen during a session
     uint32_t lo = read_ok(test, harness, WKL_REG_FAIL_ENTRY_LO);
-    uint32_t hi = read_ok(test, harness, WKL_REG_FAIL_ENTRY_HI);
     if (!(lo & WKL_FAIL_LO_VALID_MASK)) {
-      test.check(hi == 0, "FAIL_ENTRY_HI nonzero with the FIFO empty");
+      test.check(lo == 0, "FAIL_ENTRY_LO nonzero with the FIFO empty");
       break;
     }
+    uint32_t hi = read_ok(test, harness, WKL_REG_FAIL_ENTRY_HI);
     test.check((hi & WKL_FAIL_HI_VALID_MASK) != 0, "FAIL_ENTRY_HI not valid while LO was");
     model::FailEntry entry;
     entry.no_majority = (lo & WKL_FAIL_LO_NO_MAJORITY_MASK) != 0;
@@ -166,6 +168,14 @@ inline void check_session(TestContext& test, Harness& harness, const Session& ex
   test.check(!(status & WKL_STATUS_BUSY_MASK), "STATUS.BUSY still set after the session");
   test.check_eq(status_phase(status), WKL_PHASE_IDLE, "STATUS.PHASE after the session");
 
+  if (options.signatures) {
+    for (int partition = 0; partition < model::kPartitions; ++partition) {
+      if (!expected.signature_known[partition]) continue;
+      test.check_eq(read_ok(test, harness, WKL_REG_SIGNATURE(partition)), expected.signature[partition],
+                    "SIGNATURE" + std::to_string(partition));
+    }
+  }
+
   if (options.result) {
     test.check_eq(status_result(status), uint32_t(expected.result), "STATUS.RESULT");
     uint32_t error = read_ok(test, harness, WKL_REG_ERROR);
@@ -179,14 +189,6 @@ inline void check_session(TestContext& test, Harness& harness, const Session& ex
     test.check_eq((status & WKL_STATUS_UNRECORDED_MASK) != 0, expected.unrecorded, "STATUS.UNRECORDED");
     test.check_eq((status & WKL_STATUS_FIFO_OVERFLOW_MASK) != 0,
                   expected.dropped_without_pops() != 0, "STATUS.FIFO_OVERFLOW");
-  }
-
-  if (options.signatures) {
-    for (int partition = 0; partition < model::kPartitions; ++partition) {
-      if (!expected.signature_known[partition]) continue;
-      test.check_eq(read_ok(test, harness, WKL_REG_SIGNATURE(partition)), expected.signature[partition],
-                    "SIGNATURE" + std::to_string(partition));
-    }
   }
 
   for (int cluster = 0; cluster < model::kClusters; ++cluster) {
@@ -228,6 +230,8 @@ inline void check_session(TestContext& test, Harness& harness, const Session& ex
                   expected.dropped_without_pops(), "FAIL_STATUS dropped");
     std::vector<model::FailEntry> seen = drain_fifo(test, harness);
     test.check_eq(seen.size(), fifo.size(), "entries popped from the fail FIFO");
+    test.check_eq(read_ok(test, harness, WKL_REG_FAIL_ENTRY_HI), 0u, "FAIL_ENTRY_HI with the FIFO empty");
+    test.check_eq(read_ok(test, harness, WKL_REG_FAIL_ENTRY_LO), 0u, "FAIL_ENTRY_LO with the FIFO empty");
     for (size_t index = 0; index < fifo.size(); ++index) {
       if (!(seen[index] == fifo[index])) {
         test.fail("fail entry " + std::to_string(index) + ": expected " + describe(fifo[index]) + ", seen " +

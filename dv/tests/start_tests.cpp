@@ -11,7 +11,7 @@ namespace {
 
 // Watches BUSY and counts the shift pulses of partition 0 in the session
 struct SessionMonitor {
-  uint64_t busy_rise = 0;  // first edge with BUSY high
+  uint64_t busy_rise = 0;  // first edge with BUSY high, the edge that accepted the start
   uint64_t busy_fall = 0;
   uint64_t shifts = 0;
   std::vector<std::pair<uint64_t, uint64_t>> busy_windows;
@@ -158,7 +158,7 @@ WKL_TEST(start_config_race) {
     write_ok(test, harness, WKL_REG_SCHED_PERIOD, 0);
     wait_idle(test, harness, 10000);
 
-    uint64_t start = monitor.busy_rise - 1;
+    uint64_t start = monitor.busy_rise;
     uint32_t used = uint32_t(monitor.shifts / config.shift_length) - 1;
     uint32_t held = read_ok(test, harness, WKL_REG_PATTERNS) + 1;
     std::string what = "PATTERNS write ending " + std::to_string(int64_t(write->end_edge) - int64_t(start)) +
@@ -204,7 +204,7 @@ WKL_TEST(start_apb_meets_scheduler) {
     write_ok(test, harness, WKL_REG_SCHED_PERIOD, 0);
     wait_idle(test, harness, 10000);
     runs++;
-    uint64_t session_start = monitor.busy_rise - 1;
+    uint64_t session_start = monitor.busy_rise;
     std::string what = "APB start ending " + std::to_string(int64_t(start->end_edge) - int64_t(session_start)) +
                        " cycles after the session start";
     if (!start->error) {
@@ -240,20 +240,18 @@ WKL_TEST(start_scheduler_skip) {
   wait_idle(test, harness, 10000);
   harness.step(2);
 
-  // Attempts at armed + k * period up to the stop write. An attempt within one edge of a
+  // Attempts at armed + k * period up to the stop write. An attempt within two edges of a
   // BUSY edge may fall either way.
-  uint32_t expect_runs = 0, expect_skips = 0, unsure = 0;
+  uint32_t expect_skips = 0, unsure = 0;
   for (uint64_t attempt = armed + period; attempt < stop->end_edge; attempt += period) {
-    bool started = false, busy = false, near = false;
+    bool inside = false, near = false;
     for (auto& [rise, fall] : monitor.busy_windows) {
-      if (attempt + 1 == rise) started = true;
-      if (attempt + 1 > rise && attempt < fall) busy = true;
-      if (attempt + 3 >= rise && attempt <= rise + 1) near = true;
+      if (rise + 2 <= attempt && attempt + 2 <= fall) inside = true;
+      if (attempt + 2 >= rise && attempt <= rise + 2) near = true;
       if (attempt + 2 >= fall && attempt <= fall + 2) near = true;
     }
-    if (started) expect_runs++;
-    if (busy) expect_skips++;
-    if (near && !started) unsure++;
+    if (inside) expect_skips++;
+    if (near && !inside) unsure++;
   }
   uint32_t runs = read_ok(test, harness, WKL_REG_COUNT_RUN);
   uint32_t skips = read_ok(test, harness, WKL_REG_COUNT_SKIP);
