@@ -114,22 +114,14 @@ module wkl_lbist_checker
     end
   end
 
-  // A pulse at edge E sees the scan enable that was set up before E. Its age at E is one
-  // more than the age recorded at the falling edge before E.
-  logic [NUM_PARTITIONS-1:0][AGE_WIDTH-1:0] se_age_before_q;
+  // A pulse at edge E sees the scan enable that was set up before E. The assertion
+  // samples the age from before this falling edge, which is the age at edge E - 1, so the
+  // age at E is one more.
   logic [NUM_PARTITIONS-1:0] settle_violation;
-
-  always_ff @(negedge clk_core or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      se_age_before_q <= {NUM_PARTITIONS{AGE_MAX}};
-    end else begin
-      se_age_before_q <= se_age_q;
-    end
-  end
 
   for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_settle
     assign settle_violation[partition] = part_pulse[partition] &&
-        ({1'b0, se_age_before_q[partition]} + 1'b1 < {1'b0, settle});
+        ({1'b0, se_age_q[partition]} + 1'b1 < {1'b0, settle});
 
     settle_a :
     assert property (@(negedge clk_core) disable iff (!rst_core_n) !settle_violation[partition]);
