@@ -64,6 +64,14 @@ T + 3    ``compactor_word`` and ``compactor_tag`` valid for one cycle, the MISRs
 T + 4    ``misr_tag`` valid for one cycle, the signature includes the word
 =======  ===============================================================================
 
+The comparator registers the per-position counts at T + 4 and the majority, ties and
+mismatches at T + 5, and pushes entry k of a word at T + 5 + k (k from 0 to 3). A first
+fail is recorded at T + 5 and visible at T + 6. Its vote keeps its own copy of the 16
+signatures and returns the result 34 cycles after the snapshot. ``cmp_seq_busy`` is high
+while a vote runs and while a word still has entries to push, and falls in the cycle of
+the last push, so that a snapshot can be handed over even in the shortest gap between
+passes.
+
 Tags are at least four cycles apart. The MISRs step only when the tag is valid and
 ``compare`` is set. The sequencer snapshots all 17 signatures in the cycle that the
 shared partition's ``misr_tag`` shows ``interval_end``, and hands the 16 cluster
