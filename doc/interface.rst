@@ -137,8 +137,10 @@ Resets
 ------
 
 ``rst_core_n`` resets the whole core domain. Its release is synchronized inside the
-block, so the first core cycle after reset is the second rising edge of ``clk_core``
-after ``rst_core_n`` rises. The APB slave accepts a transfer in that cycle. A core reset
+block by two flops, so the block leaves reset at the second rising edge of ``clk_core``
+after ``rst_core_n`` rises, and the first core cycle after reset begins at the third.
+``apb_pready`` rises at that third edge, and the APB slave completes a transfer whose
+access phase falls in that cycle. A core reset
 in any session phase ends the session without a result: no counter, error class or
 fence bit changes, and every partition-facing output returns at once to its reset value
 (the accelerator is reset by the same signal). Registers return to their reset values.
@@ -364,7 +366,8 @@ increments ``COUNT_RUN``. When a TAP or APB start and a scheduler start meet in 
 the session starts once and the scheduler's attempt counts as skipped.
 
 ``CTRL.ABORT`` while idle does nothing. ``CTRL.START`` while busy (including during
-RESTORE and RELEASE) fails and changes nothing.
+RESTORE and RELEASE) fails and changes nothing, except that the ``ABORT`` bit of the same
+write still aborts the running session.
 
 Phases
 ~~~~~~
