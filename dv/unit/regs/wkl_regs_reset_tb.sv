@@ -126,7 +126,16 @@ module wkl_regs_reset_tb;
         "session controls", 1024'({
         regs_seq_start, regs_seq_abort, regs_seq_parity_error, regs_seq_hist_read, regs_cmp_fifo_pop
         }));
-    check_known("report write", 1024'(regs_report_write));
+    // The forwarded IRQ_ENABLE and SCHED_PERIOD values come from the captured write data,
+    // which stays unknown until the first setup phase, and count only with their enables.
+    check_known("report write enables", 1024'({
+                regs_report_write.error_clear,
+                regs_report_write.done_clear,
+                regs_report_write.irq_enable_write,
+                regs_report_write.fence_clear,
+                regs_report_write.sched_period_write,
+                regs_report_write.counter_clear
+                }));
     check_known("report status", 1024'(report_regs_status));
     check_known("scheduler start", 1024'(report_seq_sched_start));
     check_known("irq, alarm and fence", 1024'({lbist_soc_irq, lbist_soc_alarm, lbist_soc_fence}));

@@ -1066,7 +1066,7 @@ module wkl_regs_tb
     fifo_model.delete();
 
     // The waiting access completes once PREADY rises, with its own address. PREADY
-    // stays low for the two cycles of synchronized release.
+    // stays low until the second edge after the release.
     release_cycles = 0;
     do begin
       @(negedge clk);
@@ -1074,7 +1074,7 @@ module wkl_regs_tb
       if (apb_pready) break;
       release_cycles++;
     end while (release_cycles < 10);
-    expect_equal("release cycles with pready low", 32'(release_cycles), 32'd2);
+    expect_equal("release cycles with pready low", 32'(release_cycles), 32'd1);
     expect_equal("first write after reset error", 32'(error), 32'd0);
     next_cycle();
     apb_psel = 1'b0;
@@ -1091,13 +1091,13 @@ module wkl_regs_tb
     @(negedge clk);
     rst_core_n = 1'b1;
     next_cycle();
-    next_cycle();
     setup_cycle = cycle;
-    apb_transfer(1'b0, 12'h000, 32'h0, 4'h0, data, error);
-    expect_equal("read in the first cycle after reset", data, IdValue);
+    apb_transfer(1'b1, OffsetReseedCfg, 32'h0000_0021, 4'hF, data, error);
+    expect_equal("write in the first cycle after reset", 32'(error), 32'h0);
     expect_equal("two-cycle access after reset", 32'(last_access_cycle - setup_cycle), 32'd1);
-    config_model[12'h02C] = 32'h0;
-    apb_check(OffsetReseedCfg, 32'h0);
+    config_model[12'h02C] = 32'h21;
+    apb_check(OffsetReseedCfg, 32'h21);
+    apb_check(12'h000, IdValue);
   endtask
 
   // Cycle watchdog
