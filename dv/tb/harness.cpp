@@ -242,7 +242,7 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
 
   // Pins before the first edge
   Vwkl_lbist_insys& top = *dut_;
-  top.clk_core = 0;
+  top.clk_core = 1;
   top.rst_core_n = 1;
   top.pll_lock = 1;
   top.soc_lbist_abort = 0;
@@ -257,6 +257,19 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
   top.acc_wrap_out = static_cast<uint32_t>(random_());
   top.soc_wrap_in = static_cast<uint32_t>(random_());
   for (int partition = 0; partition < env::kPartitions; ++partition) drive_scan_out(partition);
+  top.eval();
+
+  // Power-on reset, not counted in cycle(). Before the first clock the gate latches hold
+  // random values even under reset, as they would in silicon.
+  top.rst_core_n = 0;
+  top.eval();
+  for (int count = 0; count < 2; ++count) {
+    top.clk_core = 0;
+    top.eval();
+    top.clk_core = 1;
+    top.eval();
+  }
+  top.rst_core_n = 1;
   top.eval();
 }
 
