@@ -1,8 +1,9 @@
 // APB4 slave in front of the register file
 //
 // The request is registered in the setup phase and handed to the register file in the
-// access phase, which answers in the same cycle. PREADY is low only while the core is in
-// reset, so every access out of reset takes exactly two cycles.
+// access phase, which answers in the same cycle. PREADY is a flop that rises on the first
+// edge after the synchronized reset releases, the third after the reset pin rises, so no
+// transfer completes in reset. An access phase that falls in reset waits for it.
 
 module wkl_apb
   import wkl_pkg::*;
@@ -30,6 +31,7 @@ module wkl_apb
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  logic apb_pready_q;
   logic apb_capture;
   logic apb_access;
   logic apb_write_q;
@@ -38,20 +40,28 @@ module wkl_apb
   logic [REG_STRB_WIDTH-1:0] apb_wstrb_q;
 
   // Ready
-  // PREADY is the last flop of the reset synchronizer, which rises on the second edge
-  // after the reset pin releases. A setup phase sampled on that edge is kept, and its
-  // access phase completes on the next edge.
-  assign apb_pready  = rst_n;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_pready_q <= 1'b0;
+    end else begin
+      apb_pready_q <= 1'b1;
+    end
+  end
+
+  assign apb_pready  = apb_pready_q;
 
   // Setup capture
-  // We also capture in a waiting access phase, where APB holds the signals stable, so a
-  // setup phase that was sampled in reset is not lost. The capture flops have no reset,
-  // since they must take the setup phase on the edge that releases it. Every access
-  // phase follows a captured setup phase, so nothing relies on their initial values.
-  assign apb_capture = apb_psel && (!apb_penable || !apb_pready);
+  // We also capture in a waiting access phase, where APB holds the signals stable. This
+  // covers a setup phase that was sampled while the flops were still in reset.
+  assign apb_capture = apb_psel && (!apb_penable || !apb_pready_q);
 
-  always_ff @(posedge clk) begin
-    if (apb_capture) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_write_q <= 1'b0;
+      apb_addr_q  <= '0;
+      apb_wdata_q <= '0;
+      apb_wstrb_q <= '0;
+    end else if (apb_capture) begin
       apb_write_q <= apb_pwrite;
       apb_addr_q  <= apb_paddr;
       apb_wdata_q <= apb_pwdata;
@@ -60,7 +70,7 @@ module wkl_apb
   end
 
   // Access phase
-  assign apb_access = apb_psel && apb_penable && apb_pready;
+  assign apb_access = apb_psel && apb_penable && apb_pready_q;
 
   always_comb begin
     apb_regs_req.valid = apb_access;

@@ -50,8 +50,11 @@ module wkl_apb_checker
   ));
 
   // Slave outputs
+  // Checked one edge late, since a simulation that starts from random flops only sees
+  // the reset take effect at the first edge. The late check also covers the cycle after
+  // the last edge that samples the reset low.
   pready_low_in_reset_a :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready);
+  assert property (@(posedge clk) !rst_n |=> !apb_pready);
 
   pslverr_in_access_a :
   assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> transfer_done);

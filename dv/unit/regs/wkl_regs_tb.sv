@@ -1066,7 +1066,7 @@ module wkl_regs_tb
     fifo_model.delete();
 
     // The waiting access completes once PREADY rises, with its own address. PREADY
-    // stays low until the second edge after the release.
+    // rises at the third edge after the release.
     release_cycles = 0;
     do begin
       @(negedge clk);
@@ -1074,7 +1074,7 @@ module wkl_regs_tb
       if (apb_pready) break;
       release_cycles++;
     end while (release_cycles < 10);
-    expect_equal("release cycles with pready low", 32'(release_cycles), 32'd1);
+    expect_equal("release cycles with pready low", 32'(release_cycles), 32'd2);
     expect_equal("first write after reset error", 32'(error), 32'd0);
     next_cycle();
     apb_psel = 1'b0;
@@ -1090,6 +1090,7 @@ module wkl_regs_tb
     idle(2);
     @(negedge clk);
     rst_core_n = 1'b1;
+    next_cycle();
     next_cycle();
     setup_cycle = cycle;
     apb_transfer(1'b1, OffsetReseedCfg, 32'h0000_0021, 4'hF, data, error);
