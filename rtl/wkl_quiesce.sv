@@ -2,7 +2,7 @@
 //
 // We follow the sequencer's phase: request and acknowledge in QUIESCE, wrapper hold,
 // isolation and macro write block from HOLD, and in RESTORE every partition reset at
-// once, released in order once the clock controller runs the clocks functionally.
+// once when the clock controller returns to functional clocks, then released in order.
 // RELEASE undoes the wrappers and isolation first and drops the request a cycle later.
 module wkl_quiesce
   import wkl_pkg::*;
@@ -102,10 +102,12 @@ module wkl_quiesce
   assign lbist_part_iso = {NUM_PARTITIONS{wrapper_hold_q}};
 
   // Ordered functional reset
-  // The count starts once the resets are asserted and the clocks run functionally.
-  // The macro write block ends at that point, because every flop that drives a macro
-  // write is then held in reset.
-  logic restore_started_q;
+  // The resets are asserted on the edge after occ_functional is first seen, which is
+  // after scan enable has fallen and settled and one edge before the first functional
+  // pulse. Asserting them on entry to RESTORE instead would let a scan-enable change
+  // still in the clock controller's output stages reach a partition held in reset.
+  // The macro write block ends with the same edge, because every flop that drives a
+  // macro write is then held in reset.
   logic restore_counting;
   restore_count_t restore_count_q;
   partition_mask_t reset_release;
@@ -113,15 +115,7 @@ module wkl_quiesce
   logic wblock_q;
   logic wblock_next;
 
-  assign restore_counting = phase_restore && restore_started_q && occ_functional;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      restore_started_q <= 1'b0;
-    end else if (restore_started_q != phase_restore) begin
-      restore_started_q <= phase_restore;
-    end
-  end
+  assign restore_counting = phase_restore && occ_functional;
 
   logic restore_count_enable;
   restore_count_t restore_count_next;
@@ -149,7 +143,7 @@ module wkl_quiesce
     if (!rst_n) begin
       part_rst_n_q <= '1;
     end else begin
-      part_rst_n_q <= !phase_restore ? '1 : !restore_started_q ? '0 : reset_release;
+      part_rst_n_q <= restore_counting ? reset_release : '1;
     end
   end
 
@@ -180,9 +174,10 @@ module wkl_quiesce
       restored_q <= 1'b0;
       released_q <= 1'b0;
     end else begin
-      acked_q    <= request_q && acc_lbist_quiesce_ack;
-      held_q     <= wrapper_hold_q && phase_held;
-      restored_q <= restore_started_q && phase_restore && (&part_rst_n_q);
+      acked_q <= request_q && acc_lbist_quiesce_ack;
+      held_q <= wrapper_hold_q && phase_held;
+      restored_q <= restore_counting && (restore_count_q == restore_count_t'(LastRelease)) &&
+          (&part_rst_n_q);
       released_q <= phase_release && !request_q && !acc_lbist_quiesce_ack && !wrapper_hold_q;
     end
   end

@@ -80,6 +80,14 @@ module wkl_quiesce_checker
       lbist_part_rst_n[0]
   ));
 
+  // Resets go down only once scan enable has settled and the clocks run functionally
+  reset_after_functional_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      lbist_part_rst_n[SHARED_PARTITION]
+  ) |-> $past(
+      occ_functional
+  ));
+
   restored_all_released_a :
   assert property (@(posedge clk) disable iff (!rst_n) restored |-> &lbist_part_rst_n);
 

@@ -216,14 +216,14 @@ module wkl_quiesce_tb
         if (quiesce_seq.restored) fail("restored outside RESTORE");
       end
       seq_phase = PHASE_RESTORE;
-      rst_n_expected = '0;
       next_cycle();
       functional_delay = $urandom_range(1, 30);
       repeat (functional_delay) next_cycle();
 
-      // The write block may end once the clocks run functionally, and must have
-      // ended before the first reset is released
+      // The resets go down and the write block may end once the clocks run
+      // functionally, and the write block must have ended before the first release
       occ_functional = 1'b1;
+      rst_n_expected = '0;
       wblock_free = 1'b1;
       first_pulse_edge = edge_now + 1 + OccClockLead;
       shared_edge = first_pulse_edge + RESET_HOLD_CYCLES;
