@@ -103,29 +103,29 @@ module wkl_regs
   localparam int unsigned SettingWatchdog = 9;
 
   localparam word_t [NumSettings-1:0] SettingsBits = {
-    32'h000F_FFFF,
-    32'h000F_FFFF,
-    32'h0000_0001,
-    32'h0001_FFFF,
-    32'h0001_FFFF,
-    32'h0000_FFFF,
-    32'h0000_00FF,
-    32'h0000_331F,
-    32'h0000_00FF,
-    32'h0000_FFFF
+    32'h000F_FFFF,  // WATCHDOG_LIMIT
+    32'h000F_FFFF,  // QUIESCE_TIMEOUT
+    32'h0000_0001,  // CHECK_CFG
+    32'h0001_FFFF,  // MACRO_BOUND
+    32'h0001_FFFF,  // CAPTURE_ENABLE
+    32'h0000_FFFF,  // COMPARE_ENABLE
+    32'h0000_00FF,  // RESEED_CFG
+    32'h0000_331F,  // CLOCK_CFG
+    32'h0000_00FF,  // SHIFT_LENGTH
+    32'h0000_FFFF  // PATTERNS
   };
 
   localparam word_t [NumSettings-1:0] SettingsReset = {
-    32'h0000_1000,
-    32'h0000_1000,
-    32'h0000_0001,
-    32'h0001_FFFF,
-    32'h0001_FFFF,
-    32'h0000_FFFF,
-    32'h0000_0000,
-    32'h0000_0208,
-    32'h0000_00FF,
-    32'h0000_0FFF
+    32'h0000_1000,  // WATCHDOG_LIMIT
+    32'h0000_1000,  // QUIESCE_TIMEOUT
+    32'h0000_0001,  // CHECK_CFG
+    32'h0001_FFFF,  // MACRO_BOUND
+    32'h0001_FFFF,  // CAPTURE_ENABLE
+    32'h0000_FFFF,  // COMPARE_ENABLE
+    32'h0000_0000,  // RESEED_CFG
+    32'h0000_0208,  // CLOCK_CFG
+    32'h0000_00FF,  // SHIFT_LENGTH
+    32'h0000_0FFF  // PATTERNS
   };
 
   localparam int unsigned NumStaticMasks = 4;
