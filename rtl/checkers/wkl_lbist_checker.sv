@@ -120,8 +120,11 @@ module wkl_lbist_checker
   logic [NUM_PARTITIONS-1:0] settle_violation;
 
   for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_settle
+    logic [AGE_WIDTH:0] age_at_pulse;
+
+    assign age_at_pulse = {1'b0, se_age_q[partition]} + (AGE_WIDTH + 1)'(1);
     assign settle_violation[partition] = part_pulse[partition] &&
-        ({1'b0, se_age_q[partition]} + 1'b1 < {1'b0, settle});
+        (age_at_pulse < (AGE_WIDTH + 1)'(settle));
 
     settle_a :
     assert property (@(negedge clk_core) disable iff (!rst_core_n) !settle_violation[partition]);
