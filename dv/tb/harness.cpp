@@ -109,7 +109,7 @@ void AcceleratorModel::observe(const PortSnapshot& ports, uint32_t acc_wrap_out_
   // Scan and capture pulses
   for (int partition = 0; partition < env::kPartitions; ++partition) {
     const uint32_t bit = 1u << partition;
-    if (ports.part_se_before & bit) in_test_[partition] = true;
+    if ((ports.part_se_before & bit) && (ports.part_rst_n_before & bit)) in_test_[partition] = true;
     const bool pulse = ports.part_pulse & bit;
     const bool shift = pulse && (ports.part_se_before & bit);
     const bool capture = pulse && !shift && in_test_[partition] && (ports.part_rst_n_before & bit);
@@ -124,7 +124,7 @@ void AcceleratorModel::observe(const PortSnapshot& ports, uint32_t acc_wrap_out_
   }
 
   for (int partition = 0; partition < env::kPartitions; ++partition)
-    if (ports.part_se & (1u << partition)) in_test_[partition] = true;
+    if (ports.part_se & ports.part_rst_n & (1u << partition)) in_test_[partition] = true;
 
   // Wrappers hold while any partition is in test
   bool any_in_test = false;
@@ -148,6 +148,8 @@ void AcceleratorModel::observe(const PortSnapshot& ports, uint32_t acc_wrap_out_
     const bool was_released = part_rst_n_last_ & bit;
     const bool released = ports.part_rst_n & bit;
     if (was_released && !released) {
+      if ((ports.part_se | ports.part_se_before) & bit)
+        error(cycle, "partition " + std::to_string(partition) + " reset asserted while its scan enable was high");
       reset_pulses_[partition] = 0;
       restore_seen_ = true;
       released_mask_ &= ~bit;
@@ -433,7 +435,7 @@ void Harness::edge() {
   std::unique_ptr<std::array<env::PartitionState, env::kPartitions>> before;
   for (int partition = 0; partition < env::kPartitions; ++partition) {
     const uint32_t bit = 1u << partition;
-    if (now.part_se_before & bit) in_test_[partition] = true;
+    if (now.part_se_before & now.part_rst_n_before & bit) in_test_[partition] = true;
     if (!now.rst_core_n || !(now.part_rst_n_before & bit) || !(now.part_rst_n & bit)) {
       in_test_[partition] = false;
       chains_[partition].reset();
@@ -465,7 +467,7 @@ void Harness::edge() {
     drive_scan_out(partition);
   }
   for (int partition = 0; partition < env::kPartitions; ++partition)
-    if (now.part_se & (1u << partition)) in_test_[partition] = true;
+    if (now.part_se & now.part_rst_n & (1u << partition)) in_test_[partition] = true;
 
   apb_after_edge(apb_ready, apb_rdata, apb_error);
 
