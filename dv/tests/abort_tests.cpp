@@ -108,6 +108,8 @@ void abort_sweep(TestContext& test, bool single_pulse, uint32_t settle, int stri
   check_session(test, harness, expected);
 
   uint32_t runs = 1, aborts = 0;
+  uint32_t broken_runs = 0;
+  std::string first_broken;
   for (uint64_t offset = 1; offset < length + 4; offset += uint64_t(stride)) {
     monitor.reset();
     harness.step(20);
@@ -120,7 +122,10 @@ void abort_sweep(TestContext& test, bool single_pulse, uint32_t settle, int stri
     AbortOutcome outcome = finish_aborted(test, harness, abort->end_edge);
     monitor.close_run();
     std::string what = "abort " + std::to_string(abort_offset) + " cycles after the start";
-    test.check_eq(monitor.broken_pairs, uint64_t(0), what + ": launch pulse without its capture pulse");
+    if (monitor.broken_pairs) {
+      broken_runs++;
+      if (first_broken.empty()) first_broken = what;
+    }
 
     bool must_abort = abort_offset <= last_shift;
     bool must_pass = abort_offset >= first_reset;
@@ -140,6 +145,9 @@ void abort_sweep(TestContext& test, bool single_pulse, uint32_t settle, int stri
   test.check_eq(read_ok(test, harness, WKL_REG_COUNT_RUN), runs, "COUNT_RUN");
   test.note(std::to_string(runs - 1) + " aborts placed over a session of " + std::to_string(length) +
             " cycles, " + std::to_string(aborts) + " took effect");
+
+  test.check(broken_runs == 0, std::to_string(broken_runs) + " aborts broke a launch-capture pair, the first " +
+                                  first_broken);
 
   // A full session still passes
   harness.remove_callback(callback);

@@ -20,17 +20,25 @@ void check_reset_values(TestContext& test, const PortSnapshot& ports, const std:
   test.check(!ports.pready, what + ": apb_pready high in reset");
 }
 
-// Releases reset and reads STATUS in the first cycle after reset
-void release_and_access(TestContext& test, Harness& harness, const std::string& what) {
+// Releases reset and reads STATUS with its access phase in the first cycle after reset. A late end of that
+// access is returned as text, so that the rest of a sweep still runs.
+std::string release_and_access(TestContext& test, Harness& harness, const std::string& what) {
   harness.set_reset(false);
   const uint64_t release = harness.cycle();
-  ApbHandle first = harness.queue_read(WKL_REG_STATUS, release + 2);
+  ApbHandle first = harness.queue_read(WKL_REG_STATUS, release + 3);
+  harness.step(2);
+  bool early = harness.ports().pready;
   harness.wait(first);
   test.check(!first->error, what + ": pslverr on the first access after reset");
-  test.check_eq(first->end_edge, release + 3, what + ": end of the first access after reset");
+  std::string late;
+  if (early || first->end_edge != release + 4) {
+    late = what + ": first access after reset ended " + std::to_string(first->end_edge - release) +
+           " edges after the release, expected 4, pready after the second edge " + std::to_string(early);
+  }
   test.check_eq(first->rdata & ~(WKL_STATUS_START_ALLOWED_MASK | WKL_STATUS_ABORT_PIN_MASK |
                                  WKL_STATUS_PLL_UNLOCKED_MASK),
                 0u, what + ": STATUS after reset");
+  return late;
 }
 
 }  // namespace
@@ -54,6 +62,7 @@ WKL_TEST(reset_every_phase) {
   uint64_t length = wait_idle(test, harness, 100000) - start;
   check_session(test, harness, expected);
 
+  std::string late;
   for (uint64_t offset = 1; offset < length + 2; ++offset) {
     std::string what = "reset " + std::to_string(offset) + " cycles after the start";
     program(test, harness, config);
@@ -64,7 +73,8 @@ WKL_TEST(reset_every_phase) {
     check_reset_values(test, harness.ports(), what);
     harness.step(1 + offset % 3);
     check_reset_values(test, harness.ports(), what);
-    release_and_access(test, harness, what);
+    std::string text = release_and_access(test, harness, what);
+    if (late.empty()) late = text;
     test.check_eq(read_ok(test, harness, WKL_REG_PATTERNS), 0x0FFFu, what + ": PATTERNS after reset");
     test.check_eq(read_ok(test, harness, WKL_REG_COUNT_RUN), 0u, what + ": COUNT_RUN after reset");
     test.check_eq(read_ok(test, harness, WKL_REG_ERROR), 0u, what + ": ERROR after reset");
@@ -77,6 +87,7 @@ WKL_TEST(reset_every_phase) {
   check_session(test, harness, expected);
   test.check_eq(read_ok(test, harness, WKL_REG_COUNT_RUN), 1u, "COUNT_RUN");
   check_accelerator(test, harness);
+  test.check(late.empty(), late);
 }
 
 // A reset in the setup and in the access phase of APB transfers during a longer session

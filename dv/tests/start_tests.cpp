@@ -128,6 +128,17 @@ WKL_TEST(start_while_busy) {
   write_ok(test, harness, WKL_REG_IRQ_STATUS, WKL_IRQ_STATUS_DONE_MASK);
   harness.step(2);
   test.check(!harness.ports().irq, "lbist_soc_irq high after DONE was cleared");
+
+  // START with ABORT while busy fails, and its ABORT still aborts the session
+  start_session(test, harness);
+  harness.step(400);
+  test.check(harness.write(WKL_REG_CTRL, WKL_CTRL_START_MASK | WKL_CTRL_ABORT_MASK),
+             "start with abort while busy accepted");
+  wait_idle(test, harness, 1000);
+  test.check_eq(status_result(read_ok(test, harness, WKL_REG_STATUS)), uint32_t(WKL_RESULT_ABORTED),
+                "STATUS.RESULT after start with abort while busy");
+  test.check_eq(read_ok(test, harness, WKL_REG_COUNT_RUN), 2u, "COUNT_RUN after start with abort while busy");
+  test.check_eq(read_ok(test, harness, WKL_REG_COUNT_ABORT), 1u, "COUNT_ABORT after start with abort while busy");
   check_accelerator(test, harness);
 }
 
