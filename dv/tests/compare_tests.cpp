@@ -132,8 +132,8 @@ WKL_TEST(compare_slots_per_cycle) {
   check_accelerator(test, harness);
 }
 
-// Pops while the comparator pushes: every entry is either read, left in the FIFO or
-// counted as dropped, and the order is kept
+// Pops while the comparator pushes on a full FIFO: every entry is either read or counted
+// as dropped, and the order is kept
 WKL_TEST(compare_fifo_pop_during_session) {
   env::ChainSetup setup = env::random_setup(test.seed(), 16, 0);
   Config config = small_config(test.seed(), 120, 16);
@@ -146,10 +146,21 @@ WKL_TEST(compare_fifo_pop_during_session) {
   program(test, harness, config);
   start_session(test, harness);
 
+  // Let the FIFO fill, then pop more slowly than the comparator pushes, so that pops meet
+  // pushes on a full FIFO
   std::vector<model::FailEntry> popped;
+  std::mt19937_64 random(test.seed() + 41);
+  bool full = false;
+  while (harness.ports().busy && !full) {
+    uint32_t fail_status = read_ok(test, harness, WKL_REG_FAIL_STATUS);
+    full = WKL_FIELD_GET(fail_status, WKL_FAIL_STATUS_COUNT_MASK, WKL_FAIL_STATUS_COUNT_SHIFT) == model::kFifoDepth;
+    harness.step(7);
+  }
+  test.check(full, "the fail FIFO never filled");
   while (harness.ports().busy) {
     std::vector<model::FailEntry> entries = drain_fifo(test, harness, 1);
     popped.insert(popped.end(), entries.begin(), entries.end());
+    harness.step(random() % 24);
   }
   wait_idle(test, harness, 1000);
   uint32_t fail_status = read_ok(test, harness, WKL_REG_FAIL_STATUS);
@@ -168,6 +179,7 @@ WKL_TEST(compare_fifo_pop_during_session) {
     next++;
   }
   test.check(popped.size() > size_t(model::kFifoDepth), "pops did not keep up with the pushes at all");
+  test.check(dropped > 0, "no entry met a full FIFO");
   check_accelerator(test, harness);
 }
 
