@@ -123,7 +123,10 @@ int run_all(const Options& options, const char* self) {
     for (const auto& text : lines)
       if (text.rfind("PASS ", 0) != 0 && text.rfind("FAIL ", 0) != 0) std::cout << "     | " << text << "\n";
     if (ok) {
-      std::cout << "PASS " << job.name << std::endl;
+      std::string pass_text = "PASS " + job.name;
+      for (const auto& text : lines)
+        if (text.rfind("PASS " + job.name, 0) == 0) pass_text = text;
+      std::cout << pass_text << std::endl;
       ++passed;
       if (known.count(job.name)) std::cout << "     " << job.name << " passes and can leave the known-issues list\n";
       return;

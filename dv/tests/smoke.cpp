@@ -22,16 +22,17 @@ WKL_TEST(smoke) {
   }
   harness.set_reset(false);
   const uint64_t release = harness.cycle();
-  harness.step();
-  test.check(!harness.ports().pready, "apb_pready high after the first edge of the reset release");
+  harness.step(2);
+  test.check(!harness.ports().pready, "apb_pready high after the second edge of the reset release");
 
-  // Access in the first cycle after reset: setup at the second edge, done at the third
-  wkl::ApbHandle first = harness.queue_write(WKL_REG_PATTERNS, 0x0000ABCDu, 0xF, release + 2);
+  // Access in the first cycle after reset: pready rises at the third edge, whose setup
+  // phase it samples, and the access phase ends at the fourth
+  wkl::ApbHandle first = harness.queue_write(WKL_REG_PATTERNS, 0x0000ABCDu, 0xF, release + 3);
   harness.step();
   test.check(harness.ports().pready, "apb_pready low in the first cycle after reset");
   harness.wait(first);
   test.check(!first->error, "PSLVERR on the PATTERNS write in the first cycle after reset");
-  test.check_eq(first->end_edge, release + 3, "edge that ends the first access");
+  test.check_eq(first->end_edge, release + 4, "edge that ends the first access");
   test.check_eq(harness.read(WKL_REG_PATTERNS), 0xABCDu, "PATTERNS after the first write");
 
   // Identification

@@ -196,6 +196,7 @@ module wkl_lbist_checker
       wrap_acc_in == soc_wrap_in && !lbist_acc_quiesce_req && !acc_lbist_quiesce_ack;
 
   // Abort sources visible at the ports, sampled at the rising edge that sees them
+  logic apb_write_end;
   logic apb_write_done;
   logic abort_request;
   logic abort_request_q;
@@ -204,9 +205,12 @@ module wkl_lbist_checker
   logic unused_apb_bits;
 
   assign unused_apb_bits = ^{apb_paddr[1:0], apb_pstrb[2:1]};
-  assign apb_write_done = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr;
+  // A CTRL write with ABORT set aborts a running session even when its START bit makes
+  // the write fail, so the CTRL case ignores PSLVERR.
+  assign apb_write_end = apb_psel && apb_penable && apb_pready && apb_pwrite;
+  assign apb_write_done = apb_write_end && !apb_pslverr;
   assign abort_request = soc_lbist_abort || !pll_lock ||
-      (apb_write_done && apb_paddr[REG_ADDR_WIDTH-1:2] == CTRL_ADDR[REG_ADDR_WIDTH-1:2] &&
+      (apb_write_end && apb_paddr[REG_ADDR_WIDTH-1:2] == CTRL_ADDR[REG_ADDR_WIDTH-1:2] &&
        apb_pstrb[0] && apb_pwdata[CTRL_ABORT_BIT]) ||
       (apb_write_done && apb_paddr[REG_ADDR_WIDTH-1:2] == ERR_INJECT_ADDR[REG_ADDR_WIDTH-1:2] &&
        apb_pstrb[3] && apb_pwdata[ERR_INJECT_FLIP_BIT] &&
