@@ -106,12 +106,16 @@ The quiesce unit follows ``seq_phase``:
   high,
 * HOLD captures the accelerator outputs into the wrapper cells and sets isolation and
   the macro write block, and ``held`` follows one cycle later,
-* RESTORE asserts every partition reset at once, and once ``occ_functional`` is high it
-  counts 8 cycles, releases the shared partition, and releases cluster c 4 (c + 1)
-  cycles later, after which ``restored`` is high,
-* RELEASE makes the wrappers transparent and clears isolation and the macro write
-  block, drops the request one cycle later, and shows ``released`` once the request
-  and the acknowledge are both low.
+* RESTORE asserts every partition reset and drops the macro write block on the edge
+  after ``occ_functional`` is first seen, which is after scan enable has fallen and
+  settled and one edge before the first functional pulse. It then counts 8 cycles,
+  releases the shared partition, and releases cluster c 4 (c + 1) cycles later, after
+  which ``restored`` is high. Asserting the resets on entry to RESTORE instead would let
+  a scan-enable change still in the clock controller's output stages reach a partition
+  held in reset.
+* RELEASE makes the wrappers transparent and clears isolation, drops the request one
+  cycle later, and shows ``released`` once the request and the acknowledge are both
+  low.
 
 An abort in QUIESCE or HOLD sends the sequencer straight to RELEASE.
 
