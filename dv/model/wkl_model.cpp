@@ -87,7 +87,8 @@ struct Model::Stimulus {
 };
 
 Model::Model(const Config& config, const env::ChainSetup& setup)
-    : config_(config), setup_(setup), length_(int(config.shift_length)) {
+    : config_(config), setup_(setup), clean_setup_(setup), length_(int(config.shift_length)) {
+  clean_setup_.faults.clear();
   build_tables();
   build_masks();
 }
@@ -508,11 +509,12 @@ Session Model::run(const Observer& observer) {
     if (pass < patterns) {
       for (Group& group : groups) {
         if (!group.capture) continue;
+        const env::ChainSetup& capture_setup = pass >= fault_start_ ? setup_ : clean_setup_;
         to_state(group, scratch);
-        env::capture(setup_, group.partition, true, scratch, nullptr);
+        env::capture(capture_setup, group.partition, true, scratch, nullptr);
         if (!config_.single_pulse) {
           clear_above_length(scratch, group.shared ? 1 : 0);
-          env::capture(setup_, group.partition, true, scratch, nullptr);
+          env::capture(capture_setup, group.partition, true, scratch, nullptr);
         }
         // Known bits above a chain's length are kept at 0. The capture function rotates
         // the known vectors, and set bits there would mark wrapped unknown cells known.

@@ -147,6 +147,10 @@ class Model {
   // Runs the whole session
   Session run(const Observer& observer = nullptr);
 
+  // Faults of the setup act only on the captures of this pattern and later, as when the
+  // harness adds them in mid-session
+  void set_fault_start(int pattern) { fault_start_ = pattern; }
+
   // Recomputes the golden check and the result of a finished run for other goldens
   static void judge(Session& session, const Config& config);
 
@@ -169,6 +173,8 @@ class Model {
 
   Config config_;
   env::ChainSetup setup_;
+  env::ChainSetup clean_setup_;
+  int fault_start_ = 0;
   int length_;
   // Byte tables for the ring generator and the phase shifter
   std::array<std::array<uint64_t, 256>, 8> next_table_{};

@@ -141,3 +141,50 @@ WKL_TEST(session_random) {
     passing_session(test, harness, config);
   }
 }
+
+// Reseeding every interval with a fault that appears before the capture of pattern 127.
+// FIRST_FAIL names pattern 127 and the vote names interval 1, although the reseed for
+// interval 2 lands in the capture window of pattern 127.
+WKL_TEST(session_reseed_attribution) {
+  env::ChainSetup setup = env::uniform_setup(16);
+  Config config = small_config(test.seed(), 192, 16);
+  config.reseed_interval = 1;
+  predict_passing(test, config, setup);
+
+  const int cluster = 6;
+  const int late_pattern = 127;
+  std::mt19937_64 random(test.seed() + 127);
+  env::Fault fault;
+  Session expected;
+  bool found = false;
+  for (int attempt = 0; attempt < 100 && !found; ++attempt) {
+    fault = {true, cluster, int(random() % 60), int(random() % 16), int(random() % 2)};
+    env::ChainSetup faulty = setup;
+    faulty.faults = {fault};
+    model::Model model(config, faulty);
+    model.set_fault_start(late_pattern);
+    expected = model.run();
+    found = expected.first_fail[cluster].valid && expected.first_fail[cluster].pattern == late_pattern;
+  }
+  test.check(found, "no fault found that pattern 127 detects");
+  test.check_eq(expected.vote_fail[cluster], 1, "model vote of the late fault");
+
+  Harness harness(test, setup);
+  harness.reset();
+  const uint64_t length = config.shift_length;
+  uint64_t shifts = 0;
+  int callback = harness.add_callback([&](Harness& h) {
+    if ((h.ports().part_pulse & 1) && (h.ports().part_se_before & 1)) {
+      shifts++;
+      if (shifts == late_pattern * length + 1) h.add_fault(fault);
+    }
+  });
+  run_session(test, harness, config);
+  harness.remove_callback(callback);
+  check_session(test, harness, expected);
+  uint32_t first = read_ok(test, harness, WKL_REG_FIRST_FAIL(cluster));
+  test.check_eq(WKL_FIELD_GET(first, WKL_FIRST_FAIL_PATTERN_MASK, WKL_FIRST_FAIL_PATTERN_SHIFT),
+                uint32_t(late_pattern), "FIRST_FAIL pattern");
+  test.check_eq(read_ok(test, harness, WKL_REG_VOTE_FAIL(cluster)), WKL_VOTE_FAIL_VALID_MASK | 1u, "VOTE_FAIL");
+  check_accelerator(test, harness);
+}
