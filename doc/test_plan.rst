@@ -83,6 +83,11 @@ ordered reset, isolation and macro write block at every test pulse).
      - Reseeding every interval (R = 1) over more than eight reseeds, and every second
        interval.
      - Stimulus
+   * - session_reseed_attribution
+     - With R = 1, a fault that the harness adds before the capture of pattern 127 is
+       attributed to pattern 127 by FIRST_FAIL and to interval 1 by VOTE_FAIL, although
+       the reseed for interval 2 lands in the same capture window.
+     - Stimulus, Intervals and history
    * - session_capture_enable
      - Partitions clear in CAPTURE_ENABLE unload the stimulus they were loaded with.
      - Capture window
@@ -135,8 +140,9 @@ ordered reset, isolation and macro write block at every test pulse).
        and drop two.
      - Cross-cluster compare
    * - compare_fifo_pop_during_session
-     - Pops during the session meet pushes. Entries read plus entries dropped equal
-       the entries offered, in the predicted order.
+     - Once the FIFO is full, pops slower than the pushes meet pushes on a full FIFO.
+       Entries read plus entries dropped equal the entries offered, in the predicted
+       order.
      - Fail entry
    * - compare_two_clusters
      - With two clusters enabled every cycle is a no-majority entry and only the
