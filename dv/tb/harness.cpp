@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstring>
 #include <sstream>
 
 #include "Vwkl_lbist_insys.h"
@@ -25,8 +26,6 @@ std::string hex(uint64_t value) {
   text << "0x" << std::hex << value;
   return text.str();
 }
-
-bool wide_bit(const VlWide<32>& wide, int bit) { return (wide[bit / 32] >> (bit % 32)) & 1; }
 
 }  // namespace
 
@@ -239,6 +238,8 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
 
   for (auto& state : chains_) state.reset();
   in_test_.fill(false);
+  fill_lengths();
+  check_word_layout();
 
   if (options.trace || test.has_arg("+trace")) start_trace(test.name());
 
@@ -315,8 +316,15 @@ void Harness::drop_lock() { pll_lock_ = false; }
 void Harness::relock() { pll_lock_ = true; }
 void Harness::set_abort_pin(bool level) { abort_pin_ = level; }
 
+void Harness::fill_lengths() {
+  for (int partition = 0; partition < env::kPartitions; ++partition)
+    for (int chain = 0; chain < env::chain_count(partition); ++chain)
+      lengths_[partition][chain] = env::chain_length(setup_, partition, chain);
+}
+
 void Harness::set_setup(const env::ChainSetup& setup) {
   setup_ = setup;
+  fill_lengths();
   for (auto& state : chains_) state.reset();
   for (int partition = 0; partition < env::kPartitions; ++partition) drive_scan_out(partition);
 }
@@ -352,6 +360,45 @@ bool Harness::step_until(const std::function<bool(const Harness&)>& condition, u
   return false;
 }
 
+// Same as env::shift on values only. The harness never has unknown cells, so the known
+// masks stay all ones. The chain is shifted as four words when the bitset is laid out as
+// four little-endian words (checked once), which makes the shift several times faster.
+bool Harness::word_layout_ = false;
+
+void Harness::check_word_layout() {
+  env::ChainBits probe;
+  probe.set(65);
+  probe.set(255);
+  std::array<uint64_t, 4> words{};
+  static_assert(sizeof(env::ChainBits) == sizeof(words), "bitset of 256 bits is not four words");
+  std::memcpy(words.data(), &probe, sizeof words);
+  word_layout_ = words[0] == 0 && words[1] == 2 && words[2] == 0 && words[3] == (1ull << 63);
+}
+
+void Harness::shift_partition(int partition, const uint32_t* scan_in) {
+  env::PartitionState& state = chains_[partition];
+  const int chains = env::chain_count(partition);
+  for (int chain = 0; chain < chains; ++chain) {
+    const int port = env::port_chain(partition, chain);
+    const bool bit = (scan_in[port / 32] >> (port % 32)) & 1;
+    const int last = lengths_[partition][chain] - 1;
+    env::ChainBits& value = state.value[chain];
+    if (word_layout_) {
+      std::array<uint64_t, 4> words;
+      std::memcpy(words.data(), &value, sizeof words);
+      words[0] = (words[0] >> 1) | (words[1] << 63);
+      words[1] = (words[1] >> 1) | (words[2] << 63);
+      words[2] = (words[2] >> 1) | (words[3] << 63);
+      words[3] >>= 1;
+      words[last / 64] |= static_cast<uint64_t>(bit) << (last % 64);
+      std::memcpy(&value, words.data(), sizeof words);
+    } else {
+      value >>= 1;
+      if (bit) value.set(last);
+    }
+  }
+}
+
 void Harness::drive_scan_out(int partition) {
   const env::PartitionState& state = chains_[partition];
   const int chains = env::chain_count(partition);
@@ -359,10 +406,7 @@ void Harness::drive_scan_out(int partition) {
     const int port = env::port_chain(partition, chain);
     uint32_t& word = dut_->chain_lbist_scan_out[port / 32];
     const uint32_t bit = 1u << (port % 32);
-    if (state.value[chain][0])
-      word |= bit;
-    else
-      word &= ~bit;
+    word = state.value[chain].test(0) ? (word | bit) : (word & ~bit);
   }
 }
 
@@ -395,12 +439,8 @@ void Harness::edge() {
   const bool apb_ready = top.apb_pready;
   const uint32_t apb_rdata = top.apb_prdata;
   const bool apb_error = top.apb_pslverr;
-  std::array<std::array<bool, env::kSharedChains>, env::kPartitions> scan_in;
-  for (int partition = 0; partition < env::kPartitions; ++partition) {
-    if (!(now.part_se_before & (1u << partition))) continue;
-    for (int chain = 0; chain < env::chain_count(partition); ++chain)
-      scan_in[partition][chain] = wide_bit(top.lbist_chain_scan_in, env::port_chain(partition, chain));
-  }
+  std::array<uint32_t, env::kChains / 32> scan_in;
+  for (int word = 0; word < env::kChains / 32; ++word) scan_in[word] = top.lbist_chain_scan_in[word];
 
   // Rising edge
   top.clk_core = 1;
@@ -455,7 +495,7 @@ void Harness::edge() {
     }
     if (!(now.part_pulse & bit)) continue;
     if (now.part_se_before & bit) {
-      env::shift(setup_, partition, chains_[partition], scan_in[partition]);
+      shift_partition(partition, scan_in.data());
     } else if (in_test_[partition]) {
       const bool isolation = now.part_iso_before & bit;
       env::capture(setup_, partition, isolation, chains_[partition], &x_source_,

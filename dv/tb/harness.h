@@ -217,6 +217,10 @@ class Harness {
  private:
   void edge();
   void drive_scan_out(int partition);
+  void shift_partition(int partition, const uint32_t* scan_in);
+  void fill_lengths();
+  static void check_word_layout();
+  static bool word_layout_;
   void apb_before_edge();
   void apb_after_edge(bool ready, uint32_t rdata, bool error);
   void start_trace(const std::string& name);
@@ -237,6 +241,7 @@ class Harness {
 
   env::ChainSetup setup_;
   std::array<env::PartitionState, env::kPartitions> chains_{};
+  std::array<std::array<int, env::kSharedChains>, env::kPartitions> lengths_{};
   env::XSource x_source_;
   std::array<bool, env::kPartitions> in_test_{};
 

@@ -125,10 +125,11 @@ module wkl_lbist_checker
     assign age_at_pulse = {1'b0, se_age_q[partition]} + (AGE_WIDTH + 1)'(1);
     assign settle_violation[partition] = part_pulse[partition] &&
         (age_at_pulse < (AGE_WIDTH + 1)'(settle));
-
-    settle_a :
-    assert property (@(negedge clk_core) disable iff (!rst_core_n) !settle_violation[partition]);
   end
+
+  // One assertion per rule rather than per partition keeps the simulation fast
+  settle_a :
+  assert property (@(negedge clk_core) disable iff (!rst_core_n) settle_violation == '0);
 
   // Test pulses: shift pulses and pulses in the test phases
   logic test_phase_before;
@@ -175,12 +176,15 @@ module wkl_lbist_checker
   end
 
   // Judged one edge after the pulse, with the changes at the edges before, at and after it
+  logic [NUM_PARTITIONS-1:0] scan_in_violation;
+
   for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_scan_in
-    scan_in_stable_a :
-    assert property (@(negedge clk_core) disable iff (!rst_core_n)
-        shift_pulse_q[partition] |->
-        !scan_in_changed[partition] && scan_in_changed_q[partition][1:0] == '0);
+    assign scan_in_violation[partition] = shift_pulse_q[partition] &&
+        (scan_in_changed[partition] || scan_in_changed_q[partition][1:0] != '0);
   end
+
+  scan_in_stable_a :
+  assert property (@(negedge clk_core) disable iff (!rst_core_n) scan_in_violation == '0);
 
   // Quiesce handshake
   request_rise_ack_low_a :
