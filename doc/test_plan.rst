@@ -98,6 +98,12 @@ ordered reset, isolation and macro write block at every test pulse).
      - The chain contents after every load and every capture equal the model's, so
        the stimulus reaches each chain in the right cycle and order.
      - Shift period, Stimulus
+   * - timing_capture_window
+     - At the ports, shift pulses come every four cycles on every partition and scan-in
+       is stable two cycles on each side of them. Every capture window follows the
+       edge table of the specification at settle 1, 3, 8 and 20 in both capture modes,
+       with partial CAPTURE_ENABLE and MACRO_BOUND, and PE force in capture on and off.
+     - Shift period, Capture window
    * - chain_unequal_lengths
      - Chains of lengths 1 to 256 in one session, and L longer than every chain.
      - Shift period
