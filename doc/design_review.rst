@@ -24,7 +24,7 @@ names refer to the top-level tests (``make test``).
      - Per-partition input isolation (``lbist_part_iso``). Every cluster input from
        outside passes through an isolation cell on the cluster's own chains, driven
        from its scan value during a session.
-     - TBD
+     - ``compare_isolation``
    * - DR-02
      - With a rotated channel compactor, a cluster-class X reaches all 16 tester
        channels and every cluster MISR.
@@ -40,14 +40,14 @@ names refer to the top-level tests (``make test``).
      - medium
      - Scan-out is sampled one core cycle before each shift pulse, so shift cycle k
        observes cell k.
-     - TBD
+     - ``chain_first_last_cell``, ``chain_x_cell0_window``
    * - DR-04
      - One interval counter cannot time both the reseed (load side) and the snapshot
        (unload side) when R is 1.
      - medium
      - The snapshot is triggered by the response tag and the reseed by the load-side
        pass count.
-     - TBD
+     - ``session_reseed_attribution``
    * - DR-05
      - The accelerator resumes with its scan state destroyed and its macros
        overwritten by random write enables.
@@ -60,14 +60,14 @@ names refer to the top-level tests (``make test``).
      - high
      - ``rst_core_n`` also resets the accelerator (integration rule), and every
        partition-facing output resets to its functional value.
-     - TBD
+     - ``reset_every_phase``, ``reset_mid_transfer``
    * - DR-07
      - An abort before the clock switch leaves the wrappers engaged or meets a stale
        acknowledge.
      - high
      - Undo in reverse order, stay busy until the acknowledge falls, and raise a new
        request only while it is low.
-     - TBD
+     - ``abort_quiesce``, ``abort_every_cycle``, ``review_abort_slow_quiesce``
    * - DR-08
      - Unmasked X in compressed mode reaches the MISRs and comparator, and the final
        unload has no mask cycles.
@@ -81,14 +81,14 @@ names refer to the top-level tests (``make test``).
      - Every enabled cluster's final signature is checked against the golden value.
        No-majority history entries are flagged. A start with the golden check off and
        fewer than three clusters is refused.
-     - TBD
+     - ``compare_two_clusters``, ``compare_split_8_8``
    * - DR-10
      - Abort sources treated as events let a start slip through after lock loss or
        with a standing parity error.
      - medium
      - The pin, a low ``pll_lock`` and a parity error are levels that refuse a start and
        abort a session. An abort wins over a start in the same cycle.
-     - TBD
+     - ``start_refused``, ``abort_pin``, ``abort_pll_lock``, ``abort_parity``
    * - DR-11
      - Cubes drawn over the 1,024 port chains clash on shared cluster cells and almost
        never encode.
@@ -110,7 +110,7 @@ names refer to the top-level tests (``make test``).
      - At settle 22 a 4,096-pattern session exceeds 4,400,000 cycles.
      - medium
      - Settle is saturated to 20, and the abort bound is computed at that value.
-     - TBD
+     - ``session_full_settle20``, ``abort_every_cycle_single_pulse``, ``session_clock_options``
    * - DR-15
      - 1,024 chains cannot have distinct weight-3 columns on 16 outputs.
      - medium
@@ -122,7 +122,7 @@ names refer to the top-level tests (``make test``).
      - medium
      - Shared-partition inputs from clusters also pass through isolation cells on the
        shared chains, and ``lbist_part_iso`` covers all 17 partitions.
-     - TBD
+     - ``review_shared_isolation``
    * - R2-2
      - Tester channels XOR all 16 clusters, so a defect common to every cluster
        cancels and escapes the screen.
@@ -144,7 +144,7 @@ names refer to the top-level tests (``make test``).
      - An abort withdraws the request at once, and the accelerator must drop its
        acknowledge within 16 cycles after the request falls (integration rule). The
        bound is 192 cycles.
-     - TBD
+     - ``review_abort_slow_quiesce``
    * - R2-5
      - With isolation on in every mode, the wires into the clusters are never tested.
      - medium
