@@ -80,8 +80,36 @@ installed into `build/venv` from `scripts/requirements.txt`.
 
 ## Measured results
 
-To be filled in from the make targets that measure them.
+Targets are those of the customer requirements. Each figure names the make target that
+measured it.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| 4,096 patterns at L = 256 with quiesce and restore, settle 8 | at most 4,400,000 core cycles | 4,256,938 | `make test` (`session_full_settle8`) |
+| the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +403.3 ps | `make synth` |
+| worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps (not met) | `make synth` |
+| cells and area of `wkl_lbist_insys` after synthesis | | 63,663 cells, 9,332.8 um2 | `make synth` |
+| ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, 124 distinct weight-3 compactor columns | | all hold | `make test` (`check_gf2`) |
+| stuck-at coverage, 4,096 patterns on the reference cluster | at least 90% | not measured, reference cluster not built | |
+| launch-on-capture transition coverage | at least 75% | not measured, reference cluster not built | |
+| cubes of 1,500 specified bits that encode for 16 channels | at least 95% | not measured, hybrid build not built | |
+| detected faults attributed to the right cluster and interval | at least 98% | not measured, reference cluster not built | |
+
+Synthesis runs the stock OpenROAD flow's Yosys step on ASAP7 and times the netlist with
+OpenROAD at the slow and fast corners with ideal clocks. Layout (`make pnr`) has not
+been run.
 
 ## Known issues
 
-See `dv/known_issues.txt` for failing tests and the list below for missing features.
+Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make test`
+reports them without failing. Missing features and unmet targets:
+
+- The hybrid build (TAP, tester channels, decompressor control and compressed mask
+  stream) is specified in part but not built.
+- The reference PE cluster, its kyupy coverage runs and the fault attribution runs are
+  not built, so the four figures above that depend on them are not measured.
+- The hold slack before clock-tree synthesis is negative on the history RAM's write
+  data and some output ports. It is expected to close with placement and clock-tree
+  buffering, which have not been run.
+- `make coverage`, `make formal` and `make pnr` do not exist yet.
