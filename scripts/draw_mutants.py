@@ -149,7 +149,8 @@ def shuffled(items, seed_text):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--rtl", default="rtl")
-    parser.add_argument("--per-class", type=int, default=15)
+    parser.add_argument("--control", type=int, default=15, help="control lines to draw")
+    parser.add_argument("--datapath", type=int, default=15, help="datapath lines to draw")
     parser.add_argument("--seed", default="wakatipu")
     parser.add_argument("--first-id", type=int, default=1)
     parser.add_argument("--per-file", type=int, default=2)
@@ -167,16 +168,20 @@ def main():
     file_share = {}
     if args.table:
         for row in Path(args.table).read_text().splitlines():
-            fields = row.split("\t")
-            if len(fields) < 6 or row.startswith("#") or fields[0] == "id":
+            # A row that left the table stays behind a # so that its line is not drawn again
+            fields = row.lstrip("#").split("\t")
+            if len(fields) < 6 or fields[0] == "id":
                 continue
             taken.add((Path(fields[1]).name, fields[3]))
+            if row.startswith("#"):
+                continue
             key = (Path(fields[1]).name, fields[5])
             file_share[key] = file_share.get(key, 0) + 1
 
     if not args.table:
         print("# Deliberate test bugs. Each row is applied only to a copy of the repository by")
         print("# scripts/run_mutants.py. Drawn by scripts/draw_mutants.py, and later draws only add rows.")
+        print("# A row that left the table is kept behind a # with its reason in the mutants document.")
         print("\t".join(["id", "file", "line", "old", "new", "class", "operator", "test"]))
 
     picker = random.Random(args.seed)
@@ -184,7 +189,7 @@ def main():
     for line_class in ("control", "datapath"):
         count = 0
         for entry in shuffled(candidates[line_class], f"{args.seed}-{line_class}"):
-            if count == args.per_class:
+            if count == getattr(args, line_class):
                 break
             name, number = entry.split(":")
             text = (Path(args.rtl) / name).read_text().splitlines()[int(number) - 1]
