@@ -169,8 +169,7 @@ WKL_TEST(review_abort_slow_quiesce) {
 
   Config config = small_config(test.seed(), 3, 5);
   config.quiesce_timeout = 20000;
-  // The watchdog is set well above the acknowledge delay so that only the abort can end
-  // the wait
+  // The watchdog counts in QUIESCE as well, so it is set well above the acknowledge delay
   config.watchdog_limit = 0x40000;
   Session expected = predict_passing(test, config, setup);
   program(test, harness, config);
