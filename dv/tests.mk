@@ -54,3 +54,30 @@ test-$(1): $(TB_BIN)
 	$(TB_BIN) +test=$(1) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS)
 endef
 $(foreach name,$(TOP_TESTS),$(eval $(call tb_test,$(name))))
+
+# The port-level checker on its own: every illegal case must trip its assertion and
+# every legal one must run to the end.
+TB_CHECKER_DIR := $(TB_DIR)/checker
+TB_CHECKER_CASES := 0:END 1:scan_in_stable_a 2:scan_in_stable_a 3:END 4:settle_a \
+  5:test_pulse_wblock_a 6:abort_bound_a
+TOP_TESTS += lbist_checker
+
+.PHONY: test-lbist_checker
+test-lbist_checker: rtl/wkl_pkg.sv rtl/checkers/wkl_lbist_checker.sv dv/tb/wkl_lbist_checker_tb.sv
+	@mkdir -p $(TB_CHECKER_DIR)
+	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary --timing -Wno-fatal --Mdir $(TB_CHECKER_DIR) \
+	  --top-module wkl_lbist_checker_tb $^
+	@failed=0; for case in $(TB_CHECKER_CASES); do \
+	  scenario=$${case%%:*}; expected=$${case#*:}; \
+	  $(TB_CHECKER_DIR)/Vwkl_lbist_checker_tb +scenario=$$scenario $(VERILATOR_RUN_FLAGS) \
+	    >$(TB_CHECKER_DIR)/scenario$$scenario.log 2>&1 || true; \
+	  if [ $$expected = END ]; then \
+	    seen=$$(grep -c -e "END scenario $$scenario" $(TB_CHECKER_DIR)/scenario$$scenario.log || true); \
+	    if grep -q "Assertion failed" $(TB_CHECKER_DIR)/scenario$$scenario.log; then seen=0; fi; \
+	  else \
+	    seen=$$(grep -c -e "Assertion failed in [A-Za-z_.]*\.$$expected" $(TB_CHECKER_DIR)/scenario$$scenario.log || true); \
+	  fi; \
+	  if [ "$$seen" -gt 0 ]; then echo "  scenario $$scenario gives $$expected"; \
+	  else echo "  scenario $$scenario does not give $$expected"; failed=1; fi; \
+	done; \
+	if [ $$failed -eq 0 ]; then echo "PASS lbist_checker"; else echo "FAIL lbist_checker"; exit 1; fi
