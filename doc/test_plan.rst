@@ -57,6 +57,11 @@ ordered reset, isolation and macro write block at every test pulse).
    * - test
      - what it shows
      - specification section
+   * - regs_map
+     - Reset values, the width of every named field, byte strobes, errors for
+       read-only and unmapped offsets, write-only reads, ERROR write-1-to-clear per
+       byte, the alarm outputs and the interrupt enable.
+     - APB slave, Register map, Errors, interrupt and alarms
    * - model_cycle_reference
      - The reference model agrees with an independent cycle-level simulation.
      - Stimulus, Response path, Cross-cluster compare, Intervals and history

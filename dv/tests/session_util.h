@@ -180,6 +180,7 @@ inline void check_session(TestContext& test, Harness& harness, const Session& ex
     test.check_eq(status_result(status), uint32_t(expected.result), "STATUS.RESULT");
     uint32_t error = read_ok(test, harness, WKL_REG_ERROR);
     test.check_eq(error & WKL_ERROR_ALL_MASK, expected.errors, "ERROR");
+    test.check_eq(harness.ports().alarm, error & WKL_ERROR_ALL_MASK, "lbist_soc_alarm against ERROR");
     test.check_eq(read_ok(test, harness, WKL_REG_FENCE), uint32_t(expected.failed_clusters), "FENCE");
     test.check_eq(harness.ports().fence, uint32_t(expected.failed_clusters), "lbist_soc_fence");
     test.check((read_ok(test, harness, WKL_REG_IRQ_STATUS) & WKL_IRQ_STATUS_DONE_MASK) != 0,
