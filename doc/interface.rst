@@ -548,7 +548,8 @@ An abort is requested by ``CTRL.ABORT``, by the abort pin, by ``pll_lock`` falli
 watchdog, or by a standing parity error. The pin, a low ``pll_lock`` and a standing
 parity error are levels: while one is present a start is refused and a session in any
 phase aborts. The watchdog counts core cycles since the last phase change or completed
-shift pass and aborts when the count reaches a nonzero ``WATCHDOG_LIMIT``.
+shift pass and aborts when the count reaches a nonzero ``WATCHDOG_LIMIT``. It does not
+act in QUIESCE, whose wait is bounded by ``QUIESCE_TIMEOUT`` alone.
 
 An abort is accepted in every phase from QUIESCE to CHECK. In QUIESCE and HOLD the
 steps are undone in reverse order: the wrappers are released and the request is

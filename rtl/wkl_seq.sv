@@ -230,8 +230,9 @@ module wkl_seq
     end
   end
 
-  assign watchdog_fire = in_session && (regs_cfg.watchdog_limit != '0) &&
-      (watchdog_count_q == regs_cfg.watchdog_limit);
+  // The quiesce wait has its own timeout, so the watchdog leaves QUIESCE alone
+  assign watchdog_fire = in_session && (phase_q != PHASE_QUIESCE) &&
+      (regs_cfg.watchdog_limit != '0) && (watchdog_count_q == regs_cfg.watchdog_limit);
 
   // Golden signature check, one partition per cycle in two stages
   check_state_e check_state_q;
