@@ -120,6 +120,8 @@ void AcceleratorModel::observe(const PortSnapshot& ports, uint32_t acc_wrap_out_
       if (!(ports.part_wblock_before & bit))
         error(cycle, "macro write block off at a test pulse of partition " + std::to_string(partition));
     }
+    if (shift && env::is_cluster(partition) && !(ports.pe_clk_force_before & bit))
+      error(cycle, "PE clock force off at a shift pulse of cluster " + std::to_string(partition));
   }
 
   for (int partition = 0; partition < env::kPartitions; ++partition)
@@ -239,7 +241,6 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
   for (auto& state : chains_) state.reset();
   in_test_.fill(false);
   fill_lengths();
-  check_word_layout();
 
   if (options.trace || test.has_arg("+trace")) start_trace(test.name());
 
@@ -326,6 +327,8 @@ void Harness::set_setup(const env::ChainSetup& setup) {
   setup_ = setup;
   fill_lengths();
   for (auto& state : chains_) state.reset();
+  heads_.fill(0);
+  ring_.fill(false);
   for (int partition = 0; partition < env::kPartitions; ++partition) drive_scan_out(partition);
 }
 
@@ -360,53 +363,46 @@ bool Harness::step_until(const std::function<bool(const Harness&)>& condition, u
   return false;
 }
 
-// Same as env::shift on values only. The harness never has unknown cells, so the known
-// masks stay all ones. The chain is shifted as four words when the bitset is laid out as
-// four little-endian words (checked once), which makes the shift several times faster.
-bool Harness::word_layout_ = false;
-
-void Harness::check_word_layout() {
-  env::ChainBits probe;
-  probe.set(65);
-  probe.set(255);
-  std::array<uint64_t, 4> words{};
-  static_assert(sizeof(env::ChainBits) == sizeof(words), "bitset of 256 bits is not four words");
-  std::memcpy(words.data(), &probe, sizeof words);
-  word_layout_ = words[0] == 0 && words[1] == 2 && words[2] == 0 && words[3] == (1ull << 63);
-}
-
+// The harness keeps each partition's chains as rings that share one head: cell i of a
+// chain sits at bit (head + i) mod 256, so a shift moves the head and writes one bit per
+// chain. normalize() turns a partition back into plain cell order before anyone else
+// reads it. The harness never has unknown cells, so the known masks stay all ones.
 void Harness::shift_partition(int partition, const uint32_t* scan_in) {
   env::PartitionState& state = chains_[partition];
+  const int head = (heads_[partition] + 1) % env::kMaxLength;
+  heads_[partition] = head;
+  ring_[partition] = true;
   const int chains = env::chain_count(partition);
   for (int chain = 0; chain < chains; ++chain) {
     const int port = env::port_chain(partition, chain);
     const bool bit = (scan_in[port / 32] >> (port % 32)) & 1;
-    const int last = lengths_[partition][chain] - 1;
-    env::ChainBits& value = state.value[chain];
-    if (word_layout_) {
-      std::array<uint64_t, 4> words;
-      std::memcpy(words.data(), &value, sizeof words);
-      words[0] = (words[0] >> 1) | (words[1] << 63);
-      words[1] = (words[1] >> 1) | (words[2] << 63);
-      words[2] = (words[2] >> 1) | (words[3] << 63);
-      words[3] >>= 1;
-      words[last / 64] |= static_cast<uint64_t>(bit) << (last % 64);
-      std::memcpy(&value, words.data(), sizeof words);
-    } else {
-      value >>= 1;
-      if (bit) value.set(last);
-    }
+    state.value[chain].set((head + lengths_[partition][chain] - 1) % env::kMaxLength, bit);
   }
+}
+
+void Harness::normalize(int partition) const {
+  if (!ring_[partition]) return;
+  const int head = heads_[partition];
+  env::PartitionState& state = chains_[partition];
+  for (int chain = 0; chain < env::chain_count(partition); ++chain) {
+    env::ChainBits& value = state.value[chain];
+    if (head != 0) value = (value >> head) | (value << (env::kMaxLength - head));
+    const int length = lengths_[partition][chain];
+    if (length < env::kMaxLength) value &= ~(~env::ChainBits() << length);
+  }
+  heads_[partition] = 0;
+  ring_[partition] = false;
 }
 
 void Harness::drive_scan_out(int partition) {
   const env::PartitionState& state = chains_[partition];
+  const int head = heads_[partition];
   const int chains = env::chain_count(partition);
   for (int chain = 0; chain < chains; ++chain) {
     const int port = env::port_chain(partition, chain);
     uint32_t& word = dut_->chain_lbist_scan_out[port / 32];
     const uint32_t bit = 1u << (port % 32);
-    word = state.value[chain].test(0) ? (word | bit) : (word & ~bit);
+    word = state.value[chain].test(head) ? (word | bit) : (word & ~bit);
   }
 }
 
@@ -436,6 +432,7 @@ void Harness::edge() {
   now.part_iso_before = top.lbist_part_iso;
   now.part_wblock_before = top.lbist_part_macro_wblock;
   now.part_rst_n_before = top.lbist_part_rst_n;
+  now.pe_clk_force_before = top.lbist_clu_pe_clk_force;
   const bool apb_ready = top.apb_pready;
   const uint32_t apb_rdata = top.apb_prdata;
   const bool apb_error = top.apb_pslverr;
@@ -479,13 +476,18 @@ void Harness::edge() {
     if (!now.rst_core_n || !(now.part_rst_n_before & bit) || !(now.part_rst_n & bit)) {
       in_test_[partition] = false;
       chains_[partition].reset();
+      heads_[partition] = 0;
+      ring_[partition] = false;
       continue;
     }
     if (!(now.part_pulse & bit) || !in_test_[partition] || (now.part_se_before & bit) ||
         (now.part_iso_before & bit))
       continue;
     // A capture with isolation off reads other partitions' values from before the pulse
-    if (!before) before = std::make_unique<std::array<env::PartitionState, env::kPartitions>>(chains_);
+    if (!before) {
+      for (int other = 0; other < env::kPartitions; ++other) normalize(other);
+      before = std::make_unique<std::array<env::PartitionState, env::kPartitions>>(chains_);
+    }
   }
   for (int partition = 0; partition < env::kPartitions; ++partition) {
     const uint32_t bit = 1u << partition;
@@ -498,6 +500,7 @@ void Harness::edge() {
       shift_partition(partition, scan_in.data());
     } else if (in_test_[partition]) {
       const bool isolation = now.part_iso_before & bit;
+      normalize(partition);
       env::capture(setup_, partition, isolation, chains_[partition], &x_source_,
                    isolation ? nullptr : before->data());
     } else {

@@ -54,6 +54,7 @@ struct PortSnapshot {
   uint32_t part_iso_before = 0;
   uint32_t part_wblock_before = 0;
   uint32_t part_rst_n_before = 0;
+  uint32_t pe_clk_force_before = 0;
   // Values after the edge
   uint32_t part_se = 0;
   uint32_t part_rst_n = 0;
@@ -211,16 +212,21 @@ class Harness {
   void set_setup(const env::ChainSetup& setup);
   void add_fault(const env::Fault& fault) { setup_.faults.push_back(fault); }
   void clear_faults() { setup_.faults.clear(); }
-  const env::PartitionState& chains(int partition) const { return chains_[partition]; }
-  env::PartitionState& chains(int partition) { return chains_[partition]; }
+  const env::PartitionState& chains(int partition) const {
+    normalize(partition);
+    return chains_[partition];
+  }
+  env::PartitionState& chains(int partition) {
+    normalize(partition);
+    return chains_[partition];
+  }
 
  private:
   void edge();
   void drive_scan_out(int partition);
   void shift_partition(int partition, const uint32_t* scan_in);
   void fill_lengths();
-  static void check_word_layout();
-  static bool word_layout_;
+  void normalize(int partition) const;
   void apb_before_edge();
   void apb_after_edge(bool ready, uint32_t rdata, bool error);
   void start_trace(const std::string& name);
@@ -240,7 +246,9 @@ class Harness {
   bool reset_asserted_ = false;
 
   env::ChainSetup setup_;
-  std::array<env::PartitionState, env::kPartitions> chains_{};
+  mutable std::array<env::PartitionState, env::kPartitions> chains_{};
+  mutable std::array<int, env::kPartitions> heads_{};
+  mutable std::array<bool, env::kPartitions> ring_{};
   std::array<std::array<int, env::kSharedChains>, env::kPartitions> lengths_{};
   env::XSource x_source_;
   std::array<bool, env::kPartitions> in_test_{};
