@@ -232,7 +232,8 @@ module wkl_lbist_checker
 
   // Edges from the abort to the functional-safe state. The count starts at the first
   // rising edge that sees the abort while a session runs, and ends at the first edge
-  // whose outputs are functional-safe.
+  // whose outputs are functional-safe. A watchdog abort, or a parity error that does not
+  // come from an ERR_INJECT write, is invisible at these ports, so the tests time those.
   logic                       abort_pending_q;
   logic [ABORT_AGE_WIDTH-1:0] abort_age_q;
 
