@@ -17,7 +17,7 @@ cycle into each partition's MISR. From the compactor words it derives the cycle
 compare, the fail entries with the four-slot and FIFO rules, the first-fail registers,
 the interval snapshots, the vote, the history, the golden check, the result and the
 fence mask. Clusters with the same capture behaviour share one set of chain contents,
-so a 4,096-pattern session at L = 256 takes about a second.
+so even the 4,096-pattern sessions spend nearly all their time in the simulation.
 
 Unknown cells are carried next to the values. When an unmasked unknown bit reaches a
 MISR or the compare, the model marks that signature or cycle as unpredictable and
