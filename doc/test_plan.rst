@@ -99,6 +99,10 @@ ordered reset, isolation and macro write block at every test pulse).
    * - session_random
      - Random lengths, patterns, settle, masks, reseeding and toggle rates.
      - Session
+   * - session_random_mix
+     - Random configurations with faults, X cells under static masks derived from the
+       model, random windows, and random compare, capture and macro-bound enables.
+     - Session, Response path, Cross-cluster compare
    * - chain_stimulus
      - The chain contents after every load and every capture equal the model's, so
        the stimulus reaches each chain in the right cycle and order.

@@ -188,3 +188,59 @@ WKL_TEST(session_reseed_attribution) {
   test.check_eq(read_ok(test, harness, WKL_REG_VOTE_FAIL(cluster)), WKL_VOTE_FAIL_VALID_MASK | 1u, "VOTE_FAIL");
   check_accelerator(test, harness);
 }
+
+// Random configurations with faults, X cells under derived static masks, random windows,
+// and random compare and capture enables, each checked in full against the model
+WKL_TEST(session_random_mix) {
+  std::mt19937_64 random(test.seed() * 1009 + 3);
+  for (int index = 0; index < 8; ++index) {
+    int max_length = 1 + int(random() % 32);
+    env::ChainSetup setup = env::random_setup(random(), max_length, int(random() % 3));
+    Config config = small_config(random(), 1 + random() % 140, max_length + random() % 2);
+    config.settle = 1 + random() % 20;
+    config.single_pulse = random() % 2;
+    config.low_toggle = random() % 4;
+    config.reseed_interval = random() % 2;
+    config.compare_enable = random() % 3 == 0 ? uint32_t(random() & 0xFFFF) : 0xFFFF;
+    config.capture_enable = random() % 3 == 0 ? uint32_t(random() & 0x1FFFF) : 0x1FFFF;
+    config.macro_bound = uint32_t(random() & 0x1FFFF);
+    config.golden_enable = random() % 4 != 0 || __builtin_popcount(config.compare_enable) < 3;
+    for (int window = 0; window < 6; ++window) {
+      config.windows[random() % 16] =
+          WKL_WINDOW_ENTRY(random() % 2, random() % 64, random() % 40, random() % 40);
+    }
+
+    // Mask every chain that can hold an unknown value
+    model::Model probe(config, setup);
+    probe.run([&](const model::PassView& view) {
+      if (!view.captured) return;
+      for (int partition = 0; partition < model::kPartitions; ++partition) {
+        const env::PartitionState& state = (*view.captured)[partition];
+        for (int chain = 0; chain < env::chain_count(partition); ++chain) {
+          int length = env::chain_length(setup, partition, chain);
+          for (int cell = 0; cell < length; ++cell) {
+            if (state.known[chain][cell]) continue;
+            (partition == model::kShared ? config.static_mask_shared : config.static_mask_cluster) |= 1ULL
+                                                                                                   << chain;
+            break;
+          }
+        }
+      }
+    });
+    predict_passing(test, config, setup);
+
+    if (random() % 2) {
+      int cluster = int(random() % 16);
+      int chain = int(random() % 60);
+      setup.faults.push_back({true, cluster, chain, int(random() % setup.cluster_length[chain]), int(random() % 2)});
+    }
+    Session expected = predict(config, setup);
+    test.check(expected.all_known(), "model run with masked X cells has an unknown bit");
+
+    Harness harness(test, setup);
+    harness.reset(1 + int(random() % 4));
+    run_session(test, harness, config);
+    check_session(test, harness, expected);
+    check_accelerator(test, harness);
+  }
+}
