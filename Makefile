@@ -154,7 +154,9 @@ test-top_level_tests:
 	@exit 1
 endif
 
-ALL_TESTS := $(GF2_TESTS) $(UNIT_TESTS) $(TOP_TESTS)
+MUTANT_TESTS := mutants
+
+ALL_TESTS := $(GF2_TESTS) $(UNIT_TESTS) $(TOP_TESTS) $(MUTANT_TESTS)
 
 test:
 	@MAKE="$(MAKE)" RESULTS_DIR=$(RESULTS_DIR) TEST_TIMEOUT=$(TEST_TIMEOUT) \
@@ -202,10 +204,20 @@ synth:
 	  { print "NEGATIVE SLACK: " $$0 }' $(SYN_REPORT)
 	@echo "DONE synth, report in $(SYN_REPORT)"
 
-# Not built yet
+# Mutants
+# Every row of dv/mutants.tsv is a deliberate one-line RTL bug. The runner applies each
+# one to its own copy of the repository and runs the test the row names. make mutants
+# runs every row, and make test runs every row but the proven equivalent ones.
+MUTANT_RUNNER := $(PYTHON3) scripts/run_mutants.py --jobs 2 --timeout 300
+MUTANT_EQUIVALENT := M22
+MUTANT_CI_IDS := $(filter-out $(MUTANT_EQUIVALENT),$(shell sed -n 's/^\(M[0-9]*\)\t.*/\1/p' dv/mutants.tsv))
+
 mutants:
-	@echo "$@: not yet built"
-	@exit 1
+	$(MUTANT_RUNNER) --work $(BUILD_DIR)/mutants/all
+
+test-mutants:
+	@test -n "$(MUTANT_CI_IDS)" || { echo "FAIL mutants: no rows in dv/mutants.tsv"; exit 1; }
+	$(MUTANT_RUNNER) --work $(BUILD_DIR)/mutants/ci $(MUTANT_CI_IDS)
 
 clean:
 	rm -rf $(BUILD_DIR)
