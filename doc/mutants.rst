@@ -36,8 +36,8 @@ operator                  change
 swap == and !=            either way
 swap && and ||            either way
 swap & and |              either way, binary operators only
-swap < and <=             either way, and the same for > and >=; a nonblocking
-                          assignment is never touched
+swap < and <=             either way, and the same for > and >=, never on a
+                          nonblocking assignment
 swap + and -              either way, outside an index or range
 replace 1'b1 with 1'b0    either way
 remove ! or ~             ``!valid`` becomes ``valid``
@@ -46,8 +46,8 @@ index + 1                 ``[i]`` becomes ``[i + 1]``
 drop an XOR term          ``a ^ b`` becomes ``a``, and ``^=`` becomes ``=``
 ========================  =======================================================
 
-The first draw was ``scripts/draw_mutants.py > dv/mutants.tsv``, and the table was
-committed before any mutant was run. A later draw reads the table, skips every line it
+The first draw was ``scripts/draw_mutants.py > dv/mutants.tsv`` on the RTL of that
+commit, and the table was committed before any mutant was run. A later draw reads the table, skips every line it
 already holds (including retired rows), counts the existing rows toward each file's
 share and only appends. M31 was drawn that way::
 
