@@ -109,21 +109,34 @@ WKL_TEST(start_while_busy) {
   write_ok(test, harness, WKL_REG_IRQ_ENABLE, WKL_IRQ_ENABLE_DONE_MASK);
   write_ok(test, harness, WKL_REG_HIST_INDEX, 1);
 
-  // Poll the phase until RESTORE and try again there
+  // Poll the phase until RESTORE and try again there. A start that lands after BUSY has
+  // fallen is accepted and runs a second session with the same configuration.
+  uint64_t idle_since = 0;
+  int callback = harness.add_callback([&](Harness& h) {
+    if (!h.ports().busy && idle_since == 0) idle_since = h.cycle();
+  });
   bool restore_seen = false;
+  uint32_t runs = 1;
   while (harness.ports().busy) {
     uint32_t status = read_ok(test, harness, WKL_REG_STATUS);
     uint32_t phase = status_phase(status);
     if (phase == WKL_PHASE_RESTORE || phase == WKL_PHASE_RELEASE) {
       restore_seen = restore_seen || phase == WKL_PHASE_RESTORE;
-      test.check(harness.write(WKL_REG_CTRL, WKL_CTRL_START_MASK),
-                 "start accepted in phase " + std::to_string(phase));
+      ApbHandle again = harness.queue_write(WKL_REG_CTRL, WKL_CTRL_START_MASK);
+      harness.wait(again);
+      if (!again->error) {
+        test.check(idle_since != 0 && idle_since < again->end_edge,
+                   "start accepted in phase " + std::to_string(phase) + " before BUSY fell");
+        runs++;
+        break;
+      }
     }
   }
+  harness.remove_callback(callback);
   test.check(restore_seen, "RESTORE never seen in STATUS");
-  wait_idle(test, harness, 1000);
+  wait_idle(test, harness, session_cycle_bound(config));
   check_session(test, harness, expected);
-  test.check_eq(read_ok(test, harness, WKL_REG_COUNT_RUN), 1u, "COUNT_RUN");
+  test.check_eq(read_ok(test, harness, WKL_REG_COUNT_RUN), runs, "COUNT_RUN");
   test.check(harness.ports().irq, "lbist_soc_irq low with DONE enabled and set");
   write_ok(test, harness, WKL_REG_IRQ_STATUS, WKL_IRQ_STATUS_DONE_MASK);
   harness.step(2);
@@ -137,7 +150,7 @@ WKL_TEST(start_while_busy) {
   wait_idle(test, harness, 1000);
   test.check_eq(status_result(read_ok(test, harness, WKL_REG_STATUS)), uint32_t(WKL_RESULT_ABORTED),
                 "STATUS.RESULT after start with abort while busy");
-  test.check_eq(read_ok(test, harness, WKL_REG_COUNT_RUN), 2u, "COUNT_RUN after start with abort while busy");
+  test.check_eq(read_ok(test, harness, WKL_REG_COUNT_RUN), runs + 1, "COUNT_RUN after start with abort while busy");
   test.check_eq(read_ok(test, harness, WKL_REG_COUNT_ABORT), 1u, "COUNT_ABORT after start with abort while busy");
   check_accelerator(test, harness);
 }
