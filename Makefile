@@ -156,10 +156,20 @@ endif
 
 MUTANT_TESTS := mutants
 
-ALL_TESTS := $(GF2_TESTS) $(UNIT_TESTS) $(TOP_TESTS) $(MUTANT_TESTS)
+# The longest runs start first
+LONG_TESTS := $(MUTANT_TESTS) $(filter session_full_%,$(TOP_TESTS))
+ALL_TESTS := $(LONG_TESTS) $(GF2_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(UNIT_TESTS)
+
+# The top-level tests share one harness binary, so it is built before the
+# tests start in parallel, up to four at a time and no more than the cores.
+TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 
 test:
-	@MAKE="$(MAKE)" RESULTS_DIR=$(RESULTS_DIR) TEST_TIMEOUT=$(TEST_TIMEOUT) \
+	@mkdir -p $(BUILD_DIR)
+	@if [ -n "$(filter-out top_level_tests,$(TOP_TESTS))" ]; then \
+	  $(MAKE) --no-print-directory tb-build >$(BUILD_DIR)/tb-build.log 2>&1 \
+	    || { tail -n 30 $(BUILD_DIR)/tb-build.log; echo "FAIL tb-build"; }; fi
+	@MAKE="$(MAKE)" RESULTS_DIR=$(RESULTS_DIR) TEST_TIMEOUT=$(TEST_TIMEOUT) TEST_JOBS=$(TEST_JOBS) \
 	  scripts/run_tests.sh $(ALL_TESTS)
 
 # Synthesis of the in-system build on ASAP7 and its pre-placement timing

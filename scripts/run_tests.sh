@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
-# Run make test targets one by one and print the summary line
+# Run make test targets, a few at a time, and print the summary line
 set -uo pipefail
 
 make_command=${MAKE:-make}
 results_dir=${RESULTS_DIR:-build/results}
 test_timeout=${TEST_TIMEOUT:-900}
+test_jobs=${TEST_JOBS:-2}
 known_issues_file=${KNOWN_ISSUES:-dv/known_issues.txt}
 
 mkdir -p "$results_dir"
@@ -18,27 +19,22 @@ if [[ -f $known_issues_file ]]; then
   done <"$known_issues_file"
 fi
 
-passed=0
-failed=0
-known_failed=0
-
-for name in "$@"; do
-  log="$results_dir/$name.log"
-  start=$SECONDS
+# One test, its verdict written to its own file
+run_one() {
+  local name=$1
+  local log="$results_dir/$name.log"
+  local verdict="$results_dir/$name.verdict"
+  local start=$SECONDS
   timeout "$test_timeout" "$make_command" --no-print-directory "test-$name" >"$log" 2>&1 </dev/null
-  status=$?
-  elapsed=$((SECONDS - start))
+  local status=$?
+  local elapsed=$((SECONDS - start))
 
   # A test passes only if it exits cleanly, says PASS and says no FAIL.
   if [[ $status -eq 0 ]] && grep -q '^PASS' "$log" && ! grep -q '^FAIL' "$log"; then
-    echo "PASS $name (${elapsed} s)"
-    passed=$((passed + 1))
-    if [[ -n ${known_reason[$name]+set} ]]; then
-      echo "     $name passes and can leave the known-issues list"
-    fi
-    continue
+    echo "PASS $name (${elapsed} s)" >"$verdict"
+    return
   fi
-
+  local why
   if [[ $status -eq 124 ]]; then
     why="wall-clock time-out after ${test_timeout} s"
   elif [[ $status -ne 0 ]]; then
@@ -46,13 +42,40 @@ for name in "$@"; do
   else
     why="no PASS line, or a FAIL line"
   fi
-
-  if [[ -n ${known_reason[$name]+set} ]]; then
-    echo "KNOWN-FAIL $name ($why): ${known_reason[$name]}"
-    known_failed=$((known_failed + 1))
-  else
+  {
     echo "FAIL $name ($why), log in $log"
     tail -n 20 "$log" | sed 's/^/     | /'
+  } >"$verdict"
+}
+
+for name in "$@"; do
+  rm -f "$results_dir/$name.verdict"
+  while [[ $(jobs -rp | wc -l) -ge $test_jobs ]]; do
+    wait -n
+  done
+  run_one "$name" &
+done
+wait
+
+passed=0
+failed=0
+known_failed=0
+for name in "$@"; do
+  verdict="$results_dir/$name.verdict"
+  if [[ ! -f $verdict ]]; then
+    echo "FAIL $name (no verdict)"
+    failed=$((failed + 1))
+  elif grep -q '^PASS' "$verdict"; then
+    cat "$verdict"
+    passed=$((passed + 1))
+    if [[ -n ${known_reason[$name]+set} ]]; then
+      echo "     $name passes and can leave the known-issues list"
+    fi
+  elif [[ -n ${known_reason[$name]+set} ]]; then
+    echo "KNOWN-FAIL $(head -n 1 "$verdict" | sed 's/^FAIL //'): ${known_reason[$name]}"
+    known_failed=$((known_failed + 1))
+  else
+    cat "$verdict"
     failed=$((failed + 1))
   fi
 done
