@@ -196,7 +196,10 @@ module wkl_regs_reset_tb;
     #1 check_outputs();
 
     if (errors == 0) $display("PASS wkl_regs reset: outputs known from reset on");
-    else $display("FAIL wkl_regs reset: %0d unknown outputs", errors);
+    else begin
+      $display("FAIL wkl_regs reset: %0d unknown outputs", errors);
+      $fatal(1);
+    end
     $finish;
   end
 

@@ -1174,6 +1174,7 @@ module wkl_regs_tb
       $display("PASS wkl_regs HYBRID=%0d: %0d checks", HYBRID, checks);
     end else begin
       $display("FAIL wkl_regs HYBRID=%0d: %0d of %0d checks failed", HYBRID, errors, checks);
+      $fatal(1);
     end
     $finish;
   end

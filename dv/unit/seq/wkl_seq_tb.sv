@@ -952,6 +952,7 @@ module wkl_seq_tb;
       $display("PASS wkl_seq_tb");
     end else begin
       $display("FAIL wkl_seq_tb: %0d errors", errors);
+      $fatal(1);
     end
     $finish;
   end
@@ -960,7 +961,7 @@ module wkl_seq_tb;
   initial begin
     repeat (5_000_000) @(posedge clk);
     $display("FAIL wkl_seq_tb: cycle watchdog");
-    $finish;
+    $fatal(1);
   end
 
 endmodule
