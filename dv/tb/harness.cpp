@@ -58,11 +58,9 @@ void AcceleratorModel::reset() {
   session_outputs_.clear();
   part_rst_n_last_ = kAllPartitions;
   released_mask_ = 0;
-  restore_seen_ = false;
 }
 
-void AcceleratorModel::observe(const PortSnapshot& ports, uint32_t acc_wrap_out_next,
-                               uint32_t soc_wrap_in_next) {
+void AcceleratorModel::observe(const PortSnapshot& ports) {
   const uint64_t cycle = ports.cycle;
   const bool transparent = ports.wrap_soc_out == ports.acc_wrap_out && ports.wrap_acc_in == ports.soc_wrap_in;
 
@@ -99,8 +97,7 @@ void AcceleratorModel::observe(const PortSnapshot& ports, uint32_t acc_wrap_out_
     session_outputs_.clear();
     hold_valid_ = false;
     released_mask_ = 0;
-    restore_seen_ = false;
-    in_test_.fill(false);
+      in_test_.fill(false);
   } else if (!hold_valid_ && session_outputs_.size() < (1u << 20)) {
     session_outputs_.push_back(ports.acc_wrap_out);
   }
@@ -152,7 +149,6 @@ void AcceleratorModel::observe(const PortSnapshot& ports, uint32_t acc_wrap_out_
       if ((ports.part_se | ports.part_se_before) & bit)
         error(cycle, "partition " + std::to_string(partition) + " reset asserted while its scan enable was high");
       reset_pulses_[partition] = 0;
-      restore_seen_ = true;
       released_mask_ &= ~bit;
       in_test_[partition] = false;
     }
@@ -213,8 +209,6 @@ void AcceleratorModel::observe(const PortSnapshot& ports, uint32_t acc_wrap_out_
     }
   }
   request_seen_ = request;
-  (void)acc_wrap_out_next;
-  (void)soc_wrap_in_next;
 }
 
 // Harness
@@ -517,7 +511,7 @@ void Harness::edge() {
   // Accelerator reacts and drives new wrapper values for the next edge
   const uint32_t acc_out_next = static_cast<uint32_t>(random_());
   const uint32_t soc_in_next = static_cast<uint32_t>(random_());
-  accel_.observe(now, acc_out_next, soc_in_next);
+  accel_.observe(now);
   top.acc_wrap_out = acc_out_next;
   top.soc_wrap_in = soc_in_next;
   last_ = now;

@@ -105,14 +105,15 @@ class AcceleratorModel {
   void configure(const AccelConfig& config) { config_ = config; }
   const AccelConfig& config() const { return config_; }
 
-  // Rule breaches seen since the last reset or clear, the first 64 with their text
+  // Rule breaches since the harness started or the last clear, the first 64 with their text.
+  // A core reset keeps them.
   int errors() const { return errors_; }
   const std::vector<std::string>& messages() const { return messages_; }
   void clear_errors();
 
   bool ack() const { return ack_; }
   uint64_t requests() const { return requests_; }
-  // Pulses seen per partition since the last reset or clear
+  // Pulses seen per partition since the harness started or the last clear
   uint64_t shift_pulses(int partition) const { return shift_pulses_[partition]; }
   uint64_t capture_pulses(int partition) const { return capture_pulses_[partition]; }
   // Core edge of the last release of each partition's reset (0 if none)
@@ -129,7 +130,7 @@ class AcceleratorModel {
   friend class Harness;
   void reset();
   // Called after every rising edge with the ports seen there
-  void observe(const PortSnapshot& ports, uint32_t acc_wrap_out_next, uint32_t soc_wrap_in_next);
+  void observe(const PortSnapshot& ports);
   void error(uint64_t cycle, const std::string& text);
 
   AccelConfig config_;
@@ -154,7 +155,6 @@ class AcceleratorModel {
   std::vector<uint32_t> session_outputs_;
   uint32_t part_rst_n_last_ = 0x1FFFF;
   uint32_t released_mask_ = 0;
-  bool restore_seen_ = false;
 };
 
 class Harness {
