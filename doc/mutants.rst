@@ -84,13 +84,15 @@ compiled without C++ optimization (``OPT_FAST``, ``OPT_SLOW`` and ``OPT_GLOBAL``
 simulations take seconds either way, and the tests and their options are unchanged.
 
 ``make mutants`` runs every row. ``make test`` runs the test ``mutants``, which takes
-every row except the proven equivalent M22 (``MUTANT_EQUIVALENT`` in the Makefile).
+every row except M22 (``MUTANT_EQUIVALENT`` in the Makefile). M22 survives and is waived
+as equivalent on the written argument below, which is one of the two waivers allowed,
+because no equivalence checker has been run on it.
 
 Results
 -------
 
-All 15 control mutants are killed. Of the datapath rows, 14 are killed, M22 is
-equivalent, and M17 left the table because it does not build.
+All 15 control mutants are killed. Of the datapath rows, 14 are killed, M22 survives
+and is waived as equivalent, and M17 left the table because it does not build.
 
 ====  ========================  ========  ========================  ========================  ==============
 id    line                      class     operator                  test                      result
