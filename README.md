@@ -75,8 +75,10 @@ installed into `build/venv` from `scripts/requirements.txt`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on each shipped build |
 | `make elab` | Yosys elaboration with checks for latches, loops, undriven and multiply driven nets |
-| `make test` | GF(2) checks of the tables, unit tests and top-level tests, ending with `N passed, N failed` |
+| `make test` | GF(2) checks of the tables, unit tests, top-level tests and the mutants, ending with `N passed, N failed` |
 | `make tables` | regenerates the constant tables |
+| `make mutants` | runs every row of the mutant table (deliberate test bugs, each applied to a copy) against its test |
+| `make synth` | synthesizes `wkl_lbist_insys` for ASAP7 and times it at 480 MHz before placement |
 
 ## Measured results
 
