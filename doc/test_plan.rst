@@ -228,3 +228,16 @@ ordered reset, isolation and macro write block at every test pulse).
    * - reset_mid_transfer
      - A core reset in the setup and access phases of APB transfers during a session.
      - Resets, APB slave
+
+Measured session length
+-----------------------
+
+The two full-size tests print the session length from the edge that ends the start
+write to the edge on which BUSY is seen low. At seed 1 they measured the following.
+
+=========================================  ======  ===================  ================
+make target                                settle  core cycles          limit
+=========================================  ======  ===================  ================
+``make test-session_full_settle8``         8       4,256,938            4,400,000
+``make test-session_full_settle20``        20      4,355,254            4,400,000
+=========================================  ======  ===================  ================
