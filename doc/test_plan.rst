@@ -93,6 +93,10 @@ ordered reset, isolation and macro write block at every test pulse).
        attributed to pattern 127 by FIRST_FAIL and to interval 1 by VOTE_FAIL, although
        the reseed for interval 2 lands in the same capture window.
      - Stimulus, Intervals and history
+   * - session_history_unrecorded
+     - 130 intervals at L = 1. The history keeps 128 entries and flags the rest, and a
+       fault that appears in interval 129 is attributed to it by the vote.
+     - Intervals and history
    * - session_capture_enable
      - Partitions clear in CAPTURE_ENABLE unload the stimulus they were loaded with.
      - Capture window
@@ -194,7 +198,9 @@ ordered reset, isolation and macro write block at every test pulse).
      - Abort, Starting a session
    * - abort_watchdog
      - The watchdog in a shift pass, a limit of 0, and the quiesce timeout, which
-       moves no test control.
+       moves no test control. The functional-safe bound is taken from the first shift
+       pulse plus the limit, a few cycles after the watchdog's own start, so that
+       check is slightly lenient.
      - Abort, Phases
    * - abort_parity
      - ERR_INJECT in mid-session on seed and golden words aborts with the parity

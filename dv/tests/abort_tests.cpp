@@ -268,11 +268,23 @@ WKL_TEST(abort_watchdog) {
   Config config = small_config(test.seed(), 6, 64);
   config.watchdog_limit = 150;
   program(test, harness, config);
+  uint64_t first_shift = 0;
+  int shift_callback = harness.add_callback([&](Harness& h) {
+    if (first_shift == 0 && (h.ports().part_pulse & h.ports().part_se_before & 1)) first_shift = h.cycle();
+  });
   start_session(test, harness);
+  // The SHIFT phase begins a few cycles before its first pulse, so the watchdog fires a
+  // little before first_shift + limit and the bound below is a few cycles lenient
   AbortOutcome outcome = finish_aborted(test, harness, 0);
+  harness.remove_callback(shift_callback);
   test.check_eq(outcome.result, uint32_t(WKL_RESULT_ABORTED), "watchdog: STATUS.RESULT");
   test.check_eq(outcome.errors, WKL_ERROR_WATCHDOG_MASK | WKL_ERROR_ABORT_MASK, "watchdog: ERROR");
   test.check(outcome.safe, "watchdog: not functional-safe after the session");
+  test.check(first_shift != 0, "watchdog: no shift pulse before the abort");
+  uint64_t watchdog_edge = first_shift + config.watchdog_limit;
+  test.check(harness.accel().safe_since() <= watchdog_edge + kSafeBound,
+             "watchdog: functional-safe state " + std::to_string(harness.accel().safe_since() - watchdog_edge) +
+                 " cycles after the first shift pulse plus the limit");
   write_ok(test, harness, WKL_REG_ERROR, WKL_ERROR_ALL_MASK);
 
   // A limit of 0 disables the watchdog

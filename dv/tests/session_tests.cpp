@@ -244,3 +244,49 @@ WKL_TEST(session_random_mix) {
     check_accelerator(test, harness);
   }
 }
+
+// More than 128 intervals at L = 1: the history keeps 128 entries and flags the rest, and
+// a fault that appears in interval 129 is still attributed by the vote
+WKL_TEST(session_history_unrecorded) {
+  env::ChainSetup setup = env::uniform_setup(1);
+  Config config = small_config(test.seed(), 130 * 64, 1);
+  config.settle = 1;
+  predict_passing(test, config, setup);
+
+  const int cluster = 11;
+  const int late_pattern = 129 * 64;
+  std::mt19937_64 random(test.seed() + 129);
+  env::Fault fault;
+  Session expected;
+  bool found = false;
+  for (int attempt = 0; attempt < 40 && !found; ++attempt) {
+    fault = {true, cluster, int(random() % 60), 0, int(random() % 2)};
+    env::ChainSetup faulty = setup;
+    faulty.faults = {fault};
+    model::Model model(config, faulty);
+    model.set_fault_start(late_pattern);
+    expected = model.run();
+    found = expected.vote_fail[cluster] == 129;
+  }
+  test.check(found, "no fault found that interval 129 detects");
+  test.check(expected.unrecorded && expected.history_count == 128, "model history of 130 intervals");
+
+  Harness harness(test, setup);
+  harness.reset();
+  uint64_t shifts = 0;
+  int callback = harness.add_callback([&](Harness& h) {
+    if ((h.ports().part_pulse & 1) && (h.ports().part_se_before & 1)) {
+      shifts++;
+      if (shifts == uint64_t(late_pattern) + 1) h.add_fault(fault);
+    }
+  });
+  run_session(test, harness, config);
+  harness.remove_callback(callback);
+  check_session(test, harness, expected);
+  test.check((read_ok(test, harness, WKL_REG_STATUS) & WKL_STATUS_UNRECORDED_MASK) != 0, "STATUS.UNRECORDED");
+  test.check_eq(read_ok(test, harness, WKL_REG_VOTE_FAIL(cluster)), WKL_VOTE_FAIL_VALID_MASK | 129u, "VOTE_FAIL");
+  uint32_t progress = read_ok(test, harness, WKL_REG_PROGRESS);
+  test.check_eq(WKL_FIELD_GET(progress, WKL_PROGRESS_VOTED_MASK, WKL_PROGRESS_VOTED_SHIFT), 130u,
+                "PROGRESS intervals voted");
+  check_accelerator(test, harness);
+}
