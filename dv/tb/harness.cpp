@@ -357,10 +357,11 @@ bool Harness::step_until(const std::function<bool(const Harness&)>& condition, u
   return false;
 }
 
-// The harness keeps each partition's chains as rings that share one head: cell i of a
-// chain sits at bit (head + i) mod 256, so a shift moves the head and writes one bit per
-// chain. normalize() turns a partition back into plain cell order before anyone else
-// reads it. The harness never has unknown cells, so the known masks stay all ones.
+// The harness keeps each partition's chains as rings that share one head. Cell i of a
+// chain sits at bit (head + i) mod 256, so a shift moves the head, writes one bit per
+// chain and drives the new scan-out. normalize() puts a partition back in plain cell
+// order before anyone else reads it. The harness never has unknown cells, so the known
+// masks stay all ones.
 void Harness::shift_partition(int partition, const uint32_t* scan_in) {
   env::PartitionState& state = chains_[partition];
   const int head = (heads_[partition] + 1) % env::kMaxLength;
@@ -369,8 +370,14 @@ void Harness::shift_partition(int partition, const uint32_t* scan_in) {
   const int chains = env::chain_count(partition);
   for (int chain = 0; chain < chains; ++chain) {
     const int port = env::port_chain(partition, chain);
-    const bool bit = (scan_in[port / 32] >> (port % 32)) & 1;
-    state.value[chain].set((head + lengths_[partition][chain] - 1) % env::kMaxLength, bit);
+    const uint32_t mask = 1u << (port % 32);
+    const bool bit = scan_in[port / 32] & mask;
+    env::ChainBits& value = state.value[chain];
+    value.set((head + lengths_[partition][chain] - 1) % env::kMaxLength, bit);
+
+    // New scan-out, cell 0
+    uint32_t& word = dut_->chain_lbist_scan_out[port / 32];
+    word = value.test(head) ? (word | mask) : (word & ~mask);
   }
 }
 
@@ -492,6 +499,7 @@ void Harness::edge() {
     if (!(now.part_pulse & bit)) continue;
     if (now.part_se_before & bit) {
       shift_partition(partition, scan_in.data());
+      continue;
     } else if (in_test_[partition]) {
       const bool isolation = now.part_iso_before & bit;
       normalize(partition);
