@@ -235,6 +235,37 @@ ordered reset, isolation and macro write block at every test pulse).
      - A core reset in the setup and access phases of APB transfers during a session.
      - Resets, APB slave
 
+   * - review_shared_isolation
+     - A mapped-out cluster with a fault on a cell that feeds the shared partition
+       leaves the shared signature and the golden shared check untouched, because the
+       shared partition's isolation cells are on during the session.
+     - Partitions and chains, Integration rules
+   * - review_abort_slow_quiesce
+     - An abort while a slow acknowledge is awaited withdraws the request at once, and
+       aborts in every cycle after the acknowledge reach the functional-safe state
+       within 192 cycles.
+     - Abort
+
+Cases for the hybrid build
+--------------------------
+
+These cases come from the review of the plan and wait for the hybrid build. Each will
+become a top-level test when the TAP and the tester channels are built.
+
+* A compressed pattern with one unmasked cluster-class X and a fault in another chain
+  shows the fault on the output channels, and no MISR, comparator entry or fence bit
+  changes.
+* A compressed run whose last pattern needs a mask gets it from the mask-only frame
+  before the final unload.
+* A cube with clashing values in two clusters' copies of one cluster-class cell is
+  reported as unencodable.
+* A defect common to every cluster, applied with an odd number of clusters in the
+  channel cluster-enable register, shows on the channels.
+* A core reset of a few cycles while a TAP register access waits for its acknowledge
+  completes that access once with a reset status and never executes it a second time.
+* With the compressed-mode isolation-off setting, a stuck wire from the shared
+  partition into one cluster shows on the channels.
+
 Measured session length
 -----------------------
 
