@@ -19,7 +19,7 @@ if [[ -f $known_issues_file ]]; then
   done <"$known_issues_file"
 fi
 
-# One test, its verdict written to its own file
+# One test: its result is printed when it ends and its verdict kept in a file
 run_one() {
   local name=$1
   local log="$results_dir/$name.log"
@@ -31,7 +31,11 @@ run_one() {
 
   # A test passes only if it exits cleanly, says PASS and says no FAIL.
   if [[ $status -eq 0 ]] && grep -q '^PASS' "$log" && ! grep -q '^FAIL' "$log"; then
-    echo "PASS $name (${elapsed} s)" >"$verdict"
+    echo "PASS $name (${elapsed} s)"
+    if [[ -n ${known_reason[$name]+set} ]]; then
+      echo "     $name passes and can leave the known-issues list"
+    fi
+    echo pass >"$verdict"
     return
   fi
   local why
@@ -42,10 +46,16 @@ run_one() {
   else
     why="no PASS line, or a FAIL line"
   fi
-  {
-    echo "FAIL $name ($why), log in $log"
-    tail -n 20 "$log" | sed 's/^/     | /'
-  } >"$verdict"
+  if [[ -n ${known_reason[$name]+set} ]]; then
+    echo "KNOWN-FAIL $name ($why): ${known_reason[$name]}"
+    echo known >"$verdict"
+  else
+    {
+      echo "FAIL $name ($why), log in $log"
+      tail -n 20 "$log" | sed 's/^/     | /'
+    }
+    echo fail >"$verdict"
+  fi
 }
 
 for name in "$@"; do
@@ -61,23 +71,16 @@ passed=0
 failed=0
 known_failed=0
 for name in "$@"; do
-  verdict="$results_dir/$name.verdict"
-  if [[ ! -f $verdict ]]; then
-    echo "FAIL $name (no verdict)"
-    failed=$((failed + 1))
-  elif grep -q '^PASS' "$verdict"; then
-    cat "$verdict"
-    passed=$((passed + 1))
-    if [[ -n ${known_reason[$name]+set} ]]; then
-      echo "     $name passes and can leave the known-issues list"
-    fi
-  elif [[ -n ${known_reason[$name]+set} ]]; then
-    echo "KNOWN-FAIL $(head -n 1 "$verdict" | sed 's/^FAIL //'): ${known_reason[$name]}"
-    known_failed=$((known_failed + 1))
-  else
-    cat "$verdict"
-    failed=$((failed + 1))
-  fi
+  verdict=$(cat "$results_dir/$name.verdict" 2>/dev/null)
+  case $verdict in
+    pass) passed=$((passed + 1)) ;;
+    known) known_failed=$((known_failed + 1)) ;;
+    fail) failed=$((failed + 1)) ;;
+    *)
+      echo "FAIL $name (no verdict)"
+      failed=$((failed + 1))
+      ;;
+  esac
 done
 
 if [[ $known_failed -gt 0 ]]; then
