@@ -41,7 +41,7 @@ TEST_TIMEOUT := 900
 # Generated constant tables
 TABLES_GENERATOR := scripts/gen_tables.py
 
-.PHONY: ci lint elab test tables venv synth mutants clean
+.PHONY: ci lint elab test tables venv synth mutants coverage formal clean
 
 ci:
 	$(MAKE) --no-print-directory -k lint elab test
@@ -159,6 +159,9 @@ MUTANT_TESTS := mutants
 # The longest runs start first
 LONG_TESTS := $(MUTANT_TESTS) $(filter session_full_%,$(TOP_TESTS))
 ALL_TESTS := $(LONG_TESTS) $(GF2_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(UNIT_TESTS)
+
+# Coverage and formal runs, outside make test for now
+include $(wildcard dv/coverage.mk formal/formal.mk)
 
 # The top-level tests share one harness binary, so it is built before the
 # tests start in parallel, up to four at a time and no more than the cores.
