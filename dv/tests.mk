@@ -23,7 +23,7 @@ TB_FILELISTS := rtl/wkl_insys.f
 TB_CHECKERS := $(call build_checkers,rtl/wkl_insys.f)
 TB_RTL := $(shell sed -e 's/\/\/.*//' -e 's/\#.*//' $(TB_FILELISTS) 2>/dev/null | grep -v '^[[:space:]]*[-+]')
 TB_SOURCES := $(sort $(wildcard dv/tb/*.cpp dv/model/*.cpp dv/tests/*.cpp))
-TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h sw/*.h)
+TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h dv/tests/*.h sw/*.h)
 TB_INCLUDES := $(abspath dv/tb dv/model sw)
 
 TOP_TESTS := $(shell sed -n 's/^WKL_TEST(\([A-Za-z0-9_]*\)).*/\1/p' $(wildcard dv/tests/*.cpp))
