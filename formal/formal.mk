@@ -5,7 +5,7 @@
 SBY ?= sby
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT := 240
-FORMAL_PROOFS := fifo4 fifo5 fifo64 quiesce
+FORMAL_PROOFS := fifo4 fifo5 fifo64 quiesce occ cmp_push
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal:
