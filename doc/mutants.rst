@@ -117,11 +117,11 @@ M17   wkl_regs.sv:352           datapath  index + 1                 unit_regs   
 M18   wkl_quiesce.sv:175        datapath  replace 1'b0 with 1'b1    unit_quiesce              killed
 M19   wkl_apb.sv:84             datapath  swap && and ||            unit_regs                 killed
 M20   wkl_cmp.sv:120            datapath  swap || and &&            unit_cmp                  killed
-M21   wkl_cmp.sv:46             datapath  index + 1                 unit_cmp_directed_icarus  killed
+M21   wkl_pkg.sv:289            datapath  index + 1                 unit_cmp_directed_icarus  killed
 M22   wkl_cmp_vote.sv:171       datapath  replace 1'b0 with 1'b1    unit_cmp                  equivalent
 M23   wkl_report.sv:118         datapath  swap != and ==            unit_regs                 killed
 M24   wkl_report.sv:119         datapath  swap == and !=            unit_regs                 killed
-M25   wkl_cmp_vote.sv:43        datapath  swap + and -              unit_cmp                  killed
+M25   wkl_pkg.sv:292            datapath  swap + and -              unit_cmp                  killed
 M26   wkl_reset_sync.sv:17      datapath  invert if condition       unit_sync                 killed
 M27   wkl_seq.sv:203            datapath  index + 1                 unit_seq                  killed
 M28   wkl_quiesce.sv:85         datapath  replace 1'b0 with 1'b1    unit_quiesce              killed
@@ -161,6 +161,10 @@ comparator test fails at once on an unknown output and wrong counts, so the row 
 names ``unit_cmp_directed_icarus``. Note that a two-state Verilator test can't see an
 index that runs off the end of a power-of-two array, so an ``index + 1`` mutant of that
 kind needs a four-state test.
+
+The comparator and its vote each had a copy of ``popcount16``, and the function has
+since moved into the package. M21 and M25 keep their text and now name its lines there.
+Both were run again after the move and are killed.
 
 M22 changes the reset value of ``cmp_seq_vote.no_majority`` from 0 to 1, and it is
 equivalent. The field has four readers: the comparator's vote-fail record and its

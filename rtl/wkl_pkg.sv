@@ -280,4 +280,21 @@ package wkl_pkg;
     vote_fail_t [NUM_CLUSTERS-1:0]  vote_fail;
   } cmp_status_t;
 
+  // Ones in a 16-bit word, as an adder tree four small adders deep
+  function automatic logic [4:0] popcount16(input logic [15:0] bits);
+    logic [1:0] pairs [8];
+    logic [2:0] quads [4];
+    logic [3:0] octets[2];
+    for (int index = 0; index < 8; index++) begin
+      pairs[index] = {1'b0, bits[2*index]} + {1'b0, bits[2*index+1]};
+    end
+    for (int index = 0; index < 4; index++) begin
+      quads[index] = {1'b0, pairs[2*index]} + {1'b0, pairs[2*index+1]};
+    end
+    for (int index = 0; index < 2; index++) begin
+      octets[index] = {1'b0, quads[2*index]} + {1'b0, quads[2*index+1]};
+    end
+    return {1'b0, octets[0]} + {1'b0, octets[1]};
+  endfunction
+
 endpackage
