@@ -22,18 +22,18 @@ Results
 Every proof below is unbounded. The ``abc pdr`` proofs find their own inductive
 invariant, and the ``smtbmc yices`` proofs close by k-induction at the stated depth,
 helped by invariants on the pointers and the storage that the harness asserts as well.
-The times are from one ``make formal`` run on a shared machine, which took 2 minutes
-and 14 seconds in all and ended with ``6 passed, 0 failed``.
+The times are from one ``make formal`` run on a machine shared with other jobs, which
+took 1 minute and 35 seconds in all and ended with ``6 passed, 0 failed``.
 
 ==========  =========================================  ====================  =======  ======
 proof       unit and size                              engine                result   time
 ==========  =========================================  ====================  =======  ======
 fifo4       ``wkl_fifo``, DEPTH 4, WIDTH 4             abc pdr               PASS     1 s
-fifo5       ``wkl_fifo``, DEPTH 5, WIDTH 3             smtbmc yices, k = 2   PASS     1 s
+fifo5       ``wkl_fifo``, DEPTH 5, WIDTH 3             smtbmc yices, k = 2   PASS     under 1 s
 fifo64      ``wkl_fifo``, DEPTH 64, WIDTH 45           smtbmc yices, k = 2   PASS     1 s
-quiesce     ``wkl_quiesce``, one wrapper bit each way  abc pdr               PASS     1 s
-occ         ``wkl_occ``, settle 1 to 3, L up to 3      abc pdr               PASS     114 s
-cmp_push    ``wkl_cmp`` without the interval vote      abc pdr               PASS     9 s
+quiesce     ``wkl_quiesce``, one wrapper bit each way  abc pdr               PASS     under 1 s
+occ         ``wkl_occ``, settle 1 to 3, L up to 3      abc pdr               PASS     76 s
+cmp_push    ``wkl_cmp`` without the interval vote      abc pdr               PASS     8 s
 ==========  =========================================  ====================  =======  ======
 
 The 64-deep, 45-bit FIFO is the fail FIFO exactly as the comparator instantiates it,

@@ -9,19 +9,19 @@ module wkl_occ_formal
   import wkl_pkg::*;
 #(
     parameter int unsigned SETTLE_LIMIT = 3,
-    parameter int unsigned SHIFT_LIMIT = 3
+    parameter int unsigned SHIFT_LIMIT  = 3
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          test_mode,
-    input logic                          run,
-    input logic                          last_pass,
-    input logic     [  SETTLE_WIDTH-1:0] settle,
-    input logic                          single_pulse,
-    input logic                          pe_force_capture,
-    input shift_t                        shift_length_m1,
-    input partition_mask_t               capture_enable,
-    input partition_mask_t               macro_bound
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               test_mode,
+    input logic                               run,
+    input logic                               last_pass,
+    input logic            [SETTLE_WIDTH-1:0] settle,
+    input logic                               single_pulse,
+    input logic                               pe_force_capture,
+    input shift_t                             shift_length_m1,
+    input partition_mask_t                    capture_enable,
+    input partition_mask_t                    macro_bound
 );
 
   localparam int unsigned AgeWidth = SETTLE_WIDTH + 1;
