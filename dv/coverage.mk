@@ -1,0 +1,141 @@
+# Line and branch coverage of the RTL, included by the Makefile
+
+VERILATOR_COVERAGE ?= verilator_coverage
+
+COV_DIR := $(BUILD_DIR)/coverage
+COV_OBJ := $(COV_DIR)/obj
+COV_BIN := $(COV_OBJ)/wkl_tb
+COV_DATA := $(COV_DIR)/data
+COV_LOGS := $(COV_DIR)/logs
+COV_MERGED := $(COV_DIR)/merged.dat
+COV_INFO := $(COV_DIR)/coverage.info
+COV_REPORT := $(COV_DIR)/report.txt
+COV_TARGET := 90
+COV_JOBS ?= 3
+
+COV_FLAGS := --coverage-line --coverage-user
+COV_WAIVERS := dv/coverage/coverage_waivers.vlt
+COV_WRITER := dv/coverage/wkl_coverage_writer.sv
+COV_WRITER_CPP := dv/coverage/wkl_coverage_writer.cpp
+
+# The two full-size sessions take most of the test time and reach no line that the
+# shorter sessions miss. lbist_checker simulates the port checker alone, and
+# model_cycle_reference and chain_model check the model and the harness chains without
+# building the RTL, so none of the three has coverage to give.
+COV_SKIPPED := session_full_settle8 session_full_settle20 lbist_checker \
+  model_cycle_reference chain_model
+COV_TOP_TESTS := $(filter-out $(COV_SKIPPED),$(TOP_TESTS))
+
+# Icarus runs have no coverage, so only the Verilator unit tests count
+COV_UNIT_TESTS := $(filter-out %_icarus,$(UNIT_TESTS))
+
+COV_RUNS := $(addprefix coverage-top-,$(COV_TOP_TESTS)) $(addprefix coverage-unit-,$(COV_UNIT_TESTS))
+
+.PHONY: coverage coverage-build coverage-runs coverage-report $(COV_RUNS)
+
+# The harness is built as for make test, with the coverage counters and the writer
+$(COV_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_SOURCES) $(TB_HEADERS) \
+  $(COV_WAIVERS) $(COV_WRITER) $(COV_WRITER_CPP) dv/tests.mk dv/coverage.mk
+	@mkdir -p $(COV_OBJ)
+	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) $(COV_WAIVERS) -O2 -Wno-fatal \
+	  --top-module wkl_lbist_insys --Mdir $(COV_OBJ) -o wkl_tb \
+	  -CFLAGS "-std=c++17 -O2 $(addprefix -I,$(TB_INCLUDES))" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  $(addprefix -f ,$(TB_FILELISTS)) $(TB_CHECKERS) $(COV_WRITER) \
+	  $(abspath $(TB_SOURCES) $(COV_WRITER_CPP))
+	@touch $@
+
+coverage-build: $(COV_BIN)
+
+# Every run leaves its log and a verdict of pass or fail, and never stops the others.
+# $(1) run name, $(2) command
+define coverage_run
+coverage-$(1):
+	@mkdir -p $(COV_DATA) $(COV_LOGS)
+	@rm -f $(COV_DATA)/$(1).dat $(COV_DATA)/$(1)_*.dat
+	@if timeout $(TEST_TIMEOUT) $(2) > $(COV_LOGS)/$(1).log 2>&1 \
+	    && grep -q '^PASS' $(COV_LOGS)/$(1).log && ! grep -q '^FAIL' $(COV_LOGS)/$(1).log; \
+	  then echo pass > $(COV_LOGS)/$(1).verdict; echo "  ran $(1)"; \
+	  else echo fail > $(COV_LOGS)/$(1).verdict; echo "  FAIL $(1), log in $(COV_LOGS)/$(1).log"; fi
+endef
+
+$(foreach name,$(COV_TOP_TESTS),$(eval $(call coverage_run,top-$(name),\
+  $(COV_BIN) +test=$(name) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS) \
+  +verilator+coverage+file+$(COV_DATA)/top-$(name).dat)))
+$(addprefix coverage-top-,$(COV_TOP_TESTS)): $(COV_BIN)
+
+# Unit tests go through their own make rules, with the build folder and the flags
+# overridden, so that each one is built here with the counters on.
+$(foreach name,$(COV_UNIT_TESTS),$(eval $(call coverage_run,unit-$(name),\
+  $(MAKE) --no-print-directory BUILD_DIR=$(COV_DIR)/unit \
+  VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS) $(COV_FLAGS) $(COV_WAIVERS)" \
+  VERILATOR_RUN_FLAGS="$(VERILATOR_RUN_FLAGS) +verilator+coverage+file+$(COV_DATA)/unit-$(name).dat" \
+  test-$(name))))
+
+coverage-runs: $(COV_RUNS)
+
+# Summary per RTL file from the merged lcov file. A line counts once however many
+# parameterized copies of its module were built, and is hit if any copy hit it.
+define COV_SUMMARY
+/^SF:/ { file = substr($$0, 4); keep = (file ~ /^rtl\/[^\/]*\.sv$$/); next }
+!keep { next }
+/^DA:/ { split(substr($$0, 4), field, ","); key = file SUBSEP field[1];
+  if (!(key in line)) { lines[file]++; line[key] = 0 }
+  if (field[2] > 0 && !line[key]) { line[key] = 1; lines_hit[file]++ } ; next }
+/^BRDA:/ { split(substr($$0, 6), field, ","); key = file SUBSEP field[1] SUBSEP field[2] SUBSEP field[3];
+  if (!(key in branch)) { branches[file]++; branch[key] = 0 }
+  if (field[4] > 0 && !branch[key]) { branch[key] = 1; branches_hit[file]++ } ; next }
+function percent(hit, total) { return total == 0 ? "-" : sprintf("%.1f", 100 * hit / total) }
+END {
+  printf "%-28s %7s %7s %7s %9s %9s %9s\n", "file", "lines", "hit", "line %", "branches", "hit", "branch %"
+  count = 0
+  for (file in lines) names[++count] = file
+  for (i = 2; i <= count; i++) for (j = i; j > 1 && names[j-1] > names[j]; j--) {
+    swap = names[j]; names[j] = names[j-1]; names[j-1] = swap }
+  for (i = 1; i <= count; i++) { file = names[i]
+    printf "%-28s %7d %7d %7s %9d %9d %9s\n", file, lines[file], lines_hit[file],
+      percent(lines_hit[file], lines[file]), branches[file], branches_hit[file],
+      percent(branches_hit[file], branches[file])
+    total_lines += lines[file]; total_lines_hit += lines_hit[file]
+    total_branches += branches[file]; total_branches_hit += branches_hit[file] }
+  printf "%-28s %7d %7d %7s %9d %9d %9s\n", "total", total_lines, total_lines_hit,
+    percent(total_lines_hit, total_lines), total_branches, total_branches_hit,
+    percent(total_branches_hit, total_branches)
+}
+endef
+export COV_SUMMARY
+
+# A failed or missing run, a missing file or a figure under the target fails the
+# target, and the figures are printed either way.
+coverage:
+	@rm -rf $(COV_DATA) $(COV_LOGS) $(COV_DIR)/annotated
+	@rm -f $(COV_MERGED) $(COV_INFO) $(COV_REPORT)
+	@$(MAKE) --no-print-directory coverage-build > $(COV_DIR)/build.log 2>&1 \
+	  || { tail -n 30 $(COV_DIR)/build.log; echo "FAIL coverage: harness build, log in $(COV_DIR)/build.log"; exit 1; }
+	@$(MAKE) --no-print-directory -j$(COV_JOBS) coverage-runs
+	@$(MAKE) --no-print-directory coverage-report
+
+coverage-report:
+	@failed=0; for run in $(COV_RUNS:coverage-%=%); do \
+	  verdict=$$(cat $(COV_LOGS)/$$run.verdict 2>/dev/null || echo missing); \
+	  if [ "$$verdict" != pass ]; then echo "FAIL coverage: run $$run $$verdict"; failed=1; fi; \
+	  if [ ! -s $(COV_DATA)/$$run.dat ]; then echo "FAIL coverage: run $$run wrote no coverage data"; failed=1; fi; \
+	done; test $$failed -eq 0
+	$(VERILATOR_COVERAGE) --write $(COV_MERGED) $(COV_DATA)/*.dat
+	$(VERILATOR_COVERAGE) --write-info $(COV_INFO) $(COV_MERGED)
+	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null
+	@awk "$$COV_SUMMARY" $(COV_INFO) > $(COV_REPORT)
+	@user=$$(grep -c "page.v_user" $(COV_MERGED) || true); \
+	  user_missed=$$(grep "page.v_user" $(COV_MERGED) | grep -c "' 0$$" || true); \
+	  echo "cover points: $$user, of which $$user_missed never hit" >> $(COV_REPORT)
+	@for source in $$(sed -e 's/\/\/.*//' $(TB_FILELISTS) | grep '^rtl/'); do \
+	  if ! awk '{ print $$1 }' $(COV_REPORT) | grep -qx "$$source"; then \
+	    if grep -q '^module' $$source; then echo "FAIL coverage: $$source has no coverage data"; exit 1; fi; \
+	    echo "$$source holds no statements to cover" >> $(COV_REPORT); fi; done
+	@cat $(COV_REPORT)
+	@echo "skipped: $(COV_SKIPPED)"
+	@awk -v target=$(COV_TARGET) '$$1 == "total" { total = 1; \
+	    if ($$4 >= target && $$7 >= target) { print "PASS coverage: lines " $$4 "%, branches " $$7 "%" } \
+	    else { print "FAIL coverage: lines " $$4 "%, branches " $$7 "%, target " target "% each"; failed = 1 } } \
+	  /^cover points/ && $$6 > 0 { print "FAIL coverage: " $$0; failed = 1 } \
+	  END { if (!total) { print "FAIL coverage: no total in the report"; exit 1 } exit failed }' $(COV_REPORT)
