@@ -154,14 +154,19 @@ test-top_level_tests:
 	@exit 1
 endif
 
+# Coverage and formal rules
+include $(wildcard dv/coverage.mk formal/formal.mk)
+
 MUTANT_TESTS := mutants
 
-# The longest runs start first
-LONG_TESTS := $(MUTANT_TESTS) $(filter session_full_%,$(TOP_TESTS))
-ALL_TESTS := $(LONG_TESTS) $(GF2_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(UNIT_TESTS)
+# The formal proofs run as one test once formal/formal.mk is there
+FORMAL_TESTS := $(if $(FORMAL_PROOFS),formal)
 
-# Coverage and formal runs, outside make test for now
-include $(wildcard dv/coverage.mk formal/formal.mk)
+test-formal: formal
+
+# The longest runs start first
+LONG_TESTS := $(MUTANT_TESTS) $(filter session_full_%,$(TOP_TESTS)) $(FORMAL_TESTS)
+ALL_TESTS := $(LONG_TESTS) $(GF2_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(UNIT_TESTS)
 
 # The top-level tests share one harness binary, so it is built before the
 # tests start in parallel, up to four at a time and no more than the cores.
