@@ -1,4 +1,7 @@
 # Line and branch coverage of the RTL, included by the Makefile
+#
+# Verilator puts a line point on every procedural block and a branch point on both
+# arms of every if and ?:. A file of instances and plain assignments has no points.
 
 VERILATOR_COVERAGE ?= verilator_coverage
 
@@ -74,17 +77,25 @@ $(foreach name,$(COV_UNIT_TESTS),$(eval $(call coverage_run,unit-$(name),\
 
 coverage-runs: $(COV_RUNS)
 
-# Summary per RTL file from the merged lcov file. A line counts once however many
-# parameterized copies of its module were built, and is hit if any copy hit it.
+# Summary per RTL file. Lines come from the lcov file, since its DA records name
+# source lines. Branches come from the v_branch points of the merged data, because the
+# lcov writer also lists the block points of any line that holds several. A line or a
+# branch counts once however many parameterized copies of its module were built, and
+# is hit if any copy hit it.
 define COV_SUMMARY
 /^SF:/ { file = substr($$0, 4); keep = (file ~ /^rtl\/[^\/]*\.sv$$/); next }
-!keep { next }
-/^DA:/ { split(substr($$0, 4), field, ","); key = file SUBSEP field[1];
+/^DA:/ && keep { split(substr($$0, 4), field, ","); key = file SUBSEP field[1]
   if (!(key in line)) { lines[file]++; line[key] = 0 }
-  if (field[2] > 0 && !line[key]) { line[key] = 1; lines_hit[file]++ } ; next }
-/^BRDA:/ { split(substr($$0, 6), field, ","); key = file SUBSEP field[1] SUBSEP field[2] SUBSEP field[3];
-  if (!(key in branch)) { branches[file]++; branch[key] = 0 }
-  if (field[4] > 0 && !branch[key]) { branch[key] = 1; branches_hit[file]++ } ; next }
+  if (field[2] > 0 && !line[key]) { line[key] = 1; lines_hit[file]++ }
+  next }
+/^C '/ { text = $$0; count = text; sub(/.*' /, "", count); sub(/^C '/, "", text); sub(/' [0-9]+$$/, "", text)
+  parts = split(text, part, "\001"); delete field
+  for (i = 1; i <= parts; i++) { split(part[i], pair, "\002"); field[pair[1]] = pair[2] }
+  if (field["f"] !~ /^rtl\/[^\/]*\.sv$$/ || field["page"] !~ /^v_branch\//) next
+  key = field["f"] SUBSEP field["l"] SUBSEP field["n"] SUBSEP field["o"]
+  if (!(key in branch)) { branches[field["f"]]++; branch[key] = 0 }
+  if (count + 0 > 0 && !branch[key]) { branch[key] = 1; branches_hit[field["f"]]++ }
+  next }
 function percent(hit, total) { return total == 0 ? "-" : sprintf("%.1f", 100 * hit / total) }
 END {
   printf "%-28s %7s %7s %7s %9s %9s %9s\n", "file", "lines", "hit", "line %", "branches", "hit", "branch %"
@@ -109,7 +120,7 @@ export COV_SUMMARY
 # target, and the figures are printed either way.
 coverage:
 	@rm -rf $(COV_DATA) $(COV_LOGS) $(COV_DIR)/annotated
-	@rm -f $(COV_MERGED) $(COV_INFO) $(COV_REPORT)
+	@rm -f $(COV_DIR)/*.dat $(COV_DIR)/*.info $(COV_DIR)/*.txt
 	@$(MAKE) --no-print-directory coverage-build > $(COV_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(COV_DIR)/build.log; echo "FAIL coverage: harness build, log in $(COV_DIR)/build.log"; exit 1; }
 	@$(MAKE) --no-print-directory -j$(COV_JOBS) coverage-runs
@@ -124,14 +135,21 @@ coverage-report:
 	$(VERILATOR_COVERAGE) --write $(COV_MERGED) $(COV_DATA)/*.dat
 	$(VERILATOR_COVERAGE) --write-info $(COV_INFO) $(COV_MERGED)
 	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null
-	@awk "$$COV_SUMMARY" $(COV_INFO) > $(COV_REPORT)
+	@awk "$$COV_SUMMARY" $(COV_INFO) $(COV_MERGED) > $(COV_REPORT)
+	@# The top-level tests alone, for reference only
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/top_only.dat $(COV_DATA)/top-*.dat
+	$(VERILATOR_COVERAGE) --write-info $(COV_DIR)/top_only.info $(COV_DIR)/top_only.dat
+	@awk "$$COV_SUMMARY" $(COV_DIR)/top_only.info $(COV_DIR)/top_only.dat > $(COV_DIR)/report_top_only.txt
 	@user=$$(grep -c "page.v_user" $(COV_MERGED) || true); \
 	  user_missed=$$(grep "page.v_user" $(COV_MERGED) | grep -c "' 0$$" || true); \
 	  echo "cover points: $$user, of which $$user_missed never hit" >> $(COV_REPORT)
 	@for source in $$(sed -e 's/\/\/.*//' $(TB_FILELISTS) | grep '^rtl/'); do \
 	  if ! awk '{ print $$1 }' $(COV_REPORT) | grep -qx "$$source"; then \
-	    if grep -q '^module' $$source; then echo "FAIL coverage: $$source has no coverage data"; exit 1; fi; \
-	    echo "$$source holds no statements to cover" >> $(COV_REPORT); fi; done
+	    if grep -qE '^\s*always' $$source; then echo "FAIL coverage: $$source has no coverage data"; exit 1; fi; \
+	    echo "$$source has no always block, so there is nothing to count" >> $(COV_REPORT); fi; done
+	@echo "Top-level tests alone:"
+	@sed -n '$$p' $(COV_DIR)/report_top_only.txt
+	@echo "Top-level and unit tests:"
 	@cat $(COV_REPORT)
 	@echo "skipped: $(COV_SKIPPED)"
 	@awk -v target=$(COV_TARGET) '$$1 == "total" { total = 1; \
