@@ -127,11 +127,12 @@ coverage:
 	@$(MAKE) --no-print-directory coverage-report
 
 coverage-report:
-	@failed=0; for run in $(COV_RUNS:coverage-%=%); do \
+	@# A failed run is reported at the end, after the figures of the runs that worked
+	@for run in $(COV_RUNS:coverage-%=%); do \
 	  verdict=$$(cat $(COV_LOGS)/$$run.verdict 2>/dev/null || echo missing); \
-	  if [ "$$verdict" != pass ]; then echo "FAIL coverage: run $$run $$verdict"; failed=1; fi; \
-	  if [ ! -s $(COV_DATA)/$$run.dat ]; then echo "FAIL coverage: run $$run wrote no coverage data"; failed=1; fi; \
-	done; test $$failed -eq 0
+	  if [ "$$verdict" != pass ]; then echo "FAIL coverage: run $$run $$verdict"; fi; \
+	  if [ ! -s $(COV_DATA)/$$run.dat ]; then echo "FAIL coverage: run $$run wrote no coverage data"; fi; \
+	done > $(COV_DIR)/run_failures.txt
 	$(VERILATOR_COVERAGE) --write $(COV_MERGED) $(COV_DATA)/*.dat
 	$(VERILATOR_COVERAGE) --write-info $(COV_INFO) $(COV_MERGED)
 	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null
@@ -152,8 +153,10 @@ coverage-report:
 	@echo "Top-level and unit tests:"
 	@cat $(COV_REPORT)
 	@echo "skipped: $(COV_SKIPPED)"
-	@awk -v target=$(COV_TARGET) '$$1 == "total" { total = 1; \
-	    if ($$4 >= target && $$7 >= target) { print "PASS coverage: lines " $$4 "%, branches " $$7 "%" } \
-	    else { print "FAIL coverage: lines " $$4 "%, branches " $$7 "%, target " target "% each"; failed = 1 } } \
+	@cat $(COV_DIR)/run_failures.txt
+	@awk -v target=$(COV_TARGET) -v runs_failed=$$(wc -l < $(COV_DIR)/run_failures.txt) \
+	  '$$1 == "total" { total = 1; \
+	    if ($$4 >= target && $$7 >= target && runs_failed == 0) { print "PASS coverage: lines " $$4 "%, branches " $$7 "%" } \
+	    else { print "FAIL coverage: lines " $$4 "%, branches " $$7 "%, target " target "% each, " runs_failed " runs failed"; failed = 1 } } \
 	  /^cover points/ && $$6 > 0 { print "FAIL coverage: " $$0; failed = 1 } \
 	  END { if (!total) { print "FAIL coverage: no total in the report"; exit 1 } exit failed }' $(COV_REPORT)
