@@ -18,7 +18,7 @@ continuous assignments. A line is a source line inside a block that has a point,
 it is hit when its block ran at least once. A file with only instances and plain
 assignments has no points at all (``wkl_lbist.sv``, ``wkl_lbist_insys.sv`` and the
 two packages), and the report lists it as such. Functions declared in a package carry
-no points either, so ``popcount16`` is counted only through its callers.
+no points either, so the lines of ``popcount16`` are not counted.
 
 The harness has no coverage dump of its own, so the coverage build adds a small
 module, bound into ``wkl_lbist_insys``, whose ``final`` block calls a DPI-C function
