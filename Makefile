@@ -159,13 +159,17 @@ include $(wildcard dv/coverage.mk formal/formal.mk)
 
 MUTANT_TESTS := mutants
 
-# The formal proofs run as one test once formal/formal.mk is there
+# The formal proofs and the coverage run are one test each once their rules are
+# there
 FORMAL_TESTS := $(if $(FORMAL_PROOFS),formal)
+COVERAGE_TESTS := $(if $(wildcard dv/coverage.mk),coverage)
 
 test-formal: formal
 
+test-coverage: coverage
+
 # The longest runs start first
-LONG_TESTS := $(MUTANT_TESTS) $(filter session_full_%,$(TOP_TESTS)) $(FORMAL_TESTS)
+LONG_TESTS := $(MUTANT_TESTS) $(COVERAGE_TESTS) $(filter session_full_%,$(TOP_TESTS)) $(FORMAL_TESTS)
 ALL_TESTS := $(LONG_TESTS) $(GF2_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(UNIT_TESTS)
 
 # The top-level tests share one harness binary, so it is built before the
