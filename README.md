@@ -79,6 +79,8 @@ installed into `build/venv` from `scripts/requirements.txt`.
 | `make tables` | regenerates the constant tables |
 | `make mutants` | runs every row of the mutant table (deliberate test bugs, each applied to a copy) against its test |
 | `make synth` | synthesizes `wkl_lbist_insys` for ASAP7 and times it at 480 MHz before placement |
+| `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller and comparator push rules (also run by `make test`) |
+| `make coverage` | line and branch coverage of the RTL over the top-level and unit tests (also run by `make test`) |
 
 ## Measured results
 
@@ -92,6 +94,9 @@ measured it.
 | worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +403.3 ps | `make synth` |
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps (not met) | `make synth` |
 | cells and area of `wkl_lbist_insys` after synthesis | | 63,663 cells, 9,332.8 um2 | `make synth` |
+| RTL line and branch coverage, top-level and unit tests | at least 90% each | 100.0% of lines, 99.8% of branches | `make coverage` |
+| formal proofs (unbounded, at small sizes) | | 6 of 6 proved | `make formal` |
+| mutants killed | every one, at most two waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
 | ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, 124 distinct weight-3 compactor columns | | all hold | `make test` (`check_gf2`) |
 | stuck-at coverage, 4,096 patterns on the reference cluster | at least 90% | not measured, reference cluster not built | |
 | launch-on-capture transition coverage | at least 75% | not measured, reference cluster not built | |
@@ -114,4 +119,9 @@ reports them without failing. Missing features and unmet targets:
 - The hold slack before clock-tree synthesis is negative on the history RAM's write
   data and some output ports. It is expected to close with placement and clock-tree
   buffering, which have not been run.
-- `make coverage`, `make formal` and `make pnr` do not exist yet.
+- `make pnr` does not exist yet, so no layout has been run.
+- The test plan defines no cover points, so the cover-point part of the coverage
+  sign-off is not met.
+- `make test` takes about 11 minutes on an eight-core machine and will take about twice
+  that on two cores, over the ten-minute aim. The mutants and the two full-size sessions
+  take most of it.
