@@ -52,8 +52,8 @@ Properties
 ----------
 
 Every property is also written as concurrent SVA in the unit's bound checker, which runs
-in every Verilator test. The last column names that assertion. A property marked
-"none" has no counterpart there yet and is listed under known gaps.
+in every Verilator test. The last column names that assertion, and the section on
+simulation twins below says where the checker states a property differently.
 
 Fail FIFO
 ~~~~~~~~~
@@ -68,10 +68,10 @@ property                                                                checker 
 the count never exceeds DEPTH                                           ``count_in_range_a``
 ``full`` and ``empty`` match the count                                  ``full_flag_a``, ``empty_flag_a``
 the count follows the accepted pushes and pops, and a clear empties it  ``count_update_a``, ``clear_empties_a``
-the tracked word stays inside the FIFO until it is popped               none
-the tracked word is at the head, with its data, when its count is 0     none
+the tracked word stays inside the FIFO until it is popped               ``shadow_count_a``
+the tracked word is at the head, with its data, when its count is 0     ``head_matches_shadow_a``
 pointer distance matches the count (inductive invariant)                ``pointers_match_count_a``
-the tracked word sits in its storage slot (inductive invariant)         none
+the tracked word sits in its storage slot (inductive invariant)         ``storage_matches_shadow_a``
 ======================================================================  =======================================
 
 Acceptance is taken from the rules in "Wakatipu-LBIST interface specification",
@@ -146,9 +146,9 @@ pushes in strictly ascending cluster order                                      
 a pushed cluster is enabled for compare, unless the entry has no majority       ``push_cluster_enabled_a``
 an entry without a majority is cluster 0 and the only push of its word          ``no_majority_entry_a``
 a new word enters stage 2 only when the last one is done or at its last slot    ``previous_word_done_a``
-every push is an entry of its word that was not pushed before                   none
-the entries not pushed by the fourth slot are exactly those counted as dropped  none
-pending and pushed entries together make up the word (inductive invariant)      none
+every push is an entry of its word that was not pushed before                   ``push_new_entry_a``
+the entries not pushed by the fourth slot are exactly those counted as dropped  ``left_over_dropped_a``
+pending and pushed entries together make up the word (inductive invariant)      ``pending_makes_word_a``
 ==============================================================================  ==========================
 
 At most one push per cycle holds by construction, because the comparator has a
@@ -171,17 +171,44 @@ What is left out
   and quiesce unit alone, not for the assembled core.
 * Nothing else in the block is proved formally.
 
-Known gaps
-----------
+Simulation twins
+----------------
 
-Five properties above have no concurrent assertion in the bound checkers, so they are
-not yet checked in Verilator:
+A simulation cannot pick the word to follow after the fact, so the FIFO checker keeps a
+shadow queue of every stored word instead of one tracked word. The shadow holds its head
+in entry 0, shifts on each pop and applies the acceptance rules from its own count, so
+it shares no pointer logic with the FIFO. ``shadow_count_a`` compares the two counts,
+``head_matches_shadow_a`` compares ``pop_data`` with the shadow head whenever the FIFO
+is not empty, and ``storage_matches_shadow_a`` compares every occupied storage slot,
+counted from the read pointer, with the shadow entry at the same place. Every stored
+word is compared in every cycle, which takes the place of the solver's free choice.
 
-* ``wkl_fifo_checker`` has no check that a word leaves in order with its own data, and
-  no storage-slot check.
-* ``wkl_cmp_checker`` does not check that each push is a distinct entry of its word,
-  that the left-over entries are exactly the ones counted as dropped at the fourth
-  slot, or that pending and pushed entries make up the word.
+The comparator checker records the entries of each word as it enters stage 2 (its
+failing clusters, or cluster 0 alone without a majority) and the clusters pushed since
+then, as the proof harness does. ``left_over_dropped_a`` compares the drop increment at
+the fourth slot (``slot_drops``) with the entries neither pushed earlier nor pushed in
+that cycle.
+
+We checked that each of these assertions can fail by running a copy of the RTL with one
+planted fault against its Verilator unit test, one fault at a time. The runs are not
+part of ``make test``.
+
+=======================================================  ==============  ===============================
+planted fault                                            unit test       assertion that caught it
+=======================================================  ==============  ===============================
+FIFO write inverts the data at a fill level of 3         unit_fifo_64x8  ``storage_matches_shadow_a``
+``pop_data`` shows the newest word at a fill level of 2  unit_fifo_64x8  ``head_matches_shadow_a``
+a push while full is accepted without a pop              unit_fifo_5x3   ``shadow_count_a`` and others
+the drop increment also counts the cluster being pushed  unit_cmp        ``left_over_dropped_a``
+a push also removes the next pending cluster unpushed    unit_cmp        ``pending_makes_word_a``
+cluster 4 is pushed as cluster 5                         unit_cmp        ``push_new_entry_a`` and others
+=======================================================  ==============  ===============================
+
+The accepted push while full trips the count assertions as well, because any count
+error does. Cluster 4 pushed as cluster 5 first passes ``push_new_entry_a`` when
+cluster 5 also fails in that word, and is then caught by the duplicate push and the
+pending check. It is caught by ``push_new_entry_a`` alone in the words where
+cluster 5 passes.
 
 Running
 -------

@@ -1,18 +1,23 @@
 // Bound checker for wkl_cmp
 module wkl_cmp_checker
   import wkl_pkg::*;
-(
+#(
+    localparam int unsigned CountWidth = $clog2(NUM_CLUSTERS + 1)
+) (
     input logic                                 clk,
     input logic                                 rst_n,
     input logic                                 seq_session_clear,
     input cluster_mask_t                        compare_enable,
     input logic                                 word_valid,
     input logic                                 valid_s1,
+    input logic                                 word_no_majority,
+    input cluster_mask_t                        word_failing,
     input cluster_mask_t                        pending_s2,
     input logic                                 push_last_slot,
     input logic                                 push_valid,
     input cluster_t                             push_cluster,
     input logic                                 push_no_majority,
+    input logic          [      CountWidth-1:0] slot_drops,
     input logic          [FAIL_COUNT_WIDTH-1:0] fifo_count,
     input logic          [DROP_COUNT_WIDTH-1:0] dropped_q,
     input logic                                 overflow_q,
@@ -40,6 +45,39 @@ module wkl_cmp_checker
     end else if (push_valid) begin
       pushes_q <= pushes_q + 1;
       last_cluster_q <= push_cluster;
+    end
+  end
+
+  // Entries of the word now in stage 2 and those pushed so far
+  // A word without a majority has the one entry of cluster 0.
+  cluster_mask_t word_entries_q;
+  cluster_mask_t pushed_q;
+  cluster_mask_t push_mask;
+  cluster_mask_t left_over;
+  int unsigned   left_over_count;
+
+  assign push_mask = cluster_mask_t'(1) << push_cluster;
+  assign left_over = word_entries_q & ~pushed_q & ~push_mask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_entries_q <= '0;
+      pushed_q <= '0;
+    end else if (seq_session_clear) begin
+      word_entries_q <= '0;
+      pushed_q <= '0;
+    end else if (valid_s1) begin
+      word_entries_q <= word_no_majority ? cluster_mask_t'(1) : word_failing;
+      pushed_q <= '0;
+    end else if (push_valid) begin
+      pushed_q <= pushed_q | push_mask;
+    end
+  end
+
+  always_comb begin
+    left_over_count = 0;
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      left_over_count = left_over_count + int'(left_over[cluster]);
     end
   end
 
@@ -73,6 +111,19 @@ module wkl_cmp_checker
   no_majority_entry_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       push_valid && push_no_majority |-> push_cluster == '0 && pushes_q == 0);
+
+  push_new_entry_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid |-> word_entries_q[push_cluster] && !pushed_q[push_cluster]);
+
+  left_over_dropped_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_valid && push_last_slot |-> int'(slot_drops) == left_over_count);
+
+  pending_makes_word_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pending_s2 != '0 |->
+      (pending_s2 | pushed_q) == word_entries_q && (pending_s2 & pushed_q) == '0);
 
   previous_word_done_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -131,11 +182,14 @@ bind wkl_cmp wkl_cmp_checker cmp_checker (
     .compare_enable   (compare_enable),
     .word_valid       (compactor_tag.valid),
     .valid_s1         (valid_s1),
+    .word_no_majority (no_majority),
+    .word_failing     (failing),
     .pending_s2       (pending_s2),
     .push_last_slot   (push_last_slot),
     .push_valid       (push_valid),
     .push_cluster     (push_entry.cluster),
     .push_no_majority (push_entry.no_majority),
+    .slot_drops       (slot_drops),
     .fifo_count       (fifo_count),
     .dropped_q        (dropped_q),
     .overflow_q       (overflow_q),
