@@ -246,6 +246,89 @@ ordered reset, isolation and macro write block at every test pulse).
        within 192 cycles.
      - Abort
 
+Cover points
+------------
+
+The cover points are cover properties in a module bound into ``wkl_lbist`` next to the
+port checker. They look only at the ports, the session configuration and the phase, and
+they sample on the falling edge of ``clk_core``, where a partition pulse is seen through
+a toggle flop on its gated clock. A capture window is the stretch in SHIFT or CAPTURE
+with scan enable low on every partition, and it ends when scan enable rises again. An
+abort counts for the phase that the session leaves for RESTORE or RELEASE while an
+abort request (``CTRL.ABORT`` write, abort pin, or ``pll_lock`` low) is pending. A
+watchdog or parity abort is not visible at the ports, so it does not count. Every point
+must be hit by the top-level tests for sign-off.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - cover point
+     - what it shows
+     - specification section
+   * - ``launch_capture_pair_c``
+     - A capture window with exactly two pulses, launch and capture.
+     - Capture window
+   * - ``single_pulse_capture_c``
+     - A window with exactly one pulse in single-pulse mode.
+     - Capture window
+   * - ``window_settle_min_c``
+     - A window with pulses at a settle of 1.
+     - Capture window
+   * - ``window_settle_max_c``
+     - A window with pulses at a settle of 20.
+     - Capture window
+   * - ``capture_disabled_partition_c``
+     - A window in which some partitions pulse and a partition clear in
+       ``CAPTURE_ENABLE`` receives no pulse.
+     - Capture window
+   * - ``macro_hold_c``
+     - ``lbist_part_macro_hold`` high on some partition.
+     - Capture window
+   * - ``pe_force_in_window_c``
+     - ``lbist_clu_pe_clk_force`` high in a window with ``PE_FORCE_CAPTURE`` set.
+     - Capture window
+   * - ``shift_length_min_c``
+     - A shift pass ends with L = 1.
+     - Shift period
+   * - ``shift_length_max_c``
+     - A shift pass ends with L = 256.
+     - Shift period
+   * - ``abort_quiesce_c``
+     - An abort in QUIESCE goes to RELEASE.
+     - Abort
+   * - ``abort_hold_c``
+     - An abort in HOLD goes to RELEASE.
+     - Abort
+   * - ``abort_switch_c``
+     - An abort in SWITCH goes to RESTORE.
+     - Abort
+   * - ``abort_shift_c``
+     - An abort in SHIFT goes to RESTORE.
+     - Abort
+   * - ``abort_capture_c``
+     - An abort in CAPTURE goes to RESTORE.
+     - Abort
+   * - ``abort_check_c``
+     - An abort in CHECK goes to RESTORE.
+     - Abort
+   * - ``quiesce_timeout_c``
+     - QUIESCE ends in RELEASE with no abort request, so the timeout ended the wait.
+     - Phases
+   * - ``core_reset_in_session_c``
+     - ``rst_core_n`` asserted while a session runs.
+     - Resets
+   * - ``scheduler_start_c``
+     - A session starts with no ``CTRL.START`` write in the four cycles before.
+     - Scheduler
+   * - ``apb_error_c``
+     - An APB access completes with ``apb_pslverr`` high.
+     - APB slave
+   * - ``reset_release_order_c``
+     - After all partition resets were asserted, the shared partition is released
+       first and then clusters 0 to 15 in turn, with no release out of order.
+     - Phases
+
 Cases for the hybrid build
 --------------------------
 
