@@ -34,7 +34,8 @@ any parameterized copy of its module. This matters for ``wkl_regs``, whose TAP p
 exists only with ``HYBRID`` set and so is reached by ``unit_regs_hybrid`` alone.
 
 The target prints a table of every RTL file and the total, then ``PASS coverage``
-when both totals reach 90% and ``FAIL coverage`` with both figures otherwise. A run
+when both totals reach 90% and ``FAIL coverage`` with both figures otherwise. It then
+prints the cover points and passes or fails them on their own line. A run
 that fails or times out (900 s), a run that writes no data, or a file with always
 blocks and no data also fails the target. It is not part of ``make test``.
 
@@ -215,9 +216,93 @@ Measured by ``make coverage`` on the RTL as committed with this page.
 
 The top-level tests alone reach 1,015 of the 1,019 lines (99.6%) and 430 of the 436
 branches (98.6%). The report keeps that figure next to the merged one in
-``build/coverage/report_top_only.txt``. No cover property or covergroup exists in the
-RTL, the checkers or the test plan yet, so ``--coverage-user`` counts 0 cover points
-and the cover-point part of the sign-off rule is not met.
+``build/coverage/report_top_only.txt``.
+
+Cover points
+------------
+
+The test plan's cover points (section "Cover points" of the top-level test plan) are
+cover properties, and ``--coverage-user`` counts each one in the merged data. The report
+lists every point with its hit count and ``hit`` or ``missed`` in
+``build/coverage/cover_points.txt``, and the target fails when any point is missed or
+when the merged data holds no cover point at all. The figures come from the top-level
+tests, since no unit test builds ``wkl_lbist``. The watchdog and parity aborts are not
+visible at the ports and are not counted as aborts by phase.
+
+All 20 cover points were hit, and none was missed. The counts are cycles or events
+summed over the runs, so they show only that a point was reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - cover point
+     - hits
+     - status
+   * - ``abort_capture_c``
+     - 78
+     - hit
+   * - ``abort_check_c``
+     - 76
+     - hit
+   * - ``abort_hold_c``
+     - 10
+     - hit
+   * - ``abort_quiesce_c``
+     - 31
+     - hit
+   * - ``abort_shift_c``
+     - 146
+     - hit
+   * - ``abort_switch_c``
+     - 29
+     - hit
+   * - ``apb_error_c``
+     - 969
+     - hit
+   * - ``capture_disabled_partition_c``
+     - 200
+     - hit
+   * - ``core_reset_in_session_c``
+     - 300
+     - hit
+   * - ``launch_capture_pair_c``
+     - 13,319
+     - hit
+   * - ``macro_hold_c``
+     - 90,841
+     - hit
+   * - ``pe_force_in_window_c``
+     - 941
+     - hit
+   * - ``quiesce_timeout_c``
+     - 1
+     - hit
+   * - ``reset_release_order_c``
+     - 395,242
+     - hit
+   * - ``scheduler_start_c``
+     - 15
+     - hit
+   * - ``shift_length_max_c``
+     - 13
+     - hit
+   * - ``shift_length_min_c``
+     - 8,321
+     - hit
+   * - ``single_pulse_capture_c``
+     - 1,297
+     - hit
+   * - ``window_settle_max_c``
+     - 448
+     - hit
+   * - ``window_settle_min_c``
+     - 8,441
+     - hit
+
+``quiesce_timeout_c`` is hit only once over all runs, so it is the point most easily
+lost when a test changes. ``reset_release_order_c`` stays true from
+the last release until the next reset assertion, which is why its count is large.
 
 Exclusions
 ----------

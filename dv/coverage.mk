@@ -13,6 +13,7 @@ COV_LOGS := $(COV_DIR)/logs
 COV_MERGED := $(COV_DIR)/merged.dat
 COV_INFO := $(COV_DIR)/coverage.info
 COV_REPORT := $(COV_DIR)/report.txt
+COV_POINTS_REPORT := $(COV_DIR)/cover_points.txt
 COV_TARGET := 90
 COV_JOBS ?= 3
 
@@ -116,9 +117,33 @@ END {
 endef
 export COV_SUMMARY
 
+# Cover points, from the v_user points of the merged data. A point is named by its
+# label and counts once, hit if any run hit it.
+define COV_POINTS
+/^C '/ { text = $$0; count = text; sub(/.*' /, "", count); sub(/^C '/, "", text); sub(/' [0-9]+$$/, "", text)
+  parts = split(text, part, "\001"); delete field
+  for (i = 1; i <= parts; i++) { split(part[i], pair, "\002"); field[pair[1]] = pair[2] }
+  if (field["page"] !~ /^v_user\//) next
+  name = field["o"]; sub(/.*\./, "", name)
+  key = name " (" field["f"] ":" field["l"] ")"
+  if (!(key in hits)) { names[++total] = key; hits[key] = 0 }
+  hits[key] += count
+  next }
+END {
+  for (i = 2; i <= total; i++) for (j = i; j > 1 && names[j-1] > names[j]; j--) {
+    swap = names[j]; names[j] = names[j-1]; names[j-1] = swap }
+  for (i = 1; i <= total; i++) {
+    printf "%-60s %10d %s\n", names[i], hits[names[i]], hits[names[i]] > 0 ? "hit" : "missed"
+    if (hits[names[i]] > 0) hit++ }
+  printf "cover points: %d, hit %d, missed %d\n", total, hit, total - hit
+}
+endef
+export COV_POINTS
+
 # A failed or missing run, a missing file or a figure under the target fails the
 # target, and the figures are printed either way.
 coverage:
+	@mkdir -p $(COV_DIR)
 	@rm -rf $(COV_DATA) $(COV_LOGS) $(COV_DIR)/annotated
 	@rm -f $(COV_DIR)/*.dat $(COV_DIR)/*.info $(COV_DIR)/*.txt
 	@$(MAKE) --no-print-directory coverage-build > $(COV_DIR)/build.log 2>&1 \
@@ -141,9 +166,7 @@ coverage-report:
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/top_only.dat $(COV_DATA)/top-*.dat
 	$(VERILATOR_COVERAGE) --write-info $(COV_DIR)/top_only.info $(COV_DIR)/top_only.dat
 	@awk "$$COV_SUMMARY" $(COV_DIR)/top_only.info $(COV_DIR)/top_only.dat > $(COV_DIR)/report_top_only.txt
-	@user=$$(grep -c "page.v_user" $(COV_MERGED) || true); \
-	  user_missed=$$(grep "page.v_user" $(COV_MERGED) | grep -c "' 0$$" || true); \
-	  echo "cover points: $$user, of which $$user_missed never hit" >> $(COV_REPORT)
+	@awk "$$COV_POINTS" $(COV_MERGED) > $(COV_POINTS_REPORT)
 	@for source in $$(sed -e 's/\/\/.*//' $(TB_FILELISTS) | grep '^rtl/'); do \
 	  if ! awk '{ print $$1 }' $(COV_REPORT) | grep -qx "$$source"; then \
 	    if grep -qE '^\s*always' $$source; then echo "FAIL coverage: $$source has no coverage data"; exit 1; fi; \
@@ -152,11 +175,20 @@ coverage-report:
 	@sed -n '$$p' $(COV_DIR)/report_top_only.txt
 	@echo "Top-level and unit tests:"
 	@cat $(COV_REPORT)
+	@echo "Cover points:"
+	@cat $(COV_POINTS_REPORT)
 	@echo "skipped: $(COV_SKIPPED)"
 	@cat $(COV_DIR)/run_failures.txt
-	@awk -v target=$(COV_TARGET) -v runs_failed=$$(wc -l < $(COV_DIR)/run_failures.txt) \
+	@status=0; awk -v target=$(COV_TARGET) -v runs_failed=$$(wc -l < $(COV_DIR)/run_failures.txt) \
 	  '$$1 == "total" { total = 1; \
 	    if ($$4 >= target && $$7 >= target && runs_failed == 0) { print "PASS coverage: lines " $$4 "%, branches " $$7 "%" } \
 	    else { print "FAIL coverage: lines " $$4 "%, branches " $$7 "%, target " target "% each, " runs_failed " runs failed"; failed = 1 } } \
-	  /^cover points/ && $$6 > 0 { print "FAIL coverage: " $$0; failed = 1 } \
-	  END { if (!total) { print "FAIL coverage: no total in the report"; exit 1 } exit failed }' $(COV_REPORT)
+	  END { if (!total) { print "FAIL coverage: no total in the report"; exit 1 } exit failed }' $(COV_REPORT) \
+	  || status=1; \
+	awk '/^cover points:/ { seen = 1; total = $$3 + 0; missed = $$7 + 0; \
+	    if (total == 0) { print "FAIL coverage: no cover points in the merged data"; exit 1 } \
+	    if (missed > 0) { print "FAIL coverage: " missed " of " total " cover points missed"; exit 1 } \
+	    print "PASS coverage: all " total " cover points hit" } \
+	  END { if (!seen) { print "FAIL coverage: no cover-point summary"; exit 1 } }' $(COV_POINTS_REPORT) \
+	  || status=1; \
+	exit $$status
