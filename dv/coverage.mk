@@ -133,8 +133,9 @@ END {
   for (i = 2; i <= total; i++) for (j = i; j > 1 && names[j-1] > names[j]; j--) {
     swap = names[j]; names[j] = names[j-1]; names[j-1] = swap }
   for (i = 1; i <= total; i++) {
-    printf "%-60s %10d %s\n", names[i], hits[names[i]], hits[names[i]] > 0 ? "hit" : "missed"
-    if (hits[names[i]] > 0) hit++ }
+    status = hits[names[i]] > 0 ? "hit" : "missed"
+    printf "%-60s %10d %s\n", names[i], hits[names[i]], status
+    if (status == "hit") hit++ }
   printf "cover points: %d, hit %d, missed %d\n", total, hit, total - hit
 }
 endef
