@@ -95,6 +95,7 @@ measured it.
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps (not met) | `make synth` |
 | cells and area of `wkl_lbist_insys` after synthesis | | 63,663 cells, 9,332.8 um2 | `make synth` |
 | RTL line and branch coverage, top-level and unit tests | at least 90% each | 100.0% of lines, 99.8% of branches | `make coverage` |
+| test-plan cover points hit | every one | 20 of 20 | `make coverage` |
 | formal proofs (unbounded, at small sizes) | | 6 of 6 proved | `make formal` |
 | mutants killed | every one, at most two waived | 29 of 30 killed, 1 waived as equivalent | `make mutants` |
 | ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, 124 distinct weight-3 compactor columns | | all hold | `make test` (`check_gf2`) |
@@ -120,8 +121,6 @@ reports them without failing. Missing features and unmet targets:
   data and some output ports. It is expected to close with placement and clock-tree
   buffering, which have not been run.
 - `make pnr` does not exist yet, so no layout has been run.
-- The test plan defines no cover points, so the cover-point part of the coverage
-  sign-off is not met.
 - `make test` takes about 11 minutes on an eight-core machine and will take about twice
   that on two cores, over the ten-minute aim. The mutants and the two full-size sessions
   take most of it.
