@@ -63,7 +63,8 @@ TB_CHECKER_CASES := 0:END 1:scan_in_stable_a 2:scan_in_stable_a 3:END 4:settle_a
 TOP_TESTS += lbist_checker
 
 .PHONY: test-lbist_checker
-test-lbist_checker: rtl/wkl_pkg.sv rtl/checkers/wkl_lbist_checker.sv dv/tb/wkl_lbist_checker_tb.sv
+test-lbist_checker: rtl/wkl_pkg.sv rtl/checkers/wkl_part_pulse_monitor.sv rtl/checkers/wkl_lbist_checker.sv \
+  dv/tb/wkl_lbist_checker_tb.sv
 	@mkdir -p $(TB_CHECKER_DIR)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) --binary --timing -Wno-fatal --Mdir $(TB_CHECKER_DIR) \
 	  --top-module wkl_lbist_checker_tb $^

@@ -51,25 +51,14 @@ module wkl_lbist_checker
   localparam int unsigned HISTORY = 3;
 
   // Partition pulses
-  logic [NUM_PARTITIONS-1:0] pulse_toggle;
-  logic [NUM_PARTITIONS-1:0] pulse_toggle_seen_q;
   logic [NUM_PARTITIONS-1:0] part_pulse;
 
-  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_pulse
-    logic toggle_q;
-
-    always_ff @(posedge lbist_part_clk[partition] or negedge rst_core_n) begin
-      if (!rst_core_n) begin
-        toggle_q <= 1'b0;
-      end else begin
-        toggle_q <= !toggle_q;
-      end
-    end
-
-    assign pulse_toggle[partition] = toggle_q;
-  end
-
-  assign part_pulse = pulse_toggle ^ pulse_toggle_seen_q;
+  wkl_part_pulse_monitor u_pulse_monitor (
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_n),
+      .lbist_part_clk(lbist_part_clk),
+      .part_pulse    (part_pulse)
+  );
 
   // Ports before the last rising edge
   logic   [NUM_PARTITIONS-1:0] part_se_before_q;
@@ -80,14 +69,12 @@ module wkl_lbist_checker
 
   always_ff @(negedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
-      pulse_toggle_seen_q  <= '0;
       part_se_before_q     <= '0;
       part_iso_before_q    <= '0;
       part_wblock_before_q <= '0;
       seq_phase_before_q   <= PHASE_IDLE;
       scan_in_before_q     <= '0;
     end else begin
-      pulse_toggle_seen_q  <= pulse_toggle;
       part_se_before_q     <= lbist_part_se;
       part_iso_before_q    <= lbist_part_iso;
       part_wblock_before_q <= lbist_part_macro_wblock;

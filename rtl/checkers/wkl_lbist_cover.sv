@@ -7,29 +7,29 @@
 module wkl_lbist_cover
   import wkl_pkg::*;
 (
-    input logic                        clk_core,
-    input logic                        rst_core_n,
-    input logic                        pll_lock,
-    input logic                        soc_lbist_abort,
-    input logic                        apb_psel,
-    input logic                        apb_penable,
-    input logic                        apb_pwrite,
-    input logic   [REG_ADDR_WIDTH-1:2] apb_word_addr,
-    input logic   [               1:0] apb_ctrl_bits,
-    input logic                        apb_pstrb_low,
-    input logic                        apb_pready,
-    input logic                        apb_pslverr,
-    input logic   [NUM_PARTITIONS-1:0] lbist_part_clk,
-    input logic   [NUM_PARTITIONS-1:0] lbist_part_se,
-    input logic   [NUM_PARTITIONS-1:0] lbist_part_rst_n,
-    input logic   [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
-    input logic   [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force,
-    input logic   [  SETTLE_WIDTH-1:0] settle,
-    input logic                        single_pulse,
-    input logic                        pe_force_capture,
-    input shift_t                      shift_length_m1,
-    input partition_mask_t             capture_enable,
-    input phase_e                      seq_phase
+    input logic                                 clk_core,
+    input logic                                 rst_core_n,
+    input logic                                 pll_lock,
+    input logic                                 soc_lbist_abort,
+    input logic                                 apb_psel,
+    input logic                                 apb_penable,
+    input logic                                 apb_pwrite,
+    input logic            [REG_ADDR_WIDTH-1:2] apb_word_addr,
+    input logic            [               1:0] apb_ctrl_bits,
+    input logic                                 apb_pstrb_low,
+    input logic                                 apb_pready,
+    input logic                                 apb_pslverr,
+    input logic            [NUM_PARTITIONS-1:0] lbist_part_clk,
+    input logic            [NUM_PARTITIONS-1:0] lbist_part_se,
+    input logic            [NUM_PARTITIONS-1:0] lbist_part_rst_n,
+    input logic            [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
+    input logic            [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force,
+    input logic            [  SETTLE_WIDTH-1:0] settle,
+    input logic                                 single_pulse,
+    input logic                                 pe_force_capture,
+    input shift_t                               shift_length_m1,
+    input partition_mask_t                      capture_enable,
+    input phase_e                               seq_phase
 );
 
   localparam logic [REG_ADDR_WIDTH-1:0] CTRL_ADDR = 12'h008;
@@ -37,25 +37,14 @@ module wkl_lbist_cover
   localparam int unsigned RELEASE_STEPS = NUM_PARTITIONS;
 
   // Partition pulses
-  logic [NUM_PARTITIONS-1:0] pulse_toggle;
-  logic [NUM_PARTITIONS-1:0] pulse_toggle_seen_q;
   logic [NUM_PARTITIONS-1:0] part_pulse;
 
-  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_pulse
-    logic toggle_q;
-
-    always_ff @(posedge lbist_part_clk[partition] or negedge rst_core_n) begin
-      if (!rst_core_n) begin
-        toggle_q <= 1'b0;
-      end else begin
-        toggle_q <= !toggle_q;
-      end
-    end
-
-    assign pulse_toggle[partition] = toggle_q;
-  end
-
-  assign part_pulse = pulse_toggle ^ pulse_toggle_seen_q;
+  wkl_part_pulse_monitor u_pulse_monitor (
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_core_n),
+      .lbist_part_clk(lbist_part_clk),
+      .part_pulse    (part_pulse)
+  );
 
   // APB accesses in their access phase
   logic apb_access;
@@ -70,16 +59,16 @@ module wkl_lbist_cover
   assign ctrl_abort_write = ctrl_write && apb_ctrl_bits[1];
 
   // Capture windows
-  logic [NUM_PARTITIONS-1:0] part_se_before_q;
-  logic [NUM_PARTITIONS-1:0] window_pulsed_q;
-  logic [1:0]                window_pulses_q;
-  phase_e                    seq_phase_before_q;
+  logic   [NUM_PARTITIONS-1:0] part_se_before_q;
+  logic   [NUM_PARTITIONS-1:0] window_pulsed_q;
+  logic   [               1:0] window_pulses_q;
+  phase_e                      seq_phase_before_q;
 
-  logic in_test;
-  logic se_low;
-  logic se_fell;
-  logic se_rose;
-  logic window_end;
+  logic                        in_test;
+  logic                        se_low;
+  logic                        se_fell;
+  logic                        se_rose;
+  logic                        window_end;
 
   assign in_test = seq_phase inside {PHASE_SHIFT, PHASE_CAPTURE};
   assign se_low = lbist_part_se == '0;
@@ -89,15 +78,13 @@ module wkl_lbist_cover
 
   always_ff @(negedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
-      pulse_toggle_seen_q <= '0;
-      part_se_before_q    <= '0;
-      window_pulsed_q     <= '0;
-      window_pulses_q     <= '0;
-      seq_phase_before_q  <= PHASE_IDLE;
+      part_se_before_q   <= '0;
+      window_pulsed_q    <= '0;
+      window_pulses_q    <= '0;
+      seq_phase_before_q <= PHASE_IDLE;
     end else begin
-      pulse_toggle_seen_q <= pulse_toggle;
-      part_se_before_q    <= lbist_part_se;
-      seq_phase_before_q  <= seq_phase;
+      part_se_before_q   <= lbist_part_se;
+      seq_phase_before_q <= seq_phase;
       if (se_fell) begin
         window_pulsed_q <= '0;
         window_pulses_q <= '0;
@@ -150,7 +137,7 @@ module wkl_lbist_cover
   logic [NUM_PARTITIONS-1:0] part_rst_n_before_q;
   logic [NUM_PARTITIONS-1:0] rst_released;
   logic [NUM_PARTITIONS-1:0] next_release;
-  logic [4:0]                release_step_q;
+  logic [               4:0] release_step_q;
   logic                      release_order_broken_q;
 
   assign rst_released = lbist_part_rst_n & ~part_rst_n_before_q;
