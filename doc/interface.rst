@@ -131,7 +131,8 @@ lbist_tester_chan   out    16      0            tester output channels
 lbist_tester_strobe out    1       0            marks the core cycle that samples the inputs
 ==================  =====  ======  ===========  ===========================================
 
-The hybrid build is specified in section "Hybrid build" and is not yet implemented.
+The hybrid top has the parameters of the in-system top and ``TAP_IDCODE``. Its
+behaviour beyond the in-system build is specified in section "Hybrid build".
 
 Resets
 ------
@@ -227,7 +228,8 @@ offset   name                  access  L    reset          fields
 0x340    WINDOW0..15           RW      L    0x0            16 mask window entries, see below
 =======  ====================  ======  ===  =============  ================================================
 
-Every other offset is unmapped. Bits not named in a field read as 0 and ignore writes.
+The hybrid build adds ``COMP_CFG`` at 0x0A0 and ``CHAN_CLUSTER_ENABLE`` at 0x0A4 (section
+"Compressed configuration"). Every other offset is unmapped. Bits not named in a field read as 0 and ignore writes.
 
 STATUS
 ~~~~~~
@@ -268,6 +270,7 @@ code   phase     what happens
 7      CHECK     last interval vote and golden signature checks
 8      RESTORE   scan enable falls, functional clocks resume, ordered functional reset
 9      RELEASE   wrappers and isolation released, request dropped, waiting for the acknowledge to fall
+10     SYNC      compressed session only, waiting for the tester's start word
 =====  ========  ===================================================================
 
 Fail entry
@@ -357,7 +360,7 @@ by a TAP register write. A start is accepted only when all of these hold, and
 * the synchronized abort pin is low and the synchronized ``pll_lock`` is high,
 * there is no standing parity error,
 * ``CHECK_CFG.GOLDEN_ENABLE`` is set or at least three clusters are set in
-  ``COMPARE_ENABLE``.
+  ``COMPARE_ENABLE`` (LBIST sessions only).
 
 A ``CTRL`` write with ``START`` set that is not accepted fails with ``apb_pslverr``. This
 includes a write with both ``START`` and ``ABORT`` set, because an abort wins over a start
@@ -601,17 +604,261 @@ cycle as an increment clears.
 Hybrid build
 ------------
 
-This section holds the rules that the hybrid build must follow. It is not yet
-implemented.
+The hybrid build adds an IEEE 1149.1 TAP, 16 tester input channels and 16 tester output
+channels to the in-system build. The TAP is a second master of the register file. The
+channels let a tester apply compressed deterministic patterns through the same chains,
+ring generator and phase shifter that LBIST uses. A session is an LBIST session or a
+compressed session according to ``COMP_CFG.COMPRESSED``, and switching between the two
+needs nothing but that configuration. Everything in the sections above applies to the
+hybrid build unless this section says otherwise.
 
-* The TAP has BYPASS, IDCODE, a register-access TDR and a status TDR. Update-DR of a
-  register access raises a four-phase request into the core. After a core reset, the
-  core ignores a TAP request until it has seen it low, and the TCK side is told of the
-  reset and completes a pending access with a reset status, so no access is executed
-  twice or invented.
-* Output channel j is the XOR of compactor bit j over the shared partition and the
-  clusters set in a channel cluster-enable register. With an odd number of clusters
-  enabled, a defect common to every cluster stays visible.
-* A compressed-mode setting turns cluster input isolation off, so that interconnect
-  patterns test the wires into the clusters through their real paths.
-* In compressed mode the MISRs, the comparator, the vote and the fence mask are held off.
+Compressed configuration
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+These registers exist in the hybrid build only. In the in-system build their offsets
+are unmapped.
+
+=======  ====================  ======  ===  ==========  =====================================================
+offset   name                  access  L    reset       fields
+=======  ====================  ======  ===  ==========  =====================================================
+0x0A0    COMP_CFG              RW      L    0x00000400  [0] COMPRESSED, [1] ISO_OFF, [4:2] MASK_ENTRIES,
+                                                        [11:8] INIT_CYCLES
+0x0A4    CHAN_CLUSTER_ENABLE   RW      L    0x0000FFFF  [15:0] clusters whose compactor words reach the
+                                                        output channels
+=======  ====================  ======  ===  ==========  =====================================================
+
+``COMPRESSED`` selects a compressed session. ``ISO_OFF`` keeps ``lbist_part_iso`` low on
+every partition for the whole of a compressed session, so that the wires into the
+clusters are tested through their real paths. It has no effect on an LBIST session.
+``MASK_ENTRIES`` (E) is the number of mask-stream entries per pattern, stored saturated
+to 4. ``INIT_CYCLES`` (I) is the number of init words per pattern, stored saturated to
+the range 4 to 15.
+
+In a compressed session the MISRs, the comparator, the interval snapshots and vote, the
+golden check and the fence mask are held off. ``LOW_TOGGLE`` and ``RESEED_CFG`` have no
+effect. The start rule on ``COMPARE_ENABLE`` and ``GOLDEN_ENABLE`` does not apply, and
+every other start rule does.
+
+Compressed session
+~~~~~~~~~~~~~~~~~~
+
+A compressed session walks through QUIESCE, HOLD, SWITCH and SEED as an LBIST session
+does, except that SEED loads no seed. It then enters the SYNC phase (code 10) and waits
+for the start word 0xC3A5 on ``tester_lbist_chan``. From the start word on, everything
+the block does at the channels is on one grid of four core cycles that the tester
+controls, so neither the TCK crossing nor the quiesce acknowledge moves it. The
+watchdog runs in SYNC, so a start word that never comes ends the session through the
+watchdog. After the last pass the session goes through CHECK, RESTORE and RELEASE as an
+LBIST session does, and ends with result pass and no error class. It sets no bit of
+``ERROR.SIGNATURE``, ``FENCE`` or ``COUNT_FAIL``, and ``SIGNATURE``, ``FIRST_FAIL``,
+``VOTE_FAIL``, ``HIST_STATUS`` and the fail FIFO stay as SEED cleared them.
+
+The tester must drive a word other than the start word until ``STATUS.PHASE`` shows
+SYNC (it can poll the status TDR), and then change its channel words every four core
+cycles, with word 0 the start word. Let Z be the first core edge in SYNC at which the
+block's channel input register holds the start word, that is, the start word was on the
+pins before edge Z. The block takes channel word m (m = 1, 2, ...) from its input
+register at edge Z + 4m + 1, and ``lbist_tester_strobe`` is high in the core cycle that
+ends at that edge, for every word that the block uses. Period m is the four core cycles
+ending at edge Z + 4m + 4.
+
+The session is a sequence of N + 1 frames, one per pass, with no gaps between them and
+the first starting at period 1. Let S be the settle value and C = ceil((2S - 1) / 4).
+
+=========  ===================================================================
+pass       periods of its frame, in order
+=========  ===================================================================
+0          2E mask periods, I init periods, L shift periods
+1 to N-1   C capture periods, 2E mask periods, I init periods, L shift periods
+N          C capture periods, 2E mask periods, L shift periods (no word taken)
+=========  ===================================================================
+
+A word is taken in every mask and init period and in the shift periods of passes 0 to
+N - 1. No word is taken in capture periods or in the shift periods of pass N, and the
+strobe stays low there. The frame of pass N is the mask-only frame that carries the
+masks of the final unload.
+
+In shift period m, the shift pulse falls on edge P = Z + 4m + 3, and the shift period
+timing of section "Shift period" holds (``lbist_chain_scan_in`` changes at P - 2 and
+scan-out is sampled at P - 1). The capture window that follows the last shift pulse P of
+a pass has the timing of section "Capture window" (scan enable falls at P + 1, launch at
+P + 1 + S, capture at P + 2 + S, scan enable rises at P + 3 + S), padded with idle cycles
+to the end of the C capture periods. There are no pulses in mask and init periods, and
+scan enable stays high through them.
+
+Over the whole session the block takes 2E (N + 1) + (I + L) N words. For example, with
+N = 2, L = 16, E = 1, I = 4 and S = 8 (C = 4), the frames take 22, 26 and 22 periods,
+and the last shift pulse of pass 2 falls on edge Z + 4 * 70 + 3.
+
+Decompressor
+~~~~~~~~~~~~
+
+For every pattern (pass 0 to N - 1), the ring generator state x is cleared to 0 before
+the frame's first init word. Then for each of the I init words and each of the L shift
+words w in order:
+
+1. for shift word k (k = 0 to L - 1), the stimulus of shift cycle k is formed from the
+   phase shifter outputs of x, as in section "Stimulus" step 3 with every hold bit
+   following,
+2. x = A x XOR B w, where B puts bit c of the word into stage ``PRPG_INJECT_STAGE[c]``.
+
+So the stimulus of shift cycle k depends on the I init words and shift words 0 to k - 1,
+and the last shift word reaches no chain. In pass N, x is cleared and takes no word, so
+its stimulus is 0 in every shift cycle. Low toggle never applies in compressed mode. A
+cube is defined over the 31,744 distinct stimulus cells (60 cluster-class chains and 64
+shared chains of 256 cells), and a cluster-class cell stands for that cell in every
+cluster.
+
+Mask stream
+~~~~~~~~~~~
+
+The 2E mask words of a frame carry E mask-stream entries for the unload of the same
+pass, that is, the response of the previous pattern. Entry e is formed from words 2e
+(bits 15 to 0) and 2e + 1 (bits 31 to 16) and has the layout of a mask window entry
+(section "Mask window entry"), with bits 31 to 24 ignored. A chain is masked in a shift
+cycle of a compressed session when its static mask bit is set, when a valid window
+entry covers it, or when a valid mask-stream entry of the current frame covers it.
+Entries apply only to the pass whose frame carried them. A cycle with every chain
+masked is legal.
+
+Output channels
+~~~~~~~~~~~~~~~
+
+In shift cycle k of passes 1 to N, output channel j is the XOR of compactor bit j of
+the shared partition and of every cluster set in ``CHAN_CLUSTER_ENABLE``, with the
+compactor words formed as in section "Response path" (masked chains contribute 0). The
+word of the shift cycle whose pulse falls on edge P is on ``lbist_tester_chan`` from
+edge P + 5 to edge P + 9. At every other time, including pass 0, capture, mask and init
+periods and the whole of an LBIST session, ``lbist_tester_chan`` is 0.
+
+Fault-free clusters cancel in pairs, so a channel carries the shared partition's
+response plus any difference between the enabled clusters, which is what the tester's
+expected data describe. A defect at the same cell of an even number of enabled clusters
+cancels too, so to see a defect common to every cluster the tester enables an odd
+number of clusters. Because cluster and shared compactor columns are disjoint, an error
+in one chain stays visible beside one unmasked unknown value in any other chain. An
+unmasked unknown value in a compressed session reaches the channels only, because the
+MISRs and the comparator are held off.
+
+TAP
+~~~
+
+The TAP follows IEEE 1149.1 with a 4-bit instruction register. ``trst_n`` resets it
+asynchronously, and five TCK cycles with TMS high reach Test-Logic-Reset from any state.
+TDI and TMS are sampled on the rising edge of ``tck``, and ``tdo`` changes on the
+falling edge. ``tdo_en`` is high while the controller is in Shift-IR or Shift-DR.
+Capture-IR loads 0b0001. Registers shift least significant bit first.
+
+=============  ==========  ==========================================================
+instruction    code        data register
+=============  ==========  ==========================================================
+IDCODE         0b0001      32 bits, parameter ``TAP_IDCODE`` (default 0x1574B001),
+                           selected in Test-Logic-Reset
+REG_ACCESS     0b1000      46 bits, register access
+STATUS         0b1001      32 bits, block status, shifted-in bits ignored
+BYPASS         0b1111      1 bit, captures 0; every other code selects BYPASS too
+=============  ==========  ==========================================================
+
+REG_ACCESS shifted in:
+
+=========  =======  =============================================================
+bits       field    meaning
+=========  =======  =============================================================
+[31:0]     DATA     write data
+[43:32]    ADDR     register byte address, as ``apb_paddr``
+[45:44]    OP       0 no access, 1 read, 2 write, 3 no access
+=========  =======  =============================================================
+
+Update-DR with OP read or write issues one register access with all byte strobes set,
+unless an access is still outstanding (the update is then ignored) or the core is in
+reset (the access completes at once with status CORE_RESET). An update with OP 0 or 3
+issues nothing and is the way to poll. Capture-DR loads the outcome of the last access:
+
+=========  =======  =============================================================
+bits       field    meaning
+=========  =======  =============================================================
+[31:0]     RDATA    read data of a completed read, 0 otherwise
+[34:32]    STATUS   0 NONE, 1 OK, 2 ERROR, 3 PENDING, 4 CORE_RESET, 5 DISCARDED
+[45:35]             0
+=========  =======  =============================================================
+
+NONE means no access since the TAP was reset. OK and ERROR mean that the access
+completed, ERROR where APB would have seen ``apb_pslverr`` (a write then changes
+nothing). PENDING means the access is outstanding. CORE_RESET means the access was
+issued while the core was in reset, or the core was reset while it was outstanding, and
+all its effects were removed by that reset. DISCARDED means the TAP was reset while the
+access was outstanding: the access took effect exactly once and its response was
+dropped.
+
+The STATUS register captures:
+
+=========  ================  ====================================================
+bits       field             meaning
+=========  ================  ====================================================
+[0]        BUSY              as ``STATUS.BUSY``
+[4:1]      PHASE             as ``STATUS.PHASE``
+[6:5]      RESULT            as ``STATUS.RESULT``
+[10:7]     ERROR             as ``ERROR[3:0]``
+[11]       START_ALLOWED     as ``STATUS.START_ALLOWED``
+[12]       CORE_RESET        the core is in reset
+[13]       ACCESS_PENDING    a register access is outstanding
+[31:14]                      0
+=========  ================  ====================================================
+
+Bits 11 to 0 come from a snapshot that the crossing refreshes continuously. At
+Capture-DR the snapshot is no older than 8 TCK periods, and it reads 0 while the core is
+in reset.
+
+Register access from the TAP
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A TAP access crosses into the core by a four-phase request and acknowledge through
+synchronizers. The address and data are stable while the request is high, and the
+response crosses back the same way. In the core the access behaves exactly as an APB
+access to the same register, with the TAP's own outcome in place of ``apb_pslverr``, and
+a write to ``CTRL.START`` starts a session under the same rules. When an APB access and a
+TAP access reach the register file in the same core cycle, the APB access is served
+first and the TAP access in the next cycle. A TAP configuration write that is served in
+the same cycle as a session start from APB or the scheduler is locked (section
+"Locking"), completes with ERROR and changes nothing, and the session uses the old value.
+A TAP write served in the cycle after an APB start is locked because the session has
+started.
+
+Each master reads the fail FIFO and the history through its own copies, so that reads
+from APB and the TAP can interleave:
+
+* A read of ``FAIL_ENTRY_LO`` copies the head entry into the master's own holding
+  register (invalid when the FIFO is empty) and returns its LO half. A read of
+  ``FAIL_ENTRY_HI`` by a master whose holding register is valid returns the HI half of
+  that copy, pops the head only if no pop has happened since the master's LO read, and
+  invalidates the copy. ``FAIL_ENTRY_HI.VALID`` is set when the read popped. A read of
+  ``FAIL_ENTRY_HI`` without a valid copy reads and pops the head as in section "Fail
+  entry".
+* Each master has its own ``HIST_INDEX``, ``HIST_DATA_LO`` and ``HIST_DATA_HI``.
+
+Every other register is shared by the two masters.
+
+Resets in the hybrid build
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``trst_n`` and the Test-Logic-Reset state reset the TAP controller, the instruction
+register and the data registers, and set the REG_ACCESS status to NONE. They never
+clear an outstanding request or its address and data. The TCK side holds them until the
+acknowledge arrives, then drops the request, discards the response and sets the status
+to DISCARDED. A TAP reset never changes a core register or a running session.
+
+A core reset alone is seen by the TCK side within two TCK edges through a reset
+synchronizer that asserts asynchronously. An access outstanding at that moment is
+completed with status CORE_RESET and its request is dropped. After a core reset the
+core ignores a request until it has seen the request low, so no access is executed
+twice or invented. The core reset also sets every hybrid-only register, the channel
+input and output registers and ``lbist_tester_strobe`` to their reset values, while the
+TAP controller and its registers keep their state.
+
+Channel pins
+~~~~~~~~~~~~
+
+``tester_lbist_chan`` is registered at the pins on every core edge, and
+``lbist_tester_chan`` and ``lbist_tester_strobe`` leave from registers. The TAP pins are
+in the TCK domain. The block's timing constraints give TCK as 50 MHz and asynchronous to
+``clk_core``.
