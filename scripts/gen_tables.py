@@ -27,7 +27,14 @@ INJECT_FIRST = 1
 CLUSTER_CHAINS = 60
 SHARED_CHAINS = 64
 PHASE_TAPS = 3
+PHASE_FANOUT_LIMIT = 8
 PHASE_ATTEMPT_LIMIT = 20000
+PHASE_SLACK_STEP = 50
+
+# No set of at most four of the functionals "output j at shift cycle k + d", d below
+# this window, is linearly dependent. By 32 cycles the functionals are as dense as
+# random vectors, so the window covers the span in which short dependencies are likely.
+DEPENDENCY_WINDOW = 32
 
 # Pairs of outputs closer than this many cycles are rejected during the search.
 # The exact minimum is then computed with discrete logarithms.
@@ -159,32 +166,84 @@ def orbit(vector, taps, length):
     return points
 
 
+class ShortDependencyFilter:
+    """Window functionals of the accepted outputs and their pairwise sums, kept sorted.
+
+    A set of at most four functionals is dependent exactly when one is zero, two are
+    equal, one equals the sum of two others, or two disjoint pairs have the same sum.
+    """
+
+    def __init__(self):
+        self.vectors = np.zeros(0, dtype=np.uint64)
+        self.pair_sums = np.zeros(0, dtype=np.uint64)
+
+    def new_pair_sums(self, window):
+        """Pair sums that the window adds, or None if it closes a dependency of weight 4 or less."""
+        candidate = np.array(window, dtype=np.uint64)
+        if (candidate == 0).any() or len(np.unique(candidate)) < len(candidate):
+            return None
+        if contains(self.vectors, candidate).any() or contains(self.pair_sums, candidate).any():
+            return None
+
+        # sorted queries keep the lookups cache-friendly
+        first, second = np.triu_indices(len(candidate), 1)
+        sums = np.concatenate([(candidate[:, None] ^ self.vectors[None, :]).ravel(), candidate[first] ^ candidate[second]])
+        sums.sort()
+        if (sums[1:] == sums[:-1]).any():
+            return None
+        if contains(self.pair_sums, sums).any() or contains(self.vectors, sums).any() or np.isin(sums, candidate).any():
+            return None
+        return sums
+
+    def add(self, window, sums):
+        self.vectors = np.sort(np.concatenate([self.vectors, np.array(window, dtype=np.uint64)]))
+        self.pair_sums = np.insert(self.pair_sums, np.searchsorted(self.pair_sums, sums), sums)
+
+
+def contains(sorted_values, queries):
+    if len(sorted_values) == 0:
+        return np.zeros(len(queries), dtype=bool)
+    positions = np.minimum(np.searchsorted(sorted_values, queries), len(sorted_values) - 1)
+    return sorted_values[positions] == queries
+
+
 def search_phase_shifter(rng, taps):
     usage = [0] * PRPG_WIDTH
     accepted = []
     accepted_orbits = []
+    dependency_filter = ShortDependencyFilter()
     attempts = 0
     groups = [(CLUSTER_CHAINS, []), (SHARED_CHAINS, [])]
 
     for count, group in groups:
         group_usage = [0] * PRPG_WIDTH
+        rejected = 0
         while len(group) < count:
             attempts += 1
             if attempts > PHASE_ATTEMPT_LIMIT:
                 raise RuntimeError("phase shifter search did not converge")
-            # draw from the least used stages of this group to keep fan-out flat
-            slack = 1
+
+            # draw from the least used stages of this group to keep fan-out flat, and widen
+            # the pool after a run of rejections so that the search cannot stall
+            slack = 1 + rejected // PHASE_SLACK_STEP
             while True:
                 floor = min(group_usage) + slack
-                pool = [stage for stage in range(PRPG_WIDTH) if group_usage[stage] <= floor]
+                pool = [stage for stage in range(PRPG_WIDTH) if group_usage[stage] <= floor and usage[stage] < PHASE_FANOUT_LIMIT]
                 if len(pool) >= PHASE_TAPS:
                     break
                 slack += 1
             stages = rng.sample(pool, PHASE_TAPS)
             candidate = sum(1 << stage for stage in stages)
+            rejected += 1
 
             # each group on its own is linearly independent
             if gf2_rank(group + [candidate]) != len(group) + 1:
+                continue
+
+            # no dependency of weight 4 or less within the window
+            window = [int(vector) for vector in orbit(candidate, taps, DEPENDENCY_WINDOW)]
+            sums = dependency_filter.new_pair_sums(window)
+            if sums is None:
                 continue
 
             # candidate must not be a near shift of an accepted output, either way
@@ -194,14 +253,16 @@ def search_phase_shifter(rng, taps):
             if any((points == np.uint64(candidate)).any() for points in accepted_orbits):
                 continue
 
+            dependency_filter.add(window, sums)
             group.append(candidate)
             accepted.append(candidate)
             accepted_orbits.append(candidate_orbit)
+            rejected = 0
             for stage in stages:
                 usage[stage] += 1
                 group_usage[stage] += 1
 
-    return groups[0][1], groups[1][1], max(usage)
+    return groups[0][1], groups[1][1], max(usage), attempts
 
 
 def krylov_coordinates(rows, masks):
@@ -348,7 +409,7 @@ def compactor_columns():
 def generate():
     rng = random.Random(SEED)
     taps, rows, poly, attempts = search_prpg(rng)
-    cluster_masks, shared_masks, fanout = search_phase_shifter(rng, taps)
+    cluster_masks, shared_masks, fanout, phase_attempts = search_phase_shifter(rng, taps)
     separation = minimum_separation(rows, poly, cluster_masks + shared_masks)
     cluster_columns, shared_columns = compactor_columns()
     return {
@@ -360,6 +421,7 @@ def generate():
         "cluster_masks": cluster_masks,
         "shared_masks": shared_masks,
         "fanout": fanout,
+        "phase_attempts": phase_attempts,
         "separation": separation,
         "misr_poly": MISR_POLY,
         "cluster_columns": cluster_columns,
@@ -530,6 +592,25 @@ def render_rst(tables):
         "The figure is computed by ``make tables`` from discrete logarithms and again, independently, by ``make test``."
     )
     out.append("")
+    functions = (CLUSTER_CHAINS + SHARED_CHAINS) * DEPENDENCY_WINDOW
+    out.append(
+        "Output j at shift cycle k + d is the linear function mask_j * A^d of the state at shift cycle k. "
+        f"For d from 0 to {DEPENDENCY_WINDOW - 1}, no set of four or fewer of these {functions:,} functions is linearly "
+        "dependent, so no short parity ties stimulus cells of nearby shift cycles together. "
+        "In LBIST such a dependency would hold in every pattern. For example, if cluster chain 1 at shift cycle "
+        "k + 2 always equalled chain 9 XOR chain 19 at shift cycle k, no pattern could load those three cells "
+        "with 1, 0 and 0, and in compressed mode one cube in about a hundred would ask for it and fail to encode."
+    )
+    out.append("")
+    out.append(
+        "In compressed mode the outputs are functions of the state at shift cycle k and of the words injected "
+        "after it. A dependency there must cancel in the state part on its own, so it is also a dependency of the "
+        "free-running ring. The generator therefore enforces the rule on the free-running ring, which covers both modes, "
+        "and ``make test`` checks the two modes separately. "
+        f"The window stops at {DEPENDENCY_WINDOW} cycles because by then mask_j * A^d is as dense as a random vector "
+        "(about 32 of 64 bits set), and a short dependency is no more likely than among random vectors."
+    )
+    out.append("")
     cluster_rows = [(index, f"64'h{mask:016x}", ", ".join(str(bit) for bit in bits_of(mask))) for index, mask in enumerate(tables["cluster_masks"])]
     out += rst_table(["Chain", "PS_CLUSTER_MASK", "Stages"], cluster_rows)
     out.append("")
@@ -599,6 +680,7 @@ def main():
         separation, first, second = tables["separation"]
         print(f"PRPG polynomial: {poly_text(PRPG_WIDTH, prpg_poly_bits(tables))} ({tables['attempts']} tap sets tried)")
         print(f"MISR polynomial: {poly_text(MISR_WIDTH, bits_of(MISR_POLY))}")
+        print(f"phase shifter: {tables['phase_attempts']} candidates tried, no dependency of weight 4 or less within {DEPENDENCY_WINDOW} shift cycles")
         print(f"phase shifter minimum separation: {separation} cycles ({output_name(tables, first)} to {output_name(tables, second)})")
     return 0
 
