@@ -4,6 +4,8 @@
 // sequencer can make, including every abort, and a step that waits on a quiesce status
 // is taken only once that status is high. The acknowledge is free within the
 // accelerator's rule, and occ_functional is free while the clocks are in test mode.
+// RELEASE may also end on a stale acknowledge, as the sequencer's release timeout does,
+// and the compressed and ISO_OFF settings are free but hold during a session.
 module wkl_quiesce_formal
   import wkl_pkg::*;
 (
@@ -11,6 +13,8 @@ module wkl_quiesce_formal
     input logic   rst_n,
     input phase_e phase_next,
     input logic   occ_functional,
+    input logic   compressed,
+    input logic   iso_off,
     input logic   acc_lbist_quiesce_ack,
     input logic   acc_wrap_out,
     input logic   soc_wrap_in
@@ -33,6 +37,8 @@ module wkl_quiesce_formal
       .rst_n                  (rst_n),
       .seq_phase              (phase_q),
       .occ_functional         (occ_functional),
+      .regs_quiesce_compressed(compressed),
+      .regs_quiesce_iso_off   (iso_off),
       .quiesce_seq            (quiesce_seq),
       .lbist_acc_quiesce_req  (request),
       .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),
@@ -71,7 +77,8 @@ module wkl_quiesce_formal
       phase_legal = phase_next inside {PHASE_HOLD, PHASE_RELEASE} ||
           (phase_next == PHASE_SWITCH && quiesce_seq.held);
       PHASE_SWITCH: phase_legal = phase_next inside {PHASE_SWITCH, PHASE_SEED, PHASE_RESTORE};
-      PHASE_SEED: phase_legal = phase_next inside {PHASE_SHIFT, PHASE_RESTORE};
+      PHASE_SEED: phase_legal = phase_next inside {PHASE_SHIFT, PHASE_SYNC, PHASE_RESTORE};
+      PHASE_SYNC: phase_legal = phase_next inside {PHASE_SYNC, PHASE_SHIFT, PHASE_RESTORE};
       PHASE_SHIFT, PHASE_CAPTURE:
       phase_legal = phase_next inside {PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE};
       PHASE_CHECK: phase_legal = phase_next inside {PHASE_CHECK, PHASE_RESTORE};
@@ -80,7 +87,7 @@ module wkl_quiesce_formal
           (phase_next == PHASE_RELEASE && quiesce_seq.restored);
       PHASE_RELEASE:
       phase_legal = (phase_next == PHASE_RELEASE) ||
-          (phase_next == PHASE_IDLE && quiesce_seq.released);
+          (phase_next == PHASE_IDLE && (quiesce_seq.released || quiesce_seq.ack_stale));
       default: phase_legal = 1'b0;
     endcase
   end
@@ -96,6 +103,21 @@ module wkl_quiesce_formal
       phase_q <= PHASE_IDLE;
     end else begin
       phase_q <= phase_next;
+    end
+  end
+
+  // Configuration, locked from the start to the return to IDLE
+  logic compressed_q = 1'b0;
+  logic iso_off_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    compressed_q <= compressed;
+    iso_off_q    <= iso_off;
+  end
+
+  always_comb begin
+    if (rst_n && started_q && phase_q != PHASE_IDLE) begin
+      assume (compressed == compressed_q && iso_off == iso_off_q);
     end
   end
 
@@ -159,10 +181,27 @@ module wkl_quiesce_formal
     end
   end
 
+  // Stale acknowledge, one cycle late
+  logic ack_stale_expected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_stale_expected_q <= 1'b0;
+    end else begin
+      ack_stale_expected_q <= !request && acc_lbist_quiesce_ack;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (quiesce_seq.ack_stale == ack_stale_expected_q);
+    end
+  end
+
   // Wrappers, isolation and write block
   always_comb begin
     if (rst_n) begin
-      assert (part_iso == {NUM_PARTITIONS{u_quiesce.wrapper_hold_q}});
+      assert (part_iso == {NUM_PARTITIONS{u_quiesce.wrapper_hold_q && !(compressed && iso_off)}});
       if (|part_wblock) begin
         assert (u_quiesce.wrapper_hold_q);
       end

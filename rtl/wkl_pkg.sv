@@ -31,6 +31,8 @@ package wkl_pkg;
   localparam int unsigned HIST_DEPTH = 128;
   localparam int unsigned HIST_INDEX_WIDTH = $clog2(HIST_DEPTH);
   localparam int unsigned HIST_WIDTH = 2 * MISR_WIDTH;
+  localparam int unsigned HIST_COUNT_WIDTH = $clog2(HIST_DEPTH + 1);
+  localparam int unsigned VOTED_COUNT_WIDTH = 16;  // PROGRESS[31:16]
   localparam int unsigned TIMER_WIDTH = 20;
   localparam int unsigned COUNTER_WIDTH = 32;
   localparam int unsigned NUM_ERROR_CLASSES = 4;
@@ -47,6 +49,27 @@ package wkl_pkg;
   localparam int unsigned RESET_STAGGER_CYCLES = 4;
   localparam int unsigned ACK_RELEASE_CYCLES = 16;
   localparam int unsigned ABORT_BOUND_CYCLES = 192;
+
+  // Hybrid build: tester channels and compressed sessions
+  localparam int unsigned NUM_CHANNELS = 16;
+  localparam logic [NUM_CHANNELS-1:0] CHANNEL_START_WORD = 16'hC3A5;
+  localparam int unsigned INIT_CYCLES_WIDTH = 4;
+  localparam int unsigned INIT_CYCLES_MIN = 4;
+  localparam int unsigned INIT_CYCLES_DEFAULT = 4;
+  localparam int unsigned MASK_ENTRIES_MAX = 4;
+  localparam int unsigned MASK_ENTRIES_WIDTH = 3;
+
+  // Hybrid build: TAP
+  localparam int unsigned TAP_IR_WIDTH = 4;
+  localparam logic [TAP_IR_WIDTH-1:0] TAP_IR_CAPTURE = 4'b0001;
+  localparam logic [TAP_IR_WIDTH-1:0] TAP_IR_IDCODE = 4'b0001;
+  localparam logic [TAP_IR_WIDTH-1:0] TAP_IR_REG_ACCESS = 4'b1000;
+  localparam logic [TAP_IR_WIDTH-1:0] TAP_IR_STATUS = 4'b1001;
+  localparam logic [TAP_IR_WIDTH-1:0] TAP_IR_BYPASS = 4'b1111;
+  localparam int unsigned TAP_IDCODE_WIDTH = 32;
+  localparam logic [TAP_IDCODE_WIDTH-1:0] TAP_IDCODE_DEFAULT = 32'h1574_B001;
+  localparam int unsigned TAP_REG_ACCESS_WIDTH = 46;
+  localparam int unsigned TAP_STATUS_WIDTH = 32;
 
   // Register bus
   localparam int unsigned REG_ADDR_WIDTH = 12;
@@ -76,7 +99,8 @@ package wkl_pkg;
     PHASE_CAPTURE = 4'd6,
     PHASE_CHECK   = 4'd7,
     PHASE_RESTORE = 4'd8,
-    PHASE_RELEASE = 4'd9
+    PHASE_RELEASE = 4'd9,
+    PHASE_SYNC    = 4'd10
   } phase_e;
 
   typedef enum logic [1:0] {
@@ -111,31 +135,38 @@ package wkl_pkg;
 
   // Session configuration, held by the register file and locked during a session
   typedef struct packed {
-    pattern_t                  patterns_m1;
-    shift_t                    shift_length_m1;
-    logic [SETTLE_WIDTH-1:0]   settle;
-    logic                      single_pulse;
-    logic                      pe_force_capture;
-    low_toggle_e               low_toggle;
-    logic [RESEED_WIDTH-1:0]   reseed_interval;
-    cluster_mask_t             compare_enable;
-    partition_mask_t           capture_enable;
-    partition_mask_t           macro_bound;
-    logic                      golden_enable;
-    logic [TIMER_WIDTH-1:0]    quiesce_timeout;
-    logic [TIMER_WIDTH-1:0]    watchdog_limit;
-    cluster_chains_t           static_mask_cluster;
-    shared_chains_t            static_mask_shared;
-    window_t [NUM_WINDOWS-1:0] windows;
-    prpg_t [NUM_SEEDS-1:0]     seeds;
-    signature_t                golden_cluster;
-    signature_t                golden_shared;
+    pattern_t                      patterns_m1;
+    shift_t                        shift_length_m1;
+    logic [SETTLE_WIDTH-1:0]       settle;
+    logic                          single_pulse;
+    logic                          pe_force_capture;
+    low_toggle_e                   low_toggle;
+    logic [RESEED_WIDTH-1:0]       reseed_interval;
+    cluster_mask_t                 compare_enable;
+    partition_mask_t               capture_enable;
+    partition_mask_t               macro_bound;
+    logic                          golden_enable;
+    logic [TIMER_WIDTH-1:0]        quiesce_timeout;
+    logic [TIMER_WIDTH-1:0]        watchdog_limit;
+    cluster_chains_t               static_mask_cluster;
+    shared_chains_t                static_mask_shared;
+    window_t [NUM_WINDOWS-1:0]     windows;
+    prpg_t [NUM_SEEDS-1:0]         seeds;
+    signature_t                    golden_cluster;
+    signature_t                    golden_shared;
+    // Hybrid build only, 0 and reset values in the in-system build
+    logic                          compressed;
+    logic                          iso_off;
+    logic [MASK_ENTRIES_WIDTH-1:0] mask_entries;
+    logic [INIT_CYCLES_WIDTH-1:0]  init_cycles;
+    cluster_mask_t                 chan_cluster_enable;
   } cfg_t;
 
   // Response tag, carried with every scan-out sample down the response path
   typedef struct packed {
     logic     valid;
-    logic     compare;       // pass 1 or later, compacted and compared
+    logic     observe;       // pass 1 or later, compacted (MISRs, comparator or channels)
+    logic     compare;       // observe in an LBIST session: MISRs and comparator step
     logic     last_shift;    // shift cycle L-1
     logic     interval_end;  // last shift cycle of pattern 64i+63 or of pattern N-1
     pattern_t pattern;       // pattern whose response is unloading
@@ -169,6 +200,12 @@ package wkl_pkg;
     interval_t interval;
   } vote_fail_t;
 
+  // Register file masters, each with its own fail-entry copy and history index
+  typedef enum logic {
+    MASTER_APB = 1'b0,
+    MASTER_TAP = 1'b1
+  } master_e;
+
   // Internal register bus
   typedef struct packed {
     logic                      valid;
@@ -183,6 +220,92 @@ package wkl_pkg;
     logic [REG_DATA_WIDTH-1:0] rdata;
     logic                      error;
   } reg_rsp_t;
+
+  // Mask-stream entries of the current compressed frame, decompressor to X-control
+  typedef window_t [MASK_ENTRIES_MAX-1:0] stream_masks_t;
+
+  // Channel words of a compressed frame
+  localparam int unsigned MASK_WORD_WIDTH = $clog2(2 * MASK_ENTRIES_MAX);
+
+  typedef enum logic [1:0] {
+    WORD_MASK  = 2'd0,
+    WORD_INIT  = 2'd1,
+    WORD_SHIFT = 2'd2
+  } word_kind_e;
+
+  // Clock controller to decompressor, compressed sessions only
+  typedef struct packed {
+    logic                       frame_start;  // pulse, clear the ring for a new frame
+    logic                       take;         // pulse, strobe the word of this period
+    word_kind_e                 kind;         // with take
+    logic [MASK_WORD_WIDTH-1:0] mask_word;    // with take of a mask word, 0 to 2E-1
+  } occ_decomp_t;
+
+  // Decompressor to clock controller
+  typedef struct packed {
+    logic step;  // advance the ring with the word register injected
+  } decomp_occ_t;
+
+  // TAP controller states
+  typedef enum logic [3:0] {
+    TAP_TEST_LOGIC_RESET,
+    TAP_RUN_TEST_IDLE,
+    TAP_SELECT_DR_SCAN,
+    TAP_CAPTURE_DR,
+    TAP_SHIFT_DR,
+    TAP_EXIT1_DR,
+    TAP_PAUSE_DR,
+    TAP_EXIT2_DR,
+    TAP_UPDATE_DR,
+    TAP_SELECT_IR_SCAN,
+    TAP_CAPTURE_IR,
+    TAP_SHIFT_IR,
+    TAP_EXIT1_IR,
+    TAP_PAUSE_IR,
+    TAP_EXIT2_IR,
+    TAP_UPDATE_IR
+  } tap_state_e;
+
+  // TAP access, TCK domain, valid for one TCK cycle after Update-DR
+  typedef struct packed {
+    logic                      valid;
+    logic                      write;
+    logic [REG_ADDR_WIDTH-1:0] addr;
+    logic [REG_DATA_WIDTH-1:0] data;
+  } tap_access_t;
+
+  // REG_ACCESS status codes
+  typedef enum logic [2:0] {
+    TAP_STATUS_NONE       = 3'd0,
+    TAP_STATUS_OK         = 3'd1,
+    TAP_STATUS_ERROR      = 3'd2,
+    TAP_STATUS_PENDING    = 3'd3,
+    TAP_STATUS_CORE_RESET = 3'd4,
+    TAP_STATUS_DISCARDED  = 3'd5
+  } tap_status_e;
+
+  // Outcome of the last TAP access, TCK domain
+  typedef struct packed {
+    tap_status_e               status;
+    logic [REG_DATA_WIDTH-1:0] rdata;
+  } tap_result_t;
+
+  // Core status for the STATUS TDR, snapshot crossed to TCK
+  typedef struct packed {
+    logic    start_allowed;
+    error_t  errors;
+    result_e result;
+    phase_e  phase;
+    logic    busy;
+  } tap_core_status_t;
+
+  // STATUS TDR as captured
+  typedef struct packed {
+    logic [TAP_STATUS_WIDTH-15:0] zero;
+    logic                         access_pending;
+    logic                         core_reset;
+    tap_core_status_t             core;
+  } tap_status_t;
 
   // Sequencer to clock controller
   typedef struct packed {
@@ -203,10 +326,11 @@ package wkl_pkg;
 
   // Quiesce unit to sequencer
   typedef struct packed {
-    logic acked;     // request and acknowledge both high
-    logic held;      // wrappers hold, isolation and macro write block on
-    logic restored;  // every partition reset released in order
-    logic released;  // wrappers transparent, request and acknowledge low
+    logic acked;      // request and acknowledge both high
+    logic held;       // wrappers hold, isolation and macro write block on
+    logic restored;   // every partition reset released in order
+    logic released;   // wrappers transparent, request and acknowledge low
+    logic ack_stale;  // acknowledge high while the request is low
   } quiesce_seq_t;
 
   // Interval snapshot, sequencer to comparator
@@ -258,16 +382,17 @@ package wkl_pkg;
   } report_status_t;
 
   typedef struct packed {
-    phase_e                phase;
-    logic                  busy;
-    result_e               result;
-    logic                  start_allowed;
-    pattern_t              load_pattern;
-    logic [15:0]           intervals_voted;
-    logic [7:0]            hist_count;
-    logic                  hist_unrecorded;
-    logic [HIST_DEPTH-1:0] hist_no_majority;
-    logic [HIST_WIDTH-1:0] hist_data;
+    phase_e                       phase;
+    logic                         busy;
+    result_e                      result;
+    logic                         start_allowed;
+    pattern_t                     load_pattern;
+    logic [VOTED_COUNT_WIDTH-1:0] intervals_voted;
+    logic [HIST_COUNT_WIDTH-1:0]  hist_count;
+    logic                         hist_unrecorded;
+    logic [HIST_DEPTH-1:0]        hist_no_majority;
+    logic [HIST_WIDTH-1:0]        hist_data;         // entry at the APB master's HIST_INDEX
+    logic [HIST_WIDTH-1:0]        hist_data_tap;     // entry at the TAP master's HIST_INDEX
   } seq_status_t;
 
   typedef struct packed {

@@ -4,6 +4,7 @@
 // isolation and macro write block from HOLD, and in RESTORE every partition reset at
 // once when the clock controller returns to functional clocks, then released in order.
 // RELEASE undoes the wrappers and isolation first and drops the request a cycle later.
+// A compressed session with ISO_OFF keeps isolation off throughout.
 module wkl_quiesce
   import wkl_pkg::*;
 #(
@@ -17,6 +18,8 @@ module wkl_quiesce
     input  logic                              rst_n,
     input  phase_e                            seq_phase,
     input  logic                              occ_functional,
+    input  logic                              regs_quiesce_compressed,
+    input  logic                              regs_quiesce_iso_off,
     output quiesce_seq_t                      quiesce_seq,
     output logic                              lbist_acc_quiesce_req,
     input  logic                              acc_lbist_quiesce_ack,
@@ -47,8 +50,8 @@ module wkl_quiesce
 
   assign phase_quiesce = (seq_phase == PHASE_QUIESCE);
   assign phase_hold = (seq_phase == PHASE_HOLD);
-  assign phase_held = seq_phase inside {PHASE_HOLD, PHASE_SWITCH, PHASE_SEED, PHASE_SHIFT,
-                                        PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE};
+  assign phase_held = seq_phase inside {PHASE_HOLD, PHASE_SWITCH, PHASE_SEED, PHASE_SYNC,
+                                        PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE};
   assign phase_restore = (seq_phase == PHASE_RESTORE);
   assign phase_release = (seq_phase == PHASE_RELEASE);
 
@@ -98,8 +101,24 @@ module wkl_quiesce
   end
 
   assign wrap_soc_out = wrapper_hold_q ? held_out_q : acc_wrap_out;
-  assign wrap_acc_in = wrapper_hold_q ? ACC_IN_IDLE_VALUE : soc_wrap_in;
-  assign lbist_part_iso = {NUM_PARTITIONS{wrapper_hold_q}};
+  assign wrap_acc_in  = wrapper_hold_q ? ACC_IN_IDLE_VALUE : soc_wrap_in;
+
+  // Isolation follows the wrappers. The configuration is locked for the session, so the
+  // choice made at HOLD entry stands until the release.
+  logic iso_off;
+  logic iso_q;
+
+  assign iso_off = regs_quiesce_compressed && regs_quiesce_iso_off;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iso_q <= 1'b0;
+    end else if (wrapper_enable) begin
+      iso_q <= hold_entry && !iso_off;
+    end
+  end
+
+  assign lbist_part_iso = {NUM_PARTITIONS{iso_q}};
 
   // Ordered functional reset
   // The resets are asserted on the edge after occ_functional is first seen, which is
@@ -166,6 +185,7 @@ module wkl_quiesce
   logic held_q;
   logic restored_q;
   logic released_q;
+  logic ack_stale_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -182,12 +202,21 @@ module wkl_quiesce
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ack_stale_q <= 1'b0;
+    end else begin
+      ack_stale_q <= !request_q && acc_lbist_quiesce_ack;
+    end
+  end
+
   always_comb begin
-    quiesce_seq          = '0;
-    quiesce_seq.acked    = acked_q;
-    quiesce_seq.held     = held_q;
-    quiesce_seq.restored = restored_q;
-    quiesce_seq.released = released_q;
+    quiesce_seq           = '0;
+    quiesce_seq.acked     = acked_q;
+    quiesce_seq.held      = held_q;
+    quiesce_seq.restored  = restored_q;
+    quiesce_seq.released  = released_q;
+    quiesce_seq.ack_stale = ack_stale_q;
   end
 
 endmodule

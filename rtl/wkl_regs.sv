@@ -5,33 +5,38 @@
 // a write takes effect at the end of the cycle. Configuration words are held here and
 // locked while a session runs, seeds and goldens carry an even parity bit each, and the
 // registers of the other units are read from their status ports or forwarded as writes.
+// Each master reads the fail FIFO and the history through its own copies, so that APB
+// and TAP reads can interleave.
 
 module wkl_regs
   import wkl_pkg::*;
 #(
     parameter bit HYBRID = 1'b0
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  reg_req_t                              apb_regs_req,
-    output reg_rsp_t                              regs_apb_rsp,
-    input  reg_req_t                              tap_regs_req,
-    output reg_rsp_t                              regs_tap_rsp,
-    input  logic                                  sync_abort_pin,
-    input  logic                                  sync_pll_lock,
-    input  logic                                  report_regs_sched_start,
-    input  seq_status_t                           seq_regs_status,
-    input  cmp_status_t                           cmp_regs_status,
-    input  report_status_t                        report_regs_status,
-    input  signature_t     [  NUM_PARTITIONS-1:0] misr_regs_signature,
-    output cfg_t                                  regs_cfg,
-    output logic                                  regs_seq_start,
-    output logic                                  regs_seq_abort,
-    output logic                                  regs_seq_parity_error,
-    output logic                                  regs_seq_hist_read,
-    output logic           [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
-    output logic                                  regs_cmp_fifo_pop,
-    output report_write_t                         regs_report_write
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  reg_req_t                                apb_regs_req,
+    output reg_rsp_t                                regs_apb_rsp,
+    input  reg_req_t                                tap_regs_req,
+    output reg_rsp_t                                regs_tap_rsp,
+    input  logic                                    sync_abort_pin,
+    input  logic                                    sync_pll_lock,
+    input  logic                                    report_regs_sched_start,
+    input  seq_status_t                             seq_regs_status,
+    input  cmp_status_t                             cmp_regs_status,
+    input  report_status_t                          report_regs_status,
+    input  signature_t       [  NUM_PARTITIONS-1:0] misr_regs_signature,
+    output cfg_t                                    regs_cfg,
+    output logic                                    regs_seq_start,
+    output logic                                    regs_seq_abort,
+    output logic                                    regs_seq_parity_error,
+    output logic                                    regs_seq_hist_read,
+    output logic             [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
+    output master_e                                 regs_seq_hist_master,
+    output logic                                    regs_cmp_fifo_pop,
+    output report_write_t                           regs_report_write,
+    output logic                                    regs_report_parity_rise,
+    output tap_core_status_t                        regs_cdc_status
 );
 
   localparam int unsigned WordAddrWidth = REG_ADDR_WIDTH - 2;
@@ -71,6 +76,8 @@ module wkl_regs
   localparam word_addr_t AddrHistNoMajority3 = word_at(12'h090);
   localparam word_addr_t AddrErrInject = word_at(12'h094);
   localparam word_addr_t AddrParityStatus = word_at(12'h098);
+  localparam word_addr_t AddrCompCfg = word_at(12'h0A0);
+  localparam word_addr_t AddrChanClusterEnable = word_at(12'h0A4);
   localparam word_addr_t AddrFirstFail0 = word_at(12'h100);
   localparam word_addr_t AddrFirstFail15 = word_at(12'h13C);
   localparam word_addr_t AddrVoteFail0 = word_at(12'h140);
@@ -137,6 +144,17 @@ module wkl_regs
   localparam logic [SETTLE_WIDTH-1:0] SettleMin = SETTLE_WIDTH'(SETTLE_MIN);
   localparam logic [SETTLE_WIDTH-1:0] SettleMax = SETTLE_WIDTH'(SETTLE_MAX);
 
+  // Compressed configuration, hybrid build only
+  localparam word_t CompCfgBits = 32'h0000_0F1F;
+  localparam word_t CompCfgReset = 32'h0000_0400;
+  localparam int unsigned CompCompressedBit = 0;
+  localparam int unsigned CompIsoOffBit = 1;
+  localparam int unsigned CompMaskEntriesLsb = 2;
+  localparam int unsigned CompInitCyclesLsb = 8;
+  localparam word_t ChanClusterEnableReset = 32'h0000_FFFF;
+  localparam logic [MASK_ENTRIES_WIDTH-1:0] MaskEntriesMax = MASK_ENTRIES_WIDTH'(MASK_ENTRIES_MAX);
+  localparam logic [INIT_CYCLES_WIDTH-1:0] InitCyclesMin = INIT_CYCLES_WIDTH'(INIT_CYCLES_MIN);
+
   function automatic word_t merge_bytes(word_t old_value, word_t new_value, word_t byte_mask);
     return (old_value & ~byte_mask) | (new_value & byte_mask);
   endfunction
@@ -150,10 +168,19 @@ module wkl_regs
   word_t write_data;
   word_t write_mask;
   logic [REG_STRB_WIDTH-1:0] write_strobe;
+  master_e access_master;
 
   assign apb_served   = apb_regs_req.valid;
   assign tap_served   = HYBRID && tap_regs_req.valid && !apb_regs_req.valid;
   assign access_valid = apb_served || tap_served;
+
+  always_comb begin
+    if (tap_served) begin
+      access_master = MASTER_TAP;
+    end else begin
+      access_master = MASTER_APB;
+    end
+  end
 
   always_comb begin
     if (tap_served) begin
@@ -182,6 +209,7 @@ module wkl_regs
   logic in_protected;
   logic in_static_mask;
   logic in_window;
+  logic in_hybrid_cfg;
 
   assign in_settings = (word_addr >= AddrPatterns) && (word_addr <= AddrWatchdogLimit);
   assign in_hist_no_majority = (word_addr >= AddrHistNoMajority0) &&
@@ -192,6 +220,8 @@ module wkl_regs
   assign in_protected = (word_addr >= AddrSeed0Lo) && (word_addr <= AddrGoldenShared);
   assign in_static_mask = (word_addr >= AddrStaticMask0) && (word_addr <= AddrStaticMask3);
   assign in_window = (word_addr >= AddrWindow0) && (word_addr <= AddrWindow15);
+  assign in_hybrid_cfg = HYBRID &&
+      ((word_addr == AddrCompCfg) || (word_addr == AddrChanClusterEnable));
 
   // Address decode
   logic addr_mapped;
@@ -212,7 +242,7 @@ module wkl_regs
         addr_writable = 1'b1;
       end
       default: begin
-        addr_locked = in_settings || in_protected || in_static_mask || in_window;
+        addr_locked = in_settings || in_protected || in_static_mask || in_window || in_hybrid_cfg;
         addr_writable = addr_locked;
         addr_mapped = addr_locked || in_hist_no_majority || in_first_fail || in_vote_fail ||
             in_signature;
@@ -369,25 +399,73 @@ module wkl_regs
 
   assign regs_seq_parity_error = |parity_status;
 
-  // History index
-  logic [HIST_INDEX_WIDTH-1:0] hist_index_q;
-  logic hist_index_write;
-  logic [HIST_INDEX_WIDTH-1:0] hist_index_merged;
-
-  assign hist_index_write = write_valid && (word_addr == AddrHistIndex);
-  assign hist_index_merged = (hist_index_q & ~write_mask[HIST_INDEX_WIDTH-1:0]) |
-      (write_data[HIST_INDEX_WIDTH-1:0] & write_mask[HIST_INDEX_WIDTH-1:0]);
+  // A bit that rises sets ERROR.PARITY in any phase. A standing error that software has
+  // cleared from ERROR stays cleared until a bit rises again.
+  logic [NUM_PROTECTED_WORDS-1:0] parity_status_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hist_index_q <= '0;
-    end else if (hist_index_write) begin
-      hist_index_q <= hist_index_merged;
+      parity_status_q <= '0;
+    end else begin
+      parity_status_q <= parity_status;
     end
   end
 
-  assign regs_seq_hist_read  = hist_index_write;
-  assign regs_seq_hist_index = hist_index_merged;
+  assign regs_report_parity_rise = |(parity_status & ~parity_status_q);
+
+  // Compressed configuration
+  word_t comp_cfg;
+  word_t chan_cluster_enable;
+
+  if (HYBRID) begin : g_comp_cfg
+    logic comp_cfg_write;
+    logic chan_enable_write;
+    word_t comp_cfg_merged;
+    logic [MASK_ENTRIES_WIDTH-1:0] mask_entries_written;
+    logic [INIT_CYCLES_WIDTH-1:0] init_cycles_written;
+    word_t comp_cfg_next;
+    word_t comp_cfg_q;
+    word_t chan_cluster_enable_q;
+
+    assign comp_cfg_write = locked_write && (word_addr == AddrCompCfg);
+    assign chan_enable_write = locked_write && (word_addr == AddrChanClusterEnable);
+    assign comp_cfg_merged = merge_bytes(comp_cfg_q, write_data, write_mask) & CompCfgBits;
+
+    // MASK_ENTRIES is stored saturated to 4 and INIT_CYCLES to 4..15
+    assign mask_entries_written = comp_cfg_merged[CompMaskEntriesLsb+:MASK_ENTRIES_WIDTH];
+    assign init_cycles_written = comp_cfg_merged[CompInitCyclesLsb+:INIT_CYCLES_WIDTH];
+
+    always_comb begin
+      comp_cfg_next = comp_cfg_merged;
+      comp_cfg_next[CompMaskEntriesLsb+:MASK_ENTRIES_WIDTH] =
+          (mask_entries_written > MaskEntriesMax) ? MaskEntriesMax : mask_entries_written;
+      comp_cfg_next[CompInitCyclesLsb+:INIT_CYCLES_WIDTH] =
+          (init_cycles_written < InitCyclesMin) ? InitCyclesMin : init_cycles_written;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        comp_cfg_q <= CompCfgReset;
+      end else if (comp_cfg_write) begin
+        comp_cfg_q <= comp_cfg_next;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chan_cluster_enable_q <= ChanClusterEnableReset;
+      end else if (chan_enable_write) begin
+        chan_cluster_enable_q <= merge_bytes(chan_cluster_enable_q, write_data, write_mask) &
+            ChanClusterEnableReset;
+      end
+    end
+
+    assign comp_cfg = comp_cfg_q;
+    assign chan_cluster_enable = chan_cluster_enable_q;
+  end else begin : g_no_comp_cfg
+    assign comp_cfg = CompCfgReset;
+    assign chan_cluster_enable = ChanClusterEnableReset;
+  end
 
   // Configuration out
   always_comb begin
@@ -410,6 +488,11 @@ module wkl_regs
     regs_cfg.seeds               = protected_word_q[2*NUM_SEEDS-1:0];
     regs_cfg.golden_cluster      = protected_word_q[NUM_PROTECTED_WORDS-2];
     regs_cfg.golden_shared       = protected_word_q[NUM_PROTECTED_WORDS-1];
+    regs_cfg.compressed          = comp_cfg[CompCompressedBit];
+    regs_cfg.iso_off             = comp_cfg[CompIsoOffBit];
+    regs_cfg.mask_entries        = comp_cfg[CompMaskEntriesLsb+:MASK_ENTRIES_WIDTH];
+    regs_cfg.init_cycles         = comp_cfg[CompInitCyclesLsb+:INIT_CYCLES_WIDTH];
+    regs_cfg.chan_cluster_enable = chan_cluster_enable[NUM_CLUSTERS-1:0];
   end
 
   // Writes forwarded to reporting
@@ -443,17 +526,48 @@ module wkl_regs
     regs_report_write.counter_clear = report_counter_write ? written_ones[3:0] : '0;
   end
 
-  // Fail FIFO pop
+  // Fail entry copies and history indexes, one per master
   logic fifo_not_empty;
+  logic fifo_clear;
+  logic fail_lo_read;
+  logic fail_hi_read;
+  logic hist_index_write;
+  fail_entry_t fifo_head;
+  word_t fail_entry_hi_word;
+  logic [HIST_INDEX_WIDTH-1:0] hist_index_read;
 
+  assign fifo_head = cmp_regs_status.head;
   assign fifo_not_empty = (cmp_regs_status.count != '0);
-  assign regs_cmp_fifo_pop = access_valid && !access_write && (word_addr == AddrFailEntryHi) &&
-      fifo_not_empty;
+  assign fifo_clear = (seq_regs_status.phase == PHASE_SEED);
+  assign fail_lo_read = access_valid && !access_write && (word_addr == AddrFailEntryLo);
+  assign fail_hi_read = access_valid && !access_write && (word_addr == AddrFailEntryHi);
+  assign hist_index_write = write_valid && (word_addr == AddrHistIndex);
+
+  wkl_regs_copies #(
+      .HYBRID(HYBRID)
+  ) u_copies (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .regs_copies_master        (access_master),
+      .regs_copies_lo_read       (fail_lo_read),
+      .regs_copies_hi_read       (fail_hi_read),
+      .regs_copies_hist_write    (hist_index_write),
+      .regs_copies_write_data    (write_data[HIST_INDEX_WIDTH-1:0]),
+      .regs_copies_write_mask    (write_mask[HIST_INDEX_WIDTH-1:0]),
+      .regs_copies_fifo_not_empty(fifo_not_empty),
+      .regs_copies_head_pattern  (fifo_head.pattern),
+      .regs_copies_fifo_clear    (fifo_clear),
+      .regs_cmp_fifo_pop         (regs_cmp_fifo_pop),
+      .copies_regs_hi_word       (fail_entry_hi_word),
+      .regs_seq_hist_read        (regs_seq_hist_read),
+      .regs_seq_hist_index       (regs_seq_hist_index),
+      .regs_seq_hist_master      (regs_seq_hist_master),
+      .copies_regs_hist_index    (hist_index_read)
+  );
 
   // Read sources
   word_t status_word;
   word_t fail_entry_lo_word;
-  word_t fail_entry_hi_word;
   word_t first_fail_word;
   word_t vote_fail_word;
   word_t signature_word;
@@ -472,9 +586,6 @@ module wkl_regs
   word_t [HIST_DEPTH/REG_DATA_WIDTH-1:0] hist_no_majority_all;
   first_fail_t first_fail_read;
   vote_fail_t vote_fail_read;
-  fail_entry_t fifo_head;
-
-  assign fifo_head = cmp_regs_status.head;
 
   assign status_word = {
     17'd0,
@@ -500,7 +611,6 @@ module wkl_regs
     fifo_head.mismatch
   } : '0;
 
-  assign fail_entry_hi_word = fifo_not_empty ? {fifo_not_empty, 15'd0, fifo_head.pattern} : '0;
 
   // The status arrays are copied out of their structs before the indexed select
   assign first_fail_all = cmp_regs_status.first_fail;
@@ -535,6 +645,18 @@ module wkl_regs
     {(ProtectedSlots - NUM_PROTECTED_WORDS) {word_t'(0)}}, protected_word_q
   };
 
+  // History data of the master served
+  logic [HIST_WIDTH-1:0] hist_data;
+
+  if (HYBRID) begin : g_hist_data_two
+    assign hist_data = tap_served ? seq_regs_status.hist_data_tap : seq_regs_status.hist_data;
+  end else begin : g_hist_data_one
+    logic unused_hist_data_tap;
+
+    assign hist_data = seq_regs_status.hist_data;
+    assign unused_hist_data_tap = ^seq_regs_status.hist_data_tap;
+  end
+
   // Read mux
   // Single registers decode the whole address, and the groups are ORed in under their
   // range selects.
@@ -568,14 +690,29 @@ module wkl_regs
       AddrFailStatus: read_data = {cmp_regs_status.dropped, 9'd0, cmp_regs_status.count};
       AddrFailEntryLo: read_data = fail_entry_lo_word;
       AddrFailEntryHi: read_data = fail_entry_hi_word;
-      AddrHistIndex: read_data = word_t'(hist_index_q);
-      AddrHistDataLo: read_data = seq_regs_status.hist_data[MISR_WIDTH-1:0];
-      AddrHistDataHi: read_data = seq_regs_status.hist_data[HIST_WIDTH-1:MISR_WIDTH];
+      AddrHistIndex: read_data = word_t'(hist_index_read);
+      AddrHistDataLo: read_data = hist_data[MISR_WIDTH-1:0];
+      AddrHistDataHi: read_data = hist_data[HIST_WIDTH-1:MISR_WIDTH];
       AddrHistStatus:
       read_data = {23'd0, seq_regs_status.hist_unrecorded, seq_regs_status.hist_count};
       AddrParityStatus: read_data = word_t'(parity_status);
+      AddrCompCfg: read_data = in_hybrid_cfg ? comp_cfg : '0;
+      AddrChanClusterEnable: read_data = in_hybrid_cfg ? chan_cluster_enable : '0;
       default: read_data = group_read_data;
     endcase
+  end
+
+  // Core status for the TAP's STATUS register, registered ahead of the crossing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      regs_cdc_status <= '0;
+    end else begin
+      regs_cdc_status.start_allowed <= seq_regs_status.start_allowed;
+      regs_cdc_status.errors        <= report_regs_status.errors;
+      regs_cdc_status.result        <= seq_regs_status.result;
+      regs_cdc_status.phase         <= seq_regs_status.phase;
+      regs_cdc_status.busy          <= seq_regs_status.busy;
+    end
   end
 
   // Responses

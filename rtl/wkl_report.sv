@@ -1,9 +1,10 @@
 // Safety reporting, counters and the session scheduler
 //
 // Session events from the sequencer set the sticky error classes, the done flag and the
-// fence mask, and software clears them through the register file. The scheduler counts
-// SCHED_PERIOD cycles and attempts a start at the end of each period, and an attempt
-// that is not accepted is counted as a skip.
+// fence mask, and software clears them through the register file. A parity error that
+// appears sets its class at once, in any phase. The scheduler counts SCHED_PERIOD cycles
+// and attempts a start at the end of each period, and an attempt that is not accepted is
+// counted as a skip.
 
 module wkl_report
   import wkl_pkg::*;
@@ -15,6 +16,7 @@ module wkl_report
     input  logic                                   regs_seq_start,
     input  logic                                   regs_seq_abort,
     input  report_write_t                          regs_report_write,
+    input  logic                                   regs_report_parity_rise,
     output logic                                   report_seq_sched_start,
     output report_status_t                         report_regs_status,
     output logic                                   lbist_soc_irq,
@@ -37,6 +39,7 @@ module wkl_report
 
   // Error classes, done flag and fence
   // A set and a clear in the same cycle leave the bit set.
+  error_t errors_set;
   error_t errors_q;
   error_t errors_next;
   logic done_q;
@@ -47,8 +50,12 @@ module wkl_report
   logic [NUM_ERROR_CLASSES:0] irq_enable_next;
   logic irq_q;
 
-  assign errors_next = (errors_q & ~regs_report_write.error_clear) |
-      (session_done ? seq_report_event.errors : '0);
+  always_comb begin
+    errors_set = session_done ? seq_report_event.errors : '0;
+    errors_set[ERROR_PARITY] = errors_set[ERROR_PARITY] || regs_report_parity_rise;
+  end
+
+  assign errors_next = (errors_q & ~regs_report_write.error_clear) | errors_set;
   assign done_next = (done_q && !regs_report_write.done_clear) || session_done;
   assign fence_next = (fence_q & ~regs_report_write.fence_clear) |
       (session_done ? seq_report_event.failed_clusters : '0);

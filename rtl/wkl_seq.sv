@@ -3,8 +3,10 @@
 // The phase register walks a session from the quiesce request through the pattern loop to
 // the release, and every unit follows it. The clock controller times each pass, and we
 // count passes on its pass_start pulses to tag the response path, time the reseeds and
-// mark the last pass. An abort is acted on in the cycle it is seen, and the result with
-// its error classes and failed clusters is posted once the accelerator has been released.
+// mark the last pass. A compressed session loads no seed and waits in SYNC for the
+// tester's start word, and it has no snapshots, golden check or fence. An abort is acted
+// on in the cycle it is seen, and the result with its error classes and failed clusters
+// is posted once the accelerator has been released.
 
 module wkl_seq
   import wkl_pkg::*;
@@ -33,8 +35,10 @@ module wkl_seq
     input  cluster_mask_t                         cmp_seq_failed,
     input  logic                                  cmp_seq_busy,
     input  quiesce_seq_t                          quiesce_seq,
+    input  logic                                  decomp_synced,
     input  logic                                  regs_seq_hist_read,
     input  logic           [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
+    input  master_e                               regs_seq_hist_master,
     output seq_status_t                           seq_regs_status,
     output session_event_t                        seq_report_event,
     output logic                                  lbist_soc_busy
@@ -64,8 +68,15 @@ module wkl_seq
       (phase_q != PHASE_RELEASE);
   assign in_loop = (phase_q == PHASE_SHIFT) || (phase_q == PHASE_CAPTURE);
 
+  // The configuration is locked from the start to the return to IDLE, so the mode holds
+  // for the whole session.
+  logic compressed;
+
+  assign compressed = regs_cfg.compressed;
+
   // Start qualification
   logic [ClusterCountWidth-1:0] compare_cluster_count;
+  logic compare_rule_met;
   logic start_allowed;
   logic start_accept;
 
@@ -76,15 +87,20 @@ module wkl_seq
     end
   end
 
+  assign compare_rule_met = compressed || regs_cfg.golden_enable ||
+      (compare_cluster_count >= MinCompareClusters);
+
+  // A stale acknowledge refuses the start, so a session never begins with a handshake
+  // that the accelerator has not finished.
   assign start_allowed = (phase_q == PHASE_IDLE) && !sync_abort_pin && sync_pll_lock &&
-      !regs_seq_parity_error &&
-      (regs_cfg.golden_enable || (compare_cluster_count >= MinCompareClusters));
+      !regs_seq_parity_error && !quiesce_seq.ack_stale && compare_rule_met;
   assign start_accept = (regs_seq_start || report_seq_sched_start) && start_allowed &&
       !regs_seq_abort;
 
   // Abort sources
   logic   watchdog_fire;
   logic   quiesce_timeout;
+  logic   release_timeout;
   logic   abort_request;
   logic   abort_accept;
   error_t abort_errors;
@@ -96,15 +112,15 @@ module wkl_seq
   always_comb begin
     abort_errors = '0;
     abort_errors[ERROR_ABORT] = 1'b1;
-    abort_errors[ERROR_PARITY] = regs_seq_parity_error;
-    abort_errors[ERROR_WATCHDOG] = watchdog_fire || quiesce_timeout;
+    abort_errors[ERROR_PARITY] = regs_seq_parity_error && in_session;
+    abort_errors[ERROR_WATCHDOG] = watchdog_fire || quiesce_timeout || release_timeout;
   end
 
   // Pass counting
   logic first_pass_q;
   logic [PassWidth-1:0] pass_q;
   pattern_t unload_pattern_q;
-  logic compare_q;
+  logic observe_q;
   logic last_pass_q;
   logic pass_before_last;
   logic pass_start;
@@ -120,30 +136,37 @@ module wkl_seq
       first_pass_q     <= 1'b1;
       pass_q           <= '0;
       unload_pattern_q <= '1;
-      compare_q        <= 1'b0;
+      observe_q        <= 1'b0;
       last_pass_q      <= 1'b0;
     end else if (seq_session_clear) begin
       first_pass_q     <= 1'b1;
       pass_q           <= '0;
       unload_pattern_q <= '1;
-      compare_q        <= 1'b0;
+      observe_q        <= 1'b0;
       last_pass_q      <= 1'b0;
     end else if (pass_start) begin
       first_pass_q     <= 1'b0;
       pass_q           <= first_pass_q ? '0 : pass_q + 1'b1;
       unload_pattern_q <= first_pass_q ? '1 : pass_q[PATTERN_WIDTH-1:0];
-      compare_q        <= !first_pass_q;
+      observe_q        <= !first_pass_q;
       last_pass_q      <= !first_pass_q && pass_before_last;
     end
   end
 
   // Response tag
+  // A compressed session observes its unloads on the channels only, so compare stays low
+  // and no interval ends.
+  logic tag_compare;
+
+  assign tag_compare = observe_q && !compressed;
+
   always_comb begin
     seq_resp_tag = '0;
     seq_resp_tag.valid = occ_sample.valid;
-    seq_resp_tag.compare = compare_q;
+    seq_resp_tag.observe = observe_q;
+    seq_resp_tag.compare = tag_compare;
     seq_resp_tag.last_shift = occ_sample.last;
-    seq_resp_tag.interval_end = occ_sample.valid && occ_sample.last && compare_q &&
+    seq_resp_tag.interval_end = occ_sample.valid && occ_sample.last && tag_compare &&
         ((unload_pattern_q[IntervalBits-1:0] == IntervalLastPattern) || last_pass_q);
     seq_resp_tag.pattern = unload_pattern_q;
     seq_resp_tag.shift = occ_sample.shift;
@@ -168,7 +191,8 @@ module wkl_seq
   end
 
   assign interval_boundary = pass_end_q && in_loop && !last_pass_q && !pass_before_last &&
-      (pass_q[IntervalBits-1:0] == IntervalLastPattern) && (regs_cfg.reseed_interval != '0);
+      (pass_q[IntervalBits-1:0] == IntervalLastPattern) && (regs_cfg.reseed_interval != '0) &&
+      !compressed;
   assign reseed_due = interval_boundary && (reseed_countdown_q == RESEED_WIDTH'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -198,24 +222,39 @@ module wkl_seq
     end
   end
 
-  assign seq_prpg_load = session_clear_q || reseed_due;
+  // The decompressor clears the ring itself in a compressed session
+  assign seq_prpg_load = (session_clear_q && !compressed) || reseed_due;
   assign seed_select = session_clear_q ? '0 : reseed_index_q;
   assign seq_prpg_seed = regs_cfg.seeds[seed_select];
   assign seq_session_clear = session_clear_q;
 
-  // Quiesce timeout
-  logic [TIMER_WIDTH-1:0] quiesce_cycles_q;
+  // Acknowledge timeouts
+  // QUIESCE_TIMEOUT bounds the wait for the acknowledge to rise in QUIESCE, and in RELEASE
+  // the time it stays high after the request has fallen. Without the second bound a stuck
+  // acknowledge would hold the block busy for good, since the watchdog is off in RELEASE.
+  logic [TIMER_WIDTH-1:0] ack_wait_cycles_q;
+  logic release_entry;
+  logic ack_wait_enable;
+  logic [TIMER_WIDTH-1:0] ack_wait_cycles_next;
+
+  assign release_entry = phase_change && (phase_next == PHASE_RELEASE);
+  assign ack_wait_enable = start_accept || release_entry || (phase_q == PHASE_QUIESCE) ||
+      ((phase_q == PHASE_RELEASE) && quiesce_seq.ack_stale);
+  assign ack_wait_cycles_next = start_accept ? TIMER_WIDTH'(1) : release_entry ? '0 :
+      ack_wait_cycles_q + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiesce_cycles_q <= '0;
-    end else if (start_accept || phase_q == PHASE_QUIESCE) begin
-      quiesce_cycles_q <= start_accept ? TIMER_WIDTH'(1) : quiesce_cycles_q + 1'b1;
+      ack_wait_cycles_q <= '0;
+    end else if (ack_wait_enable) begin
+      ack_wait_cycles_q <= ack_wait_cycles_next;
     end
   end
 
   assign quiesce_timeout = (phase_q == PHASE_QUIESCE) && !quiesce_seq.acked &&
-      (quiesce_cycles_q >= regs_cfg.quiesce_timeout);
+      (ack_wait_cycles_q >= regs_cfg.quiesce_timeout);
+  assign release_timeout = (phase_q == PHASE_RELEASE) && quiesce_seq.ack_stale &&
+      !quiesce_seq.released && (ack_wait_cycles_q >= regs_cfg.quiesce_timeout);
 
   // Watchdog
   logic [TIMER_WIDTH-1:0] watchdog_count_q;
@@ -262,7 +301,9 @@ module wkl_seq
     end else begin
       case (check_state_q)
         CHECK_DRAIN: begin
-          if (history_drained) begin
+          if (compressed) begin
+            check_state_q <= CHECK_FINISH;
+          end else if (history_drained) begin
             check_state_q <= regs_cfg.golden_enable ? CHECK_GOLDEN : CHECK_FINISH;
           end
         end
@@ -347,7 +388,18 @@ module wkl_seq
         end
       end
       PHASE_SEED: begin
-        phase_next = abort_request ? PHASE_RESTORE : PHASE_SHIFT;
+        if (abort_request) begin
+          phase_next = PHASE_RESTORE;
+        end else begin
+          phase_next = compressed ? PHASE_SYNC : PHASE_SHIFT;
+        end
+      end
+      PHASE_SYNC: begin
+        if (abort_request) begin
+          phase_next = PHASE_RESTORE;
+        end else if (decomp_synced) begin
+          phase_next = PHASE_SHIFT;
+        end
       end
       PHASE_SHIFT, PHASE_CAPTURE: begin
         if (abort_request) begin
@@ -369,7 +421,7 @@ module wkl_seq
         end
       end
       PHASE_RELEASE: begin
-        if (quiesce_seq.released) begin
+        if (quiesce_seq.released || release_timeout) begin
           phase_next = PHASE_IDLE;
         end
       end
@@ -399,8 +451,8 @@ module wkl_seq
       busy_q      <= 1'b0;
     end else if (phase_change) begin
       test_mode_q <= (phase_next == PHASE_SWITCH) || (phase_next == PHASE_SEED) ||
-          (phase_next == PHASE_SHIFT) || (phase_next == PHASE_CAPTURE) ||
-          (phase_next == PHASE_CHECK);
+          (phase_next == PHASE_SYNC) || (phase_next == PHASE_SHIFT) ||
+          (phase_next == PHASE_CAPTURE) || (phase_next == PHASE_CHECK);
       run_q <= (phase_next == PHASE_SHIFT) || (phase_next == PHASE_CAPTURE);
       busy_q <= (phase_next != PHASE_IDLE);
     end
@@ -426,9 +478,12 @@ module wkl_seq
   cluster_mask_t event_failed_q;
   cluster_mask_t failed_clusters;
   logic session_done;
+  logic aborted;
+  error_t errors;
 
-  assign failed_clusters = session_cleared_q ? (cmp_seq_failed | golden_failed_q) : '0;
-  assign session_done = (phase_q == PHASE_RELEASE) && quiesce_seq.released;
+  assign failed_clusters = (session_cleared_q && !compressed) ?
+      (cmp_seq_failed | golden_failed_q) : '0;
+  assign session_done = (phase_q == PHASE_RELEASE) && (quiesce_seq.released || release_timeout);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -437,11 +492,16 @@ module wkl_seq
     end else if (start_accept) begin
       aborted_q <= 1'b0;
       errors_q  <= '0;
-    end else if (abort_accept || quiesce_timeout) begin
+    end else if (abort_accept || quiesce_timeout || release_timeout) begin
       aborted_q <= 1'b1;
       errors_q  <= errors_q | abort_errors;
     end
   end
+
+  // A release timeout ends the session in the cycle it fires, so the outcome takes it
+  // beside the registers it also sets.
+  assign aborted = aborted_q || release_timeout;
+  assign errors  = errors_q | (release_timeout ? abort_errors : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -460,8 +520,8 @@ module wkl_seq
   end
 
   always_comb begin
-    outcome_errors = errors_q;
-    if (aborted_q) begin
+    outcome_errors = errors;
+    if (aborted) begin
       outcome_result = RESULT_ABORTED;
     end else if (failed_q) begin
       outcome_result = RESULT_FAIL;
@@ -501,11 +561,12 @@ module wkl_seq
   end
 
   // Snapshots and history
-  logic [15:0] intervals_voted;
-  logic [7:0] history_count;
+  logic [VOTED_COUNT_WIDTH-1:0] intervals_voted;
+  logic [HIST_COUNT_WIDTH-1:0] history_count;
   logic history_unrecorded;
   logic [HIST_DEPTH-1:0] history_no_majority;
   logic [HIST_WIDTH-1:0] history_data;
+  logic [HIST_WIDTH-1:0] history_data_tap;
   logic history_enable;
 
   assign history_enable = in_loop || (phase_q == PHASE_CHECK);
@@ -523,12 +584,14 @@ module wkl_seq
       .cmp_seq_busy               (cmp_seq_busy),
       .regs_seq_hist_read         (regs_seq_hist_read),
       .regs_seq_hist_index        (regs_seq_hist_index),
+      .regs_seq_hist_master       (regs_seq_hist_master),
       .history_seq_drained        (history_drained),
       .history_seq_intervals_voted(intervals_voted),
       .history_seq_count          (history_count),
       .history_seq_unrecorded     (history_unrecorded),
       .history_seq_no_majority    (history_no_majority),
-      .history_seq_data           (history_data)
+      .history_seq_data           (history_data),
+      .history_seq_data_tap       (history_data_tap)
   );
 
   // Status
@@ -544,6 +607,7 @@ module wkl_seq
     seq_regs_status.hist_unrecorded  = history_unrecorded;
     seq_regs_status.hist_no_majority = history_no_majority;
     seq_regs_status.hist_data        = history_data;
+    seq_regs_status.hist_data_tap    = history_data_tap;
   end
 
   assign seq_phase = phase_q;
@@ -562,6 +626,10 @@ module wkl_seq
       regs_cfg.static_mask_cluster,
       regs_cfg.static_mask_shared,
       regs_cfg.windows,
+      regs_cfg.iso_off,
+      regs_cfg.mask_entries,
+      regs_cfg.init_cycles,
+      regs_cfg.chan_cluster_enable,
       occ_seq.functional
   };
 

@@ -4,33 +4,34 @@
 // and pass the 16 cluster signatures to the comparator once it is free. The vote comes
 // back with the majority, which goes into the history RAM beside the shared snapshot for
 // intervals below 128. One pending snapshot and one vote in flight are enough, because
-// only the final interval of a session can follow the previous one closely.
+// only the final interval of a session can follow the previous one closely. The RAM's one
+// read port serves both register masters, and each read lands in its master's own copy.
 
 module wkl_seq_history
   import wkl_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              seq_history_clear,
-    input  logic                              seq_history_enable,
-    input  pattern_t                          regs_patterns_m1,
-    input  tag_t                              misr_seq_tag,
-    input  signature_t [  NUM_PARTITIONS-1:0] misr_seq_signature,
-    output snapshot_t                         seq_cmp_snapshot,
-    input  vote_t                             cmp_seq_vote,
-    input  logic                              cmp_seq_busy,
-    input  logic                              regs_seq_hist_read,
-    input  logic       [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
-    output logic                              history_seq_drained,
-    output logic       [                15:0] history_seq_intervals_voted,
-    output logic       [                 7:0] history_seq_count,
-    output logic                              history_seq_unrecorded,
-    output logic       [      HIST_DEPTH-1:0] history_seq_no_majority,
-    output logic       [      HIST_WIDTH-1:0] history_seq_data
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               seq_history_clear,
+    input  logic                               seq_history_enable,
+    input  pattern_t                           regs_patterns_m1,
+    input  tag_t                               misr_seq_tag,
+    input  signature_t [   NUM_PARTITIONS-1:0] misr_seq_signature,
+    output snapshot_t                          seq_cmp_snapshot,
+    input  vote_t                              cmp_seq_vote,
+    input  logic                               cmp_seq_busy,
+    input  logic                               regs_seq_hist_read,
+    input  logic       [ HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
+    input  master_e                            regs_seq_hist_master,
+    output logic                               history_seq_drained,
+    output logic       [VOTED_COUNT_WIDTH-1:0] history_seq_intervals_voted,
+    output logic       [ HIST_COUNT_WIDTH-1:0] history_seq_count,
+    output logic                               history_seq_unrecorded,
+    output logic       [       HIST_DEPTH-1:0] history_seq_no_majority,
+    output logic       [       HIST_WIDTH-1:0] history_seq_data,
+    output logic       [       HIST_WIDTH-1:0] history_seq_data_tap
 );
 
-  localparam int unsigned VotedWidth = 16;
-  localparam int unsigned CountWidth = 8;
   localparam int unsigned IntervalShift = PATTERN_WIDTH - INTERVAL_WIDTH;
 
   // Snapshot capture
@@ -108,8 +109,8 @@ module wkl_seq_history
   logic vote_recorded;
   logic [HIST_INDEX_WIDTH-1:0] vote_index;
   logic [HIST_WIDTH-1:0] vote_entry;
-  logic [VotedWidth-1:0] intervals_voted_q;
-  logic [CountWidth-1:0] history_count_q;
+  logic [VOTED_COUNT_WIDTH-1:0] intervals_voted_q;
+  logic [HIST_COUNT_WIDTH-1:0] history_count_q;
   logic history_unrecorded_q;
   logic [HIST_DEPTH-1:0] history_no_majority_q;
 
@@ -156,7 +157,10 @@ module wkl_seq_history
   logic [HIST_WIDTH-1:0] ram_read_data;
   logic read_written_q;
   logic read_pending_q;
+  master_e read_master_q;
+  logic [HIST_WIDTH-1:0] read_entry;
   logic [HIST_WIDTH-1:0] history_data_q;
+  logic [HIST_WIDTH-1:0] history_data_tap_q;
 
   wkl_regfile_1r1w #(
       .DEPTH(HIST_DEPTH),
@@ -178,19 +182,31 @@ module wkl_seq_history
     if (!rst_n) begin
       read_pending_q <= 1'b0;
       read_written_q <= 1'b0;
+      read_master_q  <= MASTER_APB;
     end else begin
       read_pending_q <= regs_seq_hist_read;
       if (regs_seq_hist_read) begin
         read_written_q <= ({1'b0, regs_seq_hist_index} < history_count_q);
+        read_master_q  <= regs_seq_hist_master;
       end
+    end
+  end
+
+  assign read_entry = read_written_q ? ram_read_data : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_data_q <= '0;
+    end else if (read_pending_q && (read_master_q == MASTER_APB)) begin
+      history_data_q <= read_entry;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      history_data_q <= '0;
-    end else if (read_pending_q) begin
-      history_data_q <= read_written_q ? ram_read_data : '0;
+      history_data_tap_q <= '0;
+    end else if (read_pending_q && (read_master_q == MASTER_TAP)) begin
+      history_data_tap_q <= read_entry;
     end
   end
 
@@ -200,8 +216,9 @@ module wkl_seq_history
   assign history_seq_unrecorded = history_unrecorded_q;
   assign history_seq_no_majority = history_no_majority_q;
   assign history_seq_data = history_data_q;
+  assign history_seq_data_tap = history_data_tap_q;
 
   logic unused_tag;
-  assign unused_tag = ^{misr_seq_tag.last_shift, misr_seq_tag.shift};
+  assign unused_tag = ^{misr_seq_tag.observe, misr_seq_tag.last_shift, misr_seq_tag.shift};
 
 endmodule

@@ -46,6 +46,7 @@
 #define WKL_PHASE_CHECK             7u
 #define WKL_PHASE_RESTORE           8u
 #define WKL_PHASE_RELEASE           9u
+#define WKL_PHASE_SYNC              10u
 
 /* Session results, STATUS.RESULT */
 #define WKL_RESULT_NONE             0u
@@ -171,6 +172,20 @@
 #define WKL_PROTECTED_SEED_HI(s)    (2u * (unsigned)(s) + 1u)
 #define WKL_PROTECTED_GOLDEN_CLUSTER 16u
 #define WKL_PROTECTED_GOLDEN_SHARED 17u
+
+/* Compressed configuration, hybrid build only, locked during a session */
+#define WKL_REG_COMP_CFG            0x0A0u
+#define WKL_COMP_CFG_COMPRESSED_MASK 0x00000001u
+#define WKL_COMP_CFG_ISO_OFF_MASK   0x00000002u
+#define WKL_COMP_CFG_MASK_ENTRIES_SHIFT 2u
+#define WKL_COMP_CFG_MASK_ENTRIES_MASK 0x0000001Cu
+#define WKL_COMP_CFG_INIT_CYCLES_SHIFT 8u
+#define WKL_COMP_CFG_INIT_CYCLES_MASK 0x00000F00u
+#define WKL_MASK_ENTRIES_MAX        4u
+#define WKL_INIT_CYCLES_MIN         4u
+#define WKL_INIT_CYCLES_MAX         15u
+#define WKL_REG_CHAN_CLUSTER_ENABLE 0x0A4u
+#define WKL_CHAN_CLUSTER_ENABLE_MASK 0x0000FFFFu
 
 /* Per-cluster results */
 #define WKL_REG_FIRST_FAIL(c)       (0x100u + 4u * (unsigned)(c))

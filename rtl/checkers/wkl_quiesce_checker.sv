@@ -6,10 +6,13 @@ module wkl_quiesce_checker
     input logic                        rst_n,
     input phase_e                      seq_phase,
     input logic                        occ_functional,
+    input logic                        regs_quiesce_compressed,
+    input logic                        regs_quiesce_iso_off,
     input logic                        acked,
     input logic                        held,
     input logic                        restored,
     input logic                        released,
+    input logic                        ack_stale,
     input logic                        lbist_acc_quiesce_req,
     input logic                        acc_lbist_quiesce_ack,
     input logic                        wrapper_hold_q,
@@ -38,10 +41,29 @@ module wkl_quiesce_checker
       lbist_acc_quiesce_req
   ));
 
+  ack_stale_follows_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 ack_stale == $past(
+      !lbist_acc_quiesce_req && acc_lbist_quiesce_ack
+  ));
+
   // Wrappers, isolation and write block
+  // The configuration is locked while the wrappers hold, so isolation follows the
+  // wrappers unless a compressed session turns it off.
   iso_with_wrappers_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (lbist_part_iso == {NUM_PARTITIONS{wrapper_hold_q}}));
+      (lbist_part_iso == {NUM_PARTITIONS{
+      wrapper_hold_q && !(regs_quiesce_compressed && regs_quiesce_iso_off)
+  }}));
+
+  iso_all_or_none_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lbist_part_iso == '0 || lbist_part_iso == '1);
+
+  // From SWITCH to RESTORE, SYNC included, the wrappers hold
+  hold_through_test_phases_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SYNC, PHASE_SHIFT, PHASE_CAPTURE,
+                        PHASE_CHECK, PHASE_RESTORE} |-> wrapper_hold_q && lbist_acc_quiesce_req);
 
   held_with_wrappers_a :
   assert property (@(posedge clk) disable iff (!rst_n) held |-> wrapper_hold_q);
@@ -98,10 +120,13 @@ bind wkl_quiesce wkl_quiesce_checker quiesce_checker (
     .rst_n                  (rst_n),
     .seq_phase              (seq_phase),
     .occ_functional         (occ_functional),
+    .regs_quiesce_compressed(regs_quiesce_compressed),
+    .regs_quiesce_iso_off   (regs_quiesce_iso_off),
     .acked                  (quiesce_seq.acked),
     .held                   (quiesce_seq.held),
     .restored               (quiesce_seq.restored),
     .released               (quiesce_seq.released),
+    .ack_stale              (quiesce_seq.ack_stale),
     .lbist_acc_quiesce_req  (lbist_acc_quiesce_req),
     .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),
     .wrapper_hold_q         (wrapper_hold_q),

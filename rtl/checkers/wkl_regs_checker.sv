@@ -4,24 +4,31 @@ module wkl_regs_checker
 #(
     parameter bit HYBRID = 1'b0
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            apb_request_valid,
-    input logic                            apb_granted,
-    input reg_req_t                        tap_regs_req,
-    input logic                            tap_granted,
-    input logic                            report_regs_sched_start,
-    input logic                            session_busy,
-    input logic                            start_allowed,
-    input logic     [FAIL_COUNT_WIDTH-1:0] fifo_count,
-    input cfg_t                            regs_cfg,
-    input logic                            regs_seq_start,
-    input logic                            regs_seq_abort,
-    input logic                            regs_cmp_fifo_pop,
-    input logic                            access_valid,
-    input logic                            access_write,
-    input logic                            access_error,
-    input logic                            report_write_any
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       apb_request_valid,
+    input logic                                       apb_granted,
+    input reg_req_t                                   tap_regs_req,
+    input logic                                       tap_granted,
+    input logic                                       report_regs_sched_start,
+    input logic                                       session_busy,
+    input logic                                       start_allowed,
+    input logic             [   FAIL_COUNT_WIDTH-1:0] fifo_count,
+    input cfg_t                                       regs_cfg,
+    input logic                                       regs_seq_start,
+    input logic                                       regs_seq_abort,
+    input logic                                       regs_cmp_fifo_pop,
+    input logic                                       access_valid,
+    input logic                                       access_write,
+    input logic                                       access_error,
+    input logic                                       report_write_any,
+    input logic             [NUM_PROTECTED_WORDS-1:0] parity_status,
+    input logic                                       regs_report_parity_rise,
+    input logic                                       fail_hi_read,
+    input logic                                       served_copy_valid,
+    input logic                                       served_copy_stale,
+    input tap_core_status_t                           cdc_status_source,
+    input tap_core_status_t                           regs_cdc_status
 );
 
   logic config_lock;
@@ -82,10 +89,47 @@ module wkl_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_seq_start || regs_seq_abort |-> access_valid && access_write);
 
+  // Hybrid configuration, saturated as stored
+  if (HYBRID) begin : g_comp_cfg
+    comp_cfg_in_range_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        regs_cfg.init_cycles >= INIT_CYCLES_WIDTH'(INIT_CYCLES_MIN) &&
+        regs_cfg.mask_entries <= MASK_ENTRIES_WIDTH'(MASK_ENTRIES_MAX));
+  end else begin : g_no_comp_cfg
+    comp_cfg_fixed_a :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !regs_cfg.compressed && !regs_cfg.iso_off && regs_cfg.mask_entries == '0 &&
+        regs_cfg.init_cycles == INIT_CYCLES_WIDTH'(INIT_CYCLES_DEFAULT) &&
+        regs_cfg.chan_cluster_enable == '1);
+  end
+
+  // Parity: every new bit of PARITY_STATUS is reported
+  parity_rise_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 regs_report_parity_rise == ((parity_status & ~$past(
+      parity_status
+  )) != '0));
+
   // Fail FIFO
   pop_with_entries_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       regs_cmp_fifo_pop |-> fifo_count != '0 && access_valid && !access_write);
+
+  // A master whose copy is out of date pops nothing
+  no_pop_from_stale_copy_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fail_hi_read && served_copy_valid && served_copy_stale |-> !regs_cmp_fifo_pop);
+
+  hi_read_pops_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fail_hi_read && fifo_count != '0 && !(served_copy_valid && served_copy_stale) |->
+      regs_cmp_fifo_pop);
+
+  // TAP status, one cycle behind
+  cdc_status_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 regs_cdc_status == $past(
+      cdc_status_source
+  ));
 
 endmodule
 
@@ -109,6 +153,19 @@ bind wkl_regs wkl_regs_checker #(
     .access_valid(access_valid),
     .access_write(access_write),
     .access_error(access_error),
+    .parity_status(parity_status),
+    .regs_report_parity_rise(regs_report_parity_rise),
+    .fail_hi_read(fail_hi_read),
+    .served_copy_valid(u_copies.served_copy_valid),
+    .served_copy_stale(u_copies.served_copy_stale),
+    .cdc_status_source({
+      seq_regs_status.start_allowed,
+      report_regs_status.errors,
+      seq_regs_status.result,
+      seq_regs_status.phase,
+      seq_regs_status.busy
+    }),
+    .regs_cdc_status(regs_cdc_status),
     .report_write_any       (regs_report_write.irq_enable_write ||
                              regs_report_write.sched_period_write ||
                              regs_report_write.done_clear ||

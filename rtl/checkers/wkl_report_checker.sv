@@ -12,6 +12,7 @@ module wkl_report_checker
     input logic                                  regs_seq_abort,
     input logic                                  sched_period_write,
     input error_t                                error_clear,
+    input logic                                  parity_rise,
     input cluster_mask_t                         fence_clear,
     input logic                                  report_seq_sched_start,
     input error_t                                errors,
@@ -81,13 +82,17 @@ module wkl_report_checker
       errors_expected_q <= '0;
       fence_expected_q  <= '0;
     end else begin
-      errors_expected_q <= (errors & ~error_clear) | (event_done ? event_errors : '0);
-      fence_expected_q  <= (fence & ~fence_clear) | (event_done ? event_failed : '0);
+      errors_expected_q <= (errors & ~error_clear) | (event_done ? event_errors : '0) |
+          (parity_rise ? error_t'(1 << ERROR_PARITY) : '0);
+      fence_expected_q <= (fence & ~fence_clear) | (event_done ? event_failed : '0);
     end
   end
 
   errors_sticky_a :
   assert property (@(posedge clk) disable iff (!rst_n) errors == errors_expected_q);
+
+  parity_rise_sets_class_a :
+  assert property (@(posedge clk) disable iff (!rst_n) parity_rise |=> errors[ERROR_PARITY]);
 
   fence_sticky_a :
   assert property (@(posedge clk) disable iff (!rst_n) fence == fence_expected_q);
@@ -105,6 +110,7 @@ bind wkl_report wkl_report_checker report_checker (
     .regs_seq_abort        (regs_seq_abort),
     .sched_period_write    (regs_report_write.sched_period_write),
     .error_clear           (regs_report_write.error_clear),
+    .parity_rise           (regs_report_parity_rise),
     .fence_clear           (regs_report_write.fence_clear),
     .report_seq_sched_start(report_seq_sched_start),
     .errors                (report_regs_status.errors),

@@ -11,12 +11,17 @@ module wkl_seq_checker
     input logic           start_allowed,
     input logic           start_accept,
     input logic           watchdog_fire,
+    input logic           release_timeout,
+    input logic           compressed,
+    input logic           decomp_synced,
+    input logic           ack_stale,
     input phase_e         seq_phase,
     input seq_occ_t       seq_occ,
     input logic           occ_pass_end,
     input logic           seq_prpg_load,
     input logic           seq_session_clear,
     input logic           tag_valid,
+    input logic           tag_observe,
     input logic           tag_compare,
     input logic           tag_last_shift,
     input logic           tag_interval_end,
@@ -38,7 +43,8 @@ module wkl_seq_checker
       PHASE_QUIESCE: return to inside {PHASE_HOLD, PHASE_RELEASE};
       PHASE_HOLD:    return to inside {PHASE_SWITCH, PHASE_RELEASE};
       PHASE_SWITCH:  return to inside {PHASE_SEED, PHASE_RESTORE};
-      PHASE_SEED:    return to inside {PHASE_SHIFT, PHASE_RESTORE};
+      PHASE_SEED:    return to inside {PHASE_SHIFT, PHASE_SYNC, PHASE_RESTORE};
+      PHASE_SYNC:    return to inside {PHASE_SHIFT, PHASE_RESTORE};
       PHASE_SHIFT:   return to inside {PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE};
       PHASE_CAPTURE: return to inside {PHASE_SHIFT, PHASE_RESTORE};
       PHASE_CHECK:   return to == PHASE_RESTORE;
@@ -50,7 +56,7 @@ module wkl_seq_checker
 
   // Phase walk
   phase_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_phase <= PHASE_RELEASE);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_phase <= PHASE_SYNC);
 
   phase_edge_a :
   assert property (@(posedge clk) disable iff (!rst_n) seq_phase != $past(
@@ -78,6 +84,9 @@ module wkl_seq_checker
   allowed_only_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n) start_allowed |-> seq_phase == PHASE_IDLE);
 
+  no_start_on_stale_ack_a :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_stale |-> !start_allowed);
+
   // Busy and clock controller controls
   busy_matches_phase_a :
   assert property (@(posedge clk) disable iff (!rst_n) lbist_soc_busy == (seq_phase != PHASE_IDLE));
@@ -88,8 +97,8 @@ module wkl_seq_checker
 
   test_mode_phases_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_occ.test_mode == (seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SHIFT, PHASE_CAPTURE,
-                                              PHASE_CHECK}));
+      seq_occ.test_mode == (seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SYNC, PHASE_SHIFT,
+                                              PHASE_CAPTURE, PHASE_CHECK}));
 
   run_in_loop_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -106,13 +115,22 @@ module wkl_seq_checker
 
   abort_after_switch_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK} &&
-      abort_any |=> seq_phase == PHASE_RESTORE && !seq_occ.test_mode);
+      seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SYNC, PHASE_SHIFT, PHASE_CAPTURE,
+                        PHASE_CHECK} && abort_any |=> seq_phase == PHASE_RESTORE &&
+      !seq_occ.test_mode);
+
+  // A stuck acknowledge ends RELEASE after the timeout
+  release_timeout_ends_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_timeout |-> seq_phase == PHASE_RELEASE && ack_stale ##1
+      seq_phase == PHASE_IDLE && seq_report_event.done &&
+      seq_report_event.result == RESULT_ABORTED &&
+      seq_report_event.errors[ERROR_WATCHDOG] && seq_report_event.errors[ERROR_ABORT]);
 
   // Seed load and session clear
   session_clear_in_seed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_session_clear |-> seq_phase == PHASE_SEED && seq_prpg_load);
+      seq_session_clear |-> seq_phase == PHASE_SEED && (seq_prpg_load == !compressed));
 
   reseed_after_pass_end_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -124,6 +142,51 @@ module wkl_seq_checker
   tag_interval_end_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       tag_interval_end |-> tag_valid && tag_last_shift && tag_compare);
+
+  tag_compare_is_lbist_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_valid |-> tag_compare == (tag_observe && !compressed));
+
+  // Compressed sessions
+  // The configuration is locked for the session, so the mode seen at the start holds.
+  logic compressed_session_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      compressed_session_q <= 1'b0;
+    end else if (start_accept) begin
+      compressed_session_q <= compressed;
+    end
+  end
+
+  mode_locked_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase != PHASE_IDLE |-> compressed == compressed_session_q);
+
+  sync_only_compressed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase == PHASE_SYNC |-> compressed_session_q);
+
+  seed_to_sync_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase == PHASE_SEED && !abort_any |=> seq_phase == (compressed_session_q ? PHASE_SYNC :
+                                                             PHASE_SHIFT));
+
+  sync_leaves_on_start_word_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase == PHASE_SYNC && !abort_any |=> seq_phase == ($past(
+      decomp_synced
+  ) ? PHASE_SHIFT : PHASE_SYNC));
+
+  no_reseed_compressed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compressed_session_q && seq_phase != PHASE_IDLE |-> !seq_prpg_load && !snapshot_valid);
+
+  compressed_no_fence_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_report_event.done && compressed_session_q |->
+      seq_report_event.failed_clusters == '0 && seq_report_event.result != RESULT_FAIL &&
+      !seq_report_event.errors[ERROR_SIGNATURE]);
 
   // Snapshot hand-off
   snapshot_when_free_a :
@@ -184,12 +247,17 @@ bind wkl_seq wkl_seq_checker seq_checker (
     .start_allowed        (start_allowed),
     .start_accept         (start_accept),
     .watchdog_fire        (watchdog_fire),
+    .release_timeout      (release_timeout),
+    .compressed           (compressed),
+    .decomp_synced        (decomp_synced),
+    .ack_stale            (quiesce_seq.ack_stale),
     .seq_phase            (seq_phase),
     .seq_occ              (seq_occ),
     .occ_pass_end         (occ_seq.pass_end),
     .seq_prpg_load        (seq_prpg_load),
     .seq_session_clear    (seq_session_clear),
     .tag_valid            (seq_resp_tag.valid),
+    .tag_observe          (seq_resp_tag.observe),
     .tag_compare          (seq_resp_tag.compare),
     .tag_last_shift       (seq_resp_tag.last_shift),
     .tag_interval_end     (seq_resp_tag.interval_end),

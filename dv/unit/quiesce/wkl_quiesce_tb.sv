@@ -1,8 +1,9 @@
 // Unit test for wkl_quiesce with a behavioural sequencer and accelerator
 //
-// Sessions run through the phases with random acknowledge delays, quiesce timeouts
-// and aborts in every phase. The wrapper cells, isolation, write block, request and
-// the reset release edges are checked against the rules of the specification.
+// Sessions run through the phases with random acknowledge delays, quiesce timeouts,
+// aborts in every phase and random compressed and ISO_OFF settings. The wrapper cells,
+// isolation, write block, request and the reset release edges are checked against the
+// rules of the specification.
 module wkl_quiesce_tb
   import wkl_pkg::*;
 #(
@@ -23,6 +24,8 @@ module wkl_quiesce_tb
   logic rst_n;
   phase_e seq_phase;
   logic occ_functional;
+  logic regs_quiesce_compressed;
+  logic regs_quiesce_iso_off;
   quiesce_seq_t quiesce_seq;
   logic lbist_acc_quiesce_req;
   logic acc_lbist_quiesce_ack;
@@ -45,6 +48,8 @@ module wkl_quiesce_tb
       .rst_n                  (rst_n),
       .seq_phase              (seq_phase),
       .occ_functional         (occ_functional),
+      .regs_quiesce_compressed(regs_quiesce_compressed),
+      .regs_quiesce_iso_off   (regs_quiesce_iso_off),
       .quiesce_seq            (quiesce_seq),
       .lbist_acc_quiesce_req  (lbist_acc_quiesce_req),
       .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),
@@ -60,6 +65,7 @@ module wkl_quiesce_tb
   int errors;
   int edge_now;
   int stale_acks;
+  int iso_off_sessions;
 
   task automatic fail(input string message);
     errors++;
@@ -120,14 +126,27 @@ module wkl_quiesce_tb
   logic wblock_free;
   logic [NUM_PARTITIONS-1:0] rst_n_expected;
   logic checks_on;
+  logic ack_stale_expected;
+
+  // The stale flag shows the acknowledge high beside a low request, one cycle late
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ack_stale_expected <= 1'b0;
+    else ack_stale_expected <= !lbist_acc_quiesce_req && acc_lbist_quiesce_ack;
+  end
 
   always @(negedge clk) begin
     if (checks_on && rst_n) begin
+      if (quiesce_seq.ack_stale !== ack_stale_expected)
+        fail($sformatf("ack_stale %b, expected %b", quiesce_seq.ack_stale, ack_stale_expected));
       if (held_expected) begin
         if (wrap_soc_out !== ((captured_out & ~ControlMask) | (SafeValue & ControlMask)))
           fail($sformatf("held output %03h", wrap_soc_out));
         if (wrap_acc_in !== IdleValue) fail("accelerator inputs not at their idle value");
-        if (lbist_part_iso !== '1) fail("isolation off while held");
+        if (regs_quiesce_compressed && regs_quiesce_iso_off) begin
+          if (lbist_part_iso !== '0) fail("isolation on in a compressed session with ISO_OFF");
+        end else begin
+          if (lbist_part_iso !== '1) fail("isolation off while held");
+        end
       end else begin
         if (wrap_soc_out !== acc_wrap_out) fail("outputs not transparent");
         if (wrap_acc_in !== soc_wrap_in) fail("inputs not transparent");
@@ -151,6 +170,11 @@ module wkl_quiesce_tb
     #1;
   endtask
 
+  // Phases between SWITCH and RESTORE, in which the wrappers hold
+  phase_e test_phases[$] = {
+    PHASE_SWITCH, PHASE_SEED, PHASE_SYNC, PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK
+  };
+
   task automatic run_session(input int abort_phase, input int abort_delay, input bit timeout);
     int cycles;
     int functional_delay;
@@ -159,6 +183,11 @@ module wkl_quiesce_tb
     bit aborted;
 
     aborted = 1'b0;
+
+    // The configuration is locked for the session
+    regs_quiesce_compressed = ($urandom_range(0, 2) == 0);
+    regs_quiesce_iso_off = ($urandom_range(0, 1) == 0);
+    if (regs_quiesce_compressed && regs_quiesce_iso_off) iso_off_sessions++;
 
     // QUIESCE
     if ($urandom_range(0, 9) == 0) begin
@@ -210,7 +239,7 @@ module wkl_quiesce_tb
       occ_functional = 1'b0;
       cycles = (abort_phase == 3) ? abort_delay : $urandom_range(2, 40);
       repeat (cycles) begin
-        seq_phase = phase_e'($urandom_range(int'(PHASE_SWITCH), int'(PHASE_CHECK)));
+        seq_phase = test_phases[$urandom_range(0, test_phases.size()-1)];
         next_cycle();
         if (!lbist_acc_quiesce_req) fail("request low during the session");
         if (quiesce_seq.restored) fail("restored outside RESTORE");
@@ -262,7 +291,15 @@ module wkl_quiesce_tb
       end
     end
     seq_phase = PHASE_IDLE;
-    repeat ($urandom_range(0, 6)) next_cycle();
+
+    // Idle cycles with a configuration that software may change
+    repeat ($urandom_range(
+        0, 6
+    )) begin
+      regs_quiesce_compressed = 1'($urandom_range(0, 1));
+      regs_quiesce_iso_off = 1'($urandom_range(0, 1));
+      next_cycle();
+    end
   endtask
 
   // Stimulus
@@ -270,7 +307,10 @@ module wkl_quiesce_tb
     void'($urandom(SEED));
     errors = 0;
     stale_acks = 0;
+    iso_off_sessions = 0;
     stale_ack_cycles = 0;
+    regs_quiesce_compressed = 1'b0;
+    regs_quiesce_iso_off = 1'b0;
     checks_on = 1'b0;
     seq_phase = PHASE_IDLE;
     occ_functional = 1'b1;
@@ -313,8 +353,8 @@ module wkl_quiesce_tb
     disable fork;
 
     if (errors == 0) begin
-      $display("PASS wkl_quiesce: %0d sessions, %0d with a stale acknowledge", SESSIONS,
-               stale_acks);
+      $display("PASS wkl_quiesce: %0d sessions, %0d with a stale acknowledge, %0d with ISO_OFF",
+               SESSIONS, stale_acks, iso_off_sessions);
       $finish;
     end else begin
       $display("FAIL wkl_quiesce: %0d errors", errors);

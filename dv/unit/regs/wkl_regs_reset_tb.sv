@@ -26,8 +26,11 @@ module wkl_regs_reset_tb;
   logic regs_seq_parity_error;
   logic regs_seq_hist_read;
   logic [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index;
+  master_e regs_seq_hist_master;
   logic regs_cmp_fifo_pop;
   report_write_t regs_report_write;
+  logic regs_report_parity_rise;
+  tap_core_status_t regs_cdc_status;
   report_status_t report_regs_status;
   logic report_seq_sched_start;
   logic lbist_soc_irq;
@@ -90,23 +93,27 @@ module wkl_regs_reset_tb;
       .regs_seq_parity_error  (regs_seq_parity_error),
       .regs_seq_hist_read     (regs_seq_hist_read),
       .regs_seq_hist_index    (regs_seq_hist_index),
+      .regs_seq_hist_master   (regs_seq_hist_master),
       .regs_cmp_fifo_pop      (regs_cmp_fifo_pop),
-      .regs_report_write      (regs_report_write)
+      .regs_report_write      (regs_report_write),
+      .regs_report_parity_rise(regs_report_parity_rise),
+      .regs_cdc_status        (regs_cdc_status)
   );
 
   wkl_report u_report (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .seq_report_event      ('0),
-      .seq_start_allowed     (seq_regs_status.start_allowed),
-      .regs_seq_start        (regs_seq_start),
-      .regs_seq_abort        (regs_seq_abort),
-      .regs_report_write     (regs_report_write),
-      .report_seq_sched_start(report_seq_sched_start),
-      .report_regs_status    (report_regs_status),
-      .lbist_soc_irq         (lbist_soc_irq),
-      .lbist_soc_alarm       (lbist_soc_alarm),
-      .lbist_soc_fence       (lbist_soc_fence)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .seq_report_event       ('0),
+      .seq_start_allowed      (seq_regs_status.start_allowed),
+      .regs_seq_start         (regs_seq_start),
+      .regs_seq_abort         (regs_seq_abort),
+      .regs_report_write      (regs_report_write),
+      .regs_report_parity_rise(regs_report_parity_rise),
+      .report_seq_sched_start (report_seq_sched_start),
+      .report_regs_status     (report_regs_status),
+      .lbist_soc_irq          (lbist_soc_irq),
+      .lbist_soc_alarm        (lbist_soc_alarm),
+      .lbist_soc_fence        (lbist_soc_fence)
   );
 
   task automatic check_known(input string what, input logic [1023:0] value);
@@ -126,6 +133,9 @@ module wkl_regs_reset_tb;
         "session controls", 1024'({
         regs_seq_start, regs_seq_abort, regs_seq_parity_error, regs_seq_hist_read, regs_cmp_fifo_pop
         }));
+    check_known("parity rise and history master", 1024'({
+                regs_report_parity_rise, regs_seq_hist_master}));
+    check_known("TAP status", 1024'(regs_cdc_status));
     // The forwarded IRQ_ENABLE and SCHED_PERIOD values come from the captured write data,
     // which stays unknown until the first setup phase, and count only with their enables.
     check_known("report write enables", 1024'({

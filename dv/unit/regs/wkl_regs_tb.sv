@@ -42,6 +42,8 @@ module wkl_regs_tb
   localparam logic [11:0] OffsetVoteFail0 = 12'h140;
   localparam logic [11:0] OffsetSignature0 = 12'h180;
   localparam logic [11:0] OffsetSeed0 = 12'h200;
+  localparam logic [11:0] OffsetCompCfg = 12'h0A0;
+  localparam logic [11:0] OffsetChanClusterEnable = 12'h0A4;
 
   // Clock, reset and cycle count
   logic clk;
@@ -88,8 +90,11 @@ module wkl_regs_tb
   logic regs_seq_parity_error;
   logic regs_seq_hist_read;
   logic [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index;
+  master_e regs_seq_hist_master;
   logic regs_cmp_fifo_pop;
   report_write_t regs_report_write;
+  logic regs_report_parity_rise;
+  tap_core_status_t regs_cdc_status;
   logic report_seq_sched_start;
   session_event_t seq_report_event;
   logic lbist_soc_irq;
@@ -135,29 +140,34 @@ module wkl_regs_tb
       .regs_seq_parity_error  (regs_seq_parity_error),
       .regs_seq_hist_read     (regs_seq_hist_read),
       .regs_seq_hist_index    (regs_seq_hist_index),
+      .regs_seq_hist_master   (regs_seq_hist_master),
       .regs_cmp_fifo_pop      (regs_cmp_fifo_pop),
-      .regs_report_write      (regs_report_write)
+      .regs_report_write      (regs_report_write),
+      .regs_report_parity_rise(regs_report_parity_rise),
+      .regs_cdc_status        (regs_cdc_status)
   );
 
   wkl_report u_report (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .seq_report_event      (seq_report_event),
-      .seq_start_allowed     (seq_regs_status.start_allowed),
-      .regs_seq_start        (regs_seq_start),
-      .regs_seq_abort        (regs_seq_abort),
-      .regs_report_write     (regs_report_write),
-      .report_seq_sched_start(report_seq_sched_start),
-      .report_regs_status    (report_regs_status),
-      .lbist_soc_irq         (lbist_soc_irq),
-      .lbist_soc_alarm       (lbist_soc_alarm),
-      .lbist_soc_fence       (lbist_soc_fence)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .seq_report_event       (seq_report_event),
+      .seq_start_allowed      (seq_regs_status.start_allowed),
+      .regs_seq_start         (regs_seq_start),
+      .regs_seq_abort         (regs_seq_abort),
+      .regs_report_write      (regs_report_write),
+      .regs_report_parity_rise(regs_report_parity_rise),
+      .report_seq_sched_start (report_seq_sched_start),
+      .report_regs_status     (report_regs_status),
+      .lbist_soc_irq          (lbist_soc_irq),
+      .lbist_soc_alarm        (lbist_soc_alarm),
+      .lbist_soc_fence        (lbist_soc_fence)
   );
 
   // Sequencer stand-in
   // A start accepted in cycle t shows BUSY from t + 1 and a start event in t + 1.
   logic start_permit;
   logic lock_override;
+  logic seed_phase;
   logic sessions_stay_idle;
   logic busy_q;
   logic start_event_q;
@@ -168,11 +178,12 @@ module wkl_regs_tb
   cluster_mask_t done_failed;
   result_e last_result;
   pattern_t status_load_pattern;
-  logic [15:0] status_intervals_voted;
-  logic [7:0] status_hist_count;
+  logic [VOTED_COUNT_WIDTH-1:0] status_intervals_voted;
+  logic [HIST_COUNT_WIDTH-1:0] status_hist_count;
   logic status_hist_unrecorded;
   logic [HIST_DEPTH-1:0] status_hist_no_majority;
   logic [HIST_WIDTH-1:0] status_hist_data;
+  logic [HIST_WIDTH-1:0] status_hist_data_tap;
 
   assign start_accept = (regs_seq_start || report_seq_sched_start) &&
       seq_regs_status.start_allowed && !regs_seq_abort;
@@ -192,7 +203,7 @@ module wkl_regs_tb
   end
 
   always_comb begin
-    seq_regs_status.phase = busy_q ? PHASE_SHIFT : PHASE_IDLE;
+    seq_regs_status.phase = seed_phase ? PHASE_SEED : busy_q ? PHASE_SHIFT : PHASE_IDLE;
     seq_regs_status.busy = busy_q || lock_override;
     seq_regs_status.result = last_result;
     seq_regs_status.start_allowed = start_permit && !busy_q && !lock_override &&
@@ -203,6 +214,7 @@ module wkl_regs_tb
     seq_regs_status.hist_unrecorded = status_hist_unrecorded;
     seq_regs_status.hist_no_majority = status_hist_no_majority;
     seq_regs_status.hist_data = status_hist_data;
+    seq_regs_status.hist_data_tap = status_hist_data_tap;
   end
 
   always_comb begin
@@ -227,6 +239,7 @@ module wkl_regs_tb
       pops <= pops + 1;
       if (fifo_model.size() != 0) void'(fifo_model.pop_front());
     end
+    if (rst_n && seed_phase) fifo_model.delete();
   end
 
   always_comb begin
@@ -245,6 +258,7 @@ module wkl_regs_tb
   int sched_starts;
   int hist_reads;
   logic [HIST_INDEX_WIDTH-1:0] last_hist_index;
+  master_e last_hist_master;
   int sched_cycles[$];
 
   always @(posedge clk) begin
@@ -258,6 +272,7 @@ module wkl_regs_tb
       if (regs_seq_hist_read) begin
         hist_reads <= hist_reads + 1;
         last_hist_index <= regs_seq_hist_index;
+        last_hist_master <= regs_seq_hist_master;
       end
     end
   end
@@ -426,6 +441,10 @@ module wkl_regs_tb
     end
     config_words.push_back('{12'h018, 32'h0, 32'h0000_001F, 1'b0});
     config_words.push_back('{12'h074, 32'h0, 32'h0000_007F, 1'b0});
+    if (HYBRID) begin
+      config_words.push_back('{OffsetCompCfg, 32'h0000_0400, 32'h0000_0F1F, 1'b1});
+      config_words.push_back('{OffsetChanClusterEnable, 32'h0000_FFFF, 32'h0000_FFFF, 1'b1});
+    end
   endtask
 
   task automatic reset_config_model();
@@ -447,6 +466,10 @@ module wkl_regs_tb
     if (word.offset == OffsetClockCfg) begin
       if (value[4:0] < 5'd1) value[4:0] = 5'd1;
       if (value[4:0] > 5'd20) value[4:0] = 5'd20;
+    end
+    if (word.offset == OffsetCompCfg) begin
+      if (value[4:2] > 3'd4) value[4:2] = 3'd4;
+      if (value[11:8] < 4'd4) value[11:8] = 4'd4;
     end
     return value;
   endfunction
@@ -476,6 +499,13 @@ module wkl_regs_tb
     end
     expect_equal("cfg golden cluster", regs_cfg.golden_cluster, config_model[12'h240]);
     expect_equal("cfg golden shared", regs_cfg.golden_shared, config_model[12'h244]);
+    word = HYBRID ? config_model[OffsetCompCfg] : 32'h0000_0400;
+    expect_equal("cfg compressed", 32'(regs_cfg.compressed), 32'(word[0]));
+    expect_equal("cfg iso off", 32'(regs_cfg.iso_off), 32'(word[1]));
+    expect_equal("cfg mask entries", 32'(regs_cfg.mask_entries), 32'(word[4:2]));
+    expect_equal("cfg init cycles", 32'(regs_cfg.init_cycles), 32'(word[11:8]));
+    expect_equal("cfg channel clusters", 32'(regs_cfg.chan_cluster_enable),
+                 HYBRID ? config_model[OffsetChanClusterEnable] : 32'h0000_FFFF);
     expect_equal("cfg static cluster lo", regs_cfg.static_mask_cluster[31:0],
                  config_model[12'h300]);
     expect_equal("cfg static cluster hi", 32'(regs_cfg.static_mask_cluster[59:32]),
@@ -533,6 +563,10 @@ module wkl_regs_tb
       12'h380,
       12'hFFC
     };
+    if (!HYBRID) begin
+      unmapped.push_back(OffsetCompCfg);
+      unmapped.push_back(OffsetChanClusterEnable);
+    end
     foreach (unmapped[index]) begin
       apb_read(unmapped[index], data, 1'b1);
       expect_equal($sformatf("unmapped read 0x%03h", unmapped[index]), data, 32'h0);
@@ -591,6 +625,8 @@ module wkl_regs_tb
         if (random_below(4) == 0) value = '1;
         if (word.offset == OffsetClockCfg && random_below(2) == 0)
           value[4:0] = 5'(random_below(32));
+        if (word.offset == OffsetCompCfg && random_below(2) == 0)
+          value[11:0] = {4'(random_below(16)), 3'd0, 3'(random_below(8)), 2'(random_below(4))};
         strobe  = (random_below(2) == 0) ? 4'hF : 4'(random_below(16));
         refused = word.locked && lock_override;
         apb_write(word.offset, value, strobe, refused);
@@ -1038,6 +1074,323 @@ module wkl_regs_tb
     apb_check(OffsetPatterns, 32'h42);
   endtask
 
+  // ERROR.PARITY is set when a bit of PARITY_STATUS rises, in any phase
+  task automatic test_parity_class();
+    logic [31:0] data;
+
+    apb_write(OffsetError, 32'hF);
+    apb_write(OffsetIrqEnable, 32'h0000_0002);
+    apb_check(OffsetError, 32'h0);
+
+    // While idle: the alarm rises one edge after the parity bit, and the interrupt with it
+    apb_write(OffsetErrInject, 32'h8000_0003);
+    expect_equal("alarm in the cycle the bit rises", 32'(lbist_soc_alarm), 32'h0);
+    next_cycle();
+    expect_equal("alarm one cycle later", 32'(lbist_soc_alarm), 32'h2);
+    expect_equal("irq with the parity class", 32'(lbist_soc_irq), 32'h1);
+    apb_check(OffsetError, 32'h2);
+
+    // A standing error cleared by software stays cleared
+    apb_write(OffsetError, 32'h2);
+    idle(5);
+    apb_check(OffsetError, 32'h0);
+    expect_equal("irq after the clear", 32'(lbist_soc_irq), 32'h0);
+
+    // Another word rises beside the standing one
+    apb_write(OffsetErrInject, 32'h8000_0011);
+    apb_check(OffsetError, 32'h2);
+    apb_write(OffsetError, 32'h2);
+
+    // A word whose error goes away and comes back
+    apb_write(OffsetErrInject, 32'h8000_0003);
+    apb_check(OffsetError, 32'h0);
+    apb_check(OffsetParityStatus, 32'h0002_0000);
+    apb_write(OffsetErrInject, 32'h8000_0003);
+    apb_check(OffsetError, 32'h2);
+    apb_write(OffsetError, 32'h2);
+
+    // Rewriting a word clears its error without setting the class
+    apb_read(12'h20C, data);
+    apb_write(12'h20C, data);
+    apb_read(12'h244, data);
+    apb_write(12'h244, data);
+    apb_check(OffsetParityStatus, 32'h0);
+    apb_check(OffsetError, 32'h0);
+
+    // During a session too, from either master
+    lock_override = 1'b1;
+    apb_write(OffsetErrInject, 32'h8000_0005);
+    apb_check(OffsetError, 32'h2);
+    apb_write(OffsetError, 32'h2);
+    apb_write(OffsetErrInject, 32'h8000_0005);
+    if (HYBRID) begin
+      logic error;
+      int   taken_cycle;
+      tap_transfer(1'b1, OffsetErrInject, 32'h8000_0000, data, error, taken_cycle);
+      expect_equal("TAP ERR_INJECT error", 32'(error), 32'd0);
+      apb_check(OffsetError, 32'h2);
+      apb_write(OffsetError, 32'h2);
+      apb_write(OffsetErrInject, 32'h8000_0000);
+    end
+    lock_override = 1'b0;
+    apb_check(OffsetParityStatus, 32'h0);
+    apb_check(OffsetError, 32'h0);
+    apb_write(OffsetIrqEnable, 32'h0);
+    config_model[12'h018] = 32'h0;
+  endtask
+
+  // Fail entry reads through the holding register of one master
+  task automatic push_entries(input int count, input int base);
+    for (int index = 0; index < count; index++) begin
+      fifo_model.push_back('{no_majority: 1'b0, cluster: 4'(base + index),
+                           mismatch: 16'(32'h1111 * (base + index + 1)),
+                           shift: 8'(base + 3 * index), pattern: 16'(32'h0100 + base + index)});
+    end
+  endtask
+
+  function automatic logic [31:0] lo_word(input fail_entry_t entry);
+    return {1'b1, 2'd0, entry.no_majority, entry.cluster, entry.shift, entry.mismatch};
+  endfunction
+
+  task automatic pulse_seed_phase();
+    seed_phase = 1'b1;
+    next_cycle();
+    seed_phase = 1'b0;
+  endtask
+
+  task automatic test_fail_entry_copies();
+    fail_entry_t entry;
+    logic [31:0] data;
+    int pops_before;
+
+    fifo_model.delete();
+    pops_before = pops;
+
+    // LO then HI, as in the single-master case
+    push_entries(2, 0);
+    entry = fifo_model[0];
+    apb_check(OffsetFailEntryLo, lo_word(entry));
+    apb_check(OffsetFailEntryHi, {1'b1, 15'd0, entry.pattern});
+    expect_equal("LO then HI pops once", 32'(pops - pops_before), 32'd1);
+
+    // HI alone pops the head
+    entry = fifo_model[0];
+    apb_check(OffsetFailEntryHi, {1'b1, 15'd0, entry.pattern});
+    expect_equal("HI alone pops", 32'(pops - pops_before), 32'd2);
+
+    // A LO read on an empty FIFO leaves no copy, so a HI read after a push pops the push
+    apb_check(OffsetFailEntryLo, 32'h0);
+    push_entries(1, 5);
+    entry = fifo_model[0];
+    apb_check(OffsetFailEntryHi, {1'b1, 15'd0, entry.pattern});
+    expect_equal("HI after an empty LO pops", 32'(pops - pops_before), 32'd3);
+
+    // The clear in SEED between LO and HI counts as a pop
+    push_entries(2, 8);
+    entry = fifo_model[0];
+    apb_check(OffsetFailEntryLo, lo_word(entry));
+    pulse_seed_phase();
+    push_entries(1, 12);
+    apb_check(OffsetFailEntryHi, {1'b0, 15'd0, entry.pattern});
+    expect_equal("no pop after a clear", 32'(pops - pops_before), 32'd3);
+    expect_equal("entries after the clear", 32'(fifo_model.size()), 32'd1);
+
+    // A LO read in the SEED cycle copies an entry that the clear removes
+    apb_psel = 1'b1;
+    apb_pwrite = 1'b0;
+    apb_paddr = OffsetFailEntryLo;
+    apb_penable = 1'b0;
+    next_cycle();
+    apb_penable = 1'b1;
+    seed_phase  = 1'b1;
+    next_cycle();
+    seed_phase = 1'b0;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    push_entries(1, 14);
+    apb_read(OffsetFailEntryHi, data);
+    expect_equal("HI after a LO in the SEED cycle", data, {1'b0, 15'd0, 16'(16'h0100 + 12)});
+    expect_equal("no pop after a LO in the SEED cycle", 32'(pops - pops_before), 32'd3);
+    apb_check(OffsetFailEntryHi, {1'b1, 15'd0, 16'(16'h0100 + 14)});
+    fifo_model.delete();
+  endtask
+
+  // Both masters interleaved on the fail FIFO and the history
+  task automatic tap_check(input logic [11:0] addr, input logic [31:0] expected);
+    logic [31:0] data;
+    logic error;
+    int taken_cycle;
+    tap_transfer(1'b0, addr, 32'h0, data, error, taken_cycle);
+    expect_equal($sformatf("TAP read 0x%03h error", addr), 32'(error), 32'd0);
+    expect_equal($sformatf("TAP read 0x%03h", addr), data, expected);
+  endtask
+
+  task automatic tap_write(input logic [11:0] addr, input logic [31:0] value,
+                           input logic expect_error = 1'b0);
+    logic [31:0] data;
+    logic error;
+    int taken_cycle;
+    tap_transfer(1'b1, addr, value, data, error, taken_cycle);
+    expect_equal($sformatf("TAP write 0x%03h error", addr), 32'(error), 32'(expect_error));
+  endtask
+
+  task automatic test_two_masters();
+    fail_entry_t first;
+    fail_entry_t second;
+    fail_entry_t third;
+    int pops_before;
+    int starts_before;
+    int hist_reads_before;
+
+    fifo_model.delete();
+    pops_before = pops;
+    push_entries(4, 0);
+    first  = fifo_model[0];
+    second = fifo_model[1];
+    third  = fifo_model[2];
+
+    // Both read LO of the first entry, APB pops it, and the TAP's HI returns its own copy
+    // without a pop
+    apb_check(OffsetFailEntryLo, lo_word(first));
+    tap_check(OffsetFailEntryLo, lo_word(first));
+    apb_check(OffsetFailEntryHi, {1'b1, 15'd0, first.pattern});
+    tap_check(OffsetFailEntryHi, {1'b0, 15'd0, first.pattern});
+    expect_equal("one pop for two HI reads", 32'(pops - pops_before), 32'd1);
+
+    // The other way round on the second entry
+    tap_check(OffsetFailEntryLo, lo_word(second));
+    apb_check(OffsetFailEntryLo, lo_word(second));
+    tap_check(OffsetFailEntryHi, {1'b1, 15'd0, second.pattern});
+    apb_check(OffsetFailEntryHi, {1'b0, 15'd0, second.pattern});
+    expect_equal("second entry popped once", 32'(pops - pops_before), 32'd2);
+
+    // A TAP HI without a copy pops the head, and an APB copy of it is then out of date
+    apb_check(OffsetFailEntryLo, lo_word(third));
+    tap_check(OffsetFailEntryHi, {1'b1, 15'd0, third.pattern});
+    apb_check(OffsetFailEntryHi, {1'b0, 15'd0, third.pattern});
+    expect_equal("third entry popped once", 32'(pops - pops_before), 32'd3);
+    expect_equal("one entry left", 32'(fifo_model.size()), 32'd1);
+    fifo_model.delete();
+
+    // History: each master has its own index and data
+    hist_reads_before = hist_reads;
+    apb_write(OffsetHistIndex, 32'h0000_0005);
+    expect_equal("APB history read master", 32'(last_hist_master), 32'(MASTER_APB));
+    tap_write(OffsetHistIndex, 32'h0000_0009);
+    expect_equal("TAP history read index", 32'(last_hist_index), 32'h9);
+    expect_equal("TAP history read master", 32'(last_hist_master), 32'(MASTER_TAP));
+    expect_equal("history reads", 32'(hist_reads - hist_reads_before), 32'd2);
+    apb_check(OffsetHistIndex, 32'h5);
+    tap_check(OffsetHistIndex, 32'h9);
+    status_hist_data = 64'h1111_2222_3333_4444;
+    status_hist_data_tap = 64'h5555_6666_7777_8888;
+    apb_check(OffsetHistDataLo, 32'h3333_4444);
+    tap_check(OffsetHistDataLo, 32'h7777_8888);
+    tap_check(OffsetHistDataHi, 32'h5555_6666);
+    apb_check(OffsetHistDataHi, 32'h1111_2222);
+    apb_write(OffsetHistIndex, config_model[12'h074]);
+    apb_write(OffsetHistIndex, 32'h0000_00F3, 4'h1);
+    tap_check(OffsetHistIndex, 32'h9);
+    apb_check(OffsetHistIndex, 32'h73);
+    config_model[12'h074] = 32'h73;
+
+    // A TAP start under the rules of APB, and locking of the compressed configuration
+    starts_before = starts;
+    start_permit = 1'b1;
+    tap_write(OffsetCtrl, 32'h1);
+    expect_equal("TAP start", 32'(starts - starts_before), 32'd1);
+    idle(1);
+    tap_write(OffsetCtrl, 32'h1, 1'b1);
+    apb_write(OffsetCtrl, 32'h1, 4'hF, 1'b1);
+    tap_write(OffsetCompCfg, 32'h1, 1'b1);
+    apb_write(OffsetChanClusterEnable, 32'h1, 4'hF, 1'b1);
+    expect_equal("no start while busy", 32'(starts - starts_before), 32'd1);
+    end_session(RESULT_FAIL, 4'b0001, 16'h0);
+    idle(2);
+    expect_equal("TAP status busy", 32'(regs_cdc_status.busy), 32'd0);
+    expect_equal("TAP status phase", 32'(regs_cdc_status.phase), 32'(PHASE_IDLE));
+    expect_equal("TAP status result", 32'(regs_cdc_status.result), 32'(RESULT_FAIL));
+    expect_equal("TAP status errors", 32'(regs_cdc_status.errors), 32'h1);
+    expect_equal("TAP status start allowed", 32'(regs_cdc_status.start_allowed), 32'd1);
+    tap_write(OffsetCtrl, 32'h3, 1'b1);
+    expect_equal("no start with ABORT", 32'(starts - starts_before), 32'd1);
+
+    // The compressed configuration saturates as stored
+    tap_write(OffsetCompCfg, 32'hFFFF_FFFF);
+    tap_check(OffsetCompCfg, 32'h0000_0F13);
+    apb_write(OffsetCompCfg, 32'h0000_0208);
+    apb_check(OffsetCompCfg, 32'h0000_0408);
+    apb_write(OffsetCompCfg, 32'h0000_0503);
+    apb_check(OffsetCompCfg, 32'h0000_0503);
+    config_model[OffsetCompCfg] = 32'h0000_0503;
+    check_cfg();
+    apb_write(OffsetError, 32'hF);
+    apb_write(OffsetIrqStatus, 32'h1);
+  endtask
+
+  // Random reads of the fail FIFO by both masters against a model of the copy rules
+  task automatic test_fail_entry_random();
+    logic copy_valid[2];
+    logic copy_stale[2];
+    pattern_t copy_pattern[2];
+    int pops_before;
+    int entries;
+
+    fifo_model.delete();
+    copy_valid = '{1'b0, 1'b0};
+    copy_stale = '{1'b0, 1'b0};
+    copy_pattern = '{16'h0, 16'h0};
+    entries = 0;
+    for (int operation = 0; operation < 400; operation++) begin
+      int unsigned pick;
+      int master;
+      logic [31:0] expected;
+      logic [31:0] data;
+      logic error;
+      int taken_cycle;
+      logic pop;
+      pick   = random_below(100);
+      master = HYBRID ? int'(random_below(2)) : 0;
+      if (pick < 25) begin
+        push_entries(int'(random_below(3)), entries);
+        entries += 3;
+        continue;
+      end
+      if (pick < 28) begin
+        pulse_seed_phase();
+        copy_stale = '{1'b1, 1'b1};
+        continue;
+      end
+      pop = 1'b0;
+      if (pick < 64) begin
+        expected = (fifo_model.size() != 0) ? lo_word(fifo_model[0]) : 32'h0;
+        copy_valid[master] = (fifo_model.size() != 0);
+        copy_stale[master] = 1'b0;
+        if (fifo_model.size() != 0) copy_pattern[master] = fifo_model[0].pattern;
+        pops_before = pops;
+        if (master == 0) apb_read(OffsetFailEntryLo, data);
+        else tap_transfer(1'b0, OffsetFailEntryLo, 32'h0, data, error, taken_cycle);
+      end else begin
+        if (copy_valid[master]) begin
+          pop = !copy_stale[master];
+          expected = {pop, 15'd0, copy_pattern[master]};
+        end else begin
+          pop = (fifo_model.size() != 0);
+          expected = pop ? {1'b1, 15'd0, fifo_model[0].pattern} : 32'h0;
+        end
+        copy_valid[master] = 1'b0;
+        if (pop) copy_stale = '{1'b1, 1'b1};
+        pops_before = pops;
+        if (master == 0) apb_read(OffsetFailEntryHi, data);
+        else tap_transfer(1'b0, OffsetFailEntryHi, 32'h0, data, error, taken_cycle);
+      end
+      expect_equal($sformatf("random fail read %0d by master %0d", operation, master), data,
+                   expected);
+      expect_equal("random fail read pops", 32'(pops - pops_before), 32'(pop));
+    end
+    fifo_model.delete();
+  endtask
+
   task automatic test_reset();
     logic [31:0] data;
     logic error;
@@ -1133,6 +1486,9 @@ module wkl_regs_tb
     status_hist_unrecorded = 1'b0;
     status_hist_no_majority = '0;
     status_hist_data = '0;
+    status_hist_data_tap = '0;
+    seed_phase = 1'b0;
+    last_hist_master = MASTER_APB;
     status_dropped = '0;
     status_overflow = 1'b0;
     status_no_majority = 1'b0;
@@ -1167,7 +1523,13 @@ module wkl_regs_tb
     test_status_reads();
     test_reporting();
     test_scheduler();
-    if (HYBRID) test_tap();
+    test_parity_class();
+    test_fail_entry_copies();
+    if (HYBRID) begin
+      test_tap();
+      test_two_masters();
+    end
+    test_fail_entry_random();
     test_reset();
 
     if (errors == 0) begin

@@ -38,8 +38,10 @@ module wkl_seq_tb;
   cluster_mask_t cmp_seq_failed;
   logic cmp_seq_busy;
   quiesce_seq_t quiesce_seq;
+  logic decomp_synced;
   logic regs_seq_hist_read;
   logic [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index;
+  master_e regs_seq_hist_master;
   seq_status_t seq_regs_status;
   session_event_t seq_report_event;
   logic lbist_soc_busy;
@@ -69,8 +71,10 @@ module wkl_seq_tb;
       .cmp_seq_failed        (cmp_seq_failed),
       .cmp_seq_busy          (cmp_seq_busy),
       .quiesce_seq           (quiesce_seq),
+      .decomp_synced         (decomp_synced),
       .regs_seq_hist_read    (regs_seq_hist_read),
       .regs_seq_hist_index   (regs_seq_hist_index),
+      .regs_seq_hist_master  (regs_seq_hist_master),
       .seq_regs_status       (seq_regs_status),
       .seq_report_event      (seq_report_event),
       .lbist_soc_busy        (lbist_soc_busy)
@@ -94,7 +98,10 @@ module wkl_seq_tb;
   int fault_pattern = 0;
   int ack_delay = 3;
   bit ack_never = 1'b0;
+  bit ack_stuck = 1'b0;
   bit pass_stall = 1'b0;
+  int sync_delay = 7;
+  bit sync_never = 1'b0;
 
   function automatic int patterns();
     return int'(cfg.patterns_m1) + 1;
@@ -393,14 +400,31 @@ module wkl_seq_tb;
         PHASE_QUIESCE: quiesce_seq.acked <= !ack_never && quiesce_count >= ack_delay;
         PHASE_HOLD: quiesce_seq.held <= 1'b1;
         PHASE_RESTORE: quiesce_seq.restored <= occ_seq.functional && quiesce_count >= RestoreCycles;
-        PHASE_RELEASE: quiesce_seq.released <= quiesce_count >= ReleaseCycles;
+        PHASE_RELEASE: quiesce_seq.released <= !ack_stuck && quiesce_count >= ReleaseCycles;
         default: ;
       endcase
+      quiesce_seq.ack_stale <= ack_stuck;
+    end
+  end
+
+  // Decompressor model: the start word arrives sync_delay cycles into SYNC
+  int sync_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decomp_synced <= 1'b0;
+      sync_count = 0;
+    end else begin
+      sync_count = (seq_phase == PHASE_SYNC) ? sync_count + 1 : 0;
+      decomp_synced <= !sync_never && (seq_phase == PHASE_SYNC) && (sync_count == sync_delay);
     end
   end
 
   // Tag, pass and reseed monitor
   int pass_starts;
+  int session_clears;
+  int prpg_loads;
+  int snapshots;
   int last_pass_cycles;
   int reseeds;
   int reseed_number;
@@ -423,10 +447,11 @@ module wkl_seq_tb;
         expected_tag.valid = 1'b1;
         expected_tag.shift = occ_sample.shift;
         expected_tag.last_shift = occ_sample.last;
-        expected_tag.compare = (tb_pass >= 1);
+        expected_tag.observe = (tb_pass >= 1);
+        expected_tag.compare = (tb_pass >= 1) && !cfg.compressed;
         expected_tag.pattern = pattern_t'(tb_pass - 1);
         pattern = tb_pass - 1;
-        expected_tag.interval_end = occ_sample.last && tb_pass >= 1 &&
+        expected_tag.interval_end = occ_sample.last && expected_tag.compare &&
             ((pattern % 64) == 63 || pattern == patterns() - 1);
         check(seq_resp_tag == expected_tag, $sformatf(
               "tag in pass %0d shift %0d: %h, expected %h",
@@ -460,12 +485,20 @@ module wkl_seq_tb;
         check(1'b0, $sformatf("missing reseed before pass %0d", tb_pass + 1));
       end
       if (seq_session_clear) begin
-        check(seq_prpg_load && seq_prpg_seed == cfg.seeds[0], "seed 0 load in SEED");
+        if (cfg.compressed) begin
+          check(!seq_prpg_load, "no seed load in a compressed SEED");
+        end else begin
+          check(seq_prpg_load && seq_prpg_seed == cfg.seeds[0], "seed 0 load in SEED");
+        end
         reseed_number = 0;
+        session_clears++;
       end
+      if (seq_prpg_load) prpg_loads++;
+      if (seq_cmp_snapshot.valid) snapshots++;
       next_pass = model_pass + 1;
       reseed_expected = occ_seq.pass_end && next_pass > 0 && next_pass < patterns() &&
-          cfg.reseed_interval != 0 && (next_pass % (64 * int'(cfg.reseed_interval))) == 0;
+          cfg.reseed_interval != 0 && (next_pass % (64 * int'(cfg.reseed_interval))) == 0 &&
+          !cfg.compressed;
 
       // Phase trace
       if (seq_phase != previous_phase) begin
@@ -493,6 +526,7 @@ module wkl_seq_tb;
     regs_seq_parity_error = 1'b0;
     regs_seq_hist_read = 1'b0;
     regs_seq_hist_index = '0;
+    regs_seq_hist_master = MASTER_APB;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -515,7 +549,10 @@ module wkl_seq_tb;
     fault_cluster = NoFault;
     ack_delay = 3;
     ack_never = 1'b0;
+    ack_stuck = 1'b0;
     pass_stall = 1'b0;
+    sync_delay = 7;
+    sync_never = 1'b0;
   endtask
 
   task automatic clear_monitors();
@@ -523,6 +560,9 @@ module wkl_seq_tb;
     phase_cycles.delete();
     previous_phase = seq_phase;
     pass_starts = 0;
+    session_clears = 0;
+    prpg_loads = 0;
+    snapshots = 0;
     reseeds = 0;
     done_seen = 1'b0;
     expected_intervals = 0;
@@ -578,13 +618,16 @@ module wkl_seq_tb;
     return text;
   endfunction
 
-  task automatic read_history(int index, output logic [HIST_WIDTH-1:0] data);
-    regs_seq_hist_index = HIST_INDEX_WIDTH'(index);
-    regs_seq_hist_read  = 1'b1;
+  task automatic read_history(int index, output logic [HIST_WIDTH-1:0] data,
+                              input master_e master = MASTER_APB);
+    regs_seq_hist_index  = HIST_INDEX_WIDTH'(index);
+    regs_seq_hist_master = master;
+    regs_seq_hist_read   = 1'b1;
     @(negedge clk);
-    regs_seq_hist_read = 1'b0;
+    regs_seq_hist_read   = 1'b0;
+    regs_seq_hist_master = master_e'(!master);
     @(negedge clk);
-    data = seq_regs_status.hist_data;
+    data = (master == MASTER_TAP) ? seq_regs_status.hist_data_tap : seq_regs_status.hist_data;
   endtask
 
   task automatic check_history(int intervals);
@@ -724,11 +767,13 @@ module wkl_seq_tb;
   endtask
 
   // Abort in every phase
-  task automatic test_abort_phase(phase_e phase, int source);
+  task automatic test_abort_phase(phase_e phase, int source, bit compressed = 1'b0);
     phase_e after;
     error_t expected_errors;
     default_cfg();
     cfg.watchdog_limit = '0;
+    cfg.compressed = compressed;
+    sync_never = compressed && (phase == PHASE_SYNC);
     clear_monitors();
     pulse_start();
     wait_phase(phase);
@@ -913,6 +958,178 @@ module wkl_seq_tb;
     check(done_event.result == RESULT_PASS, "scheduler session passes");
   endtask
 
+  // Compressed sessions
+  task automatic test_compressed();
+    phase_e expected_walk[$];
+    int patterns_count;
+
+    // Nothing is loaded, signed, snapshot, checked or fenced, even with a faulty cluster, a
+    // reseed interval, a wrong golden and a compare set too small for an LBIST start
+    default_cfg();
+    patterns_count = 130;
+    cfg.compressed = 1'b1;
+    cfg.patterns_m1 = pattern_t'(patterns_count - 1);
+    cfg.reseed_interval = 8'd1;
+    cfg.golden_enable = 1'b1;
+    cfg.golden_cluster = 32'h1234_5678;
+    cfg.compare_enable = 16'h0003;
+    fault_cluster = 4;
+    fault_pattern = 0;
+    @(negedge clk);
+    check(seq_regs_status.start_allowed, "compressed start with golden on");
+    cfg.golden_enable = 1'b0;
+    @(negedge clk);
+    check(seq_regs_status.start_allowed, "compressed start ignores the compare rule");
+    sync_delay = 11;
+    run_session();
+    check(pass_starts == patterns_count + 1, $sformatf(
+          "compressed: %0d pass starts for %0d patterns", pass_starts, patterns_count));
+    check(session_clears == 1 && prpg_loads == 0, $sformatf(
+          "compressed: %0d clears, %0d PRPG loads", session_clears, prpg_loads));
+    check(snapshots == 0 && expected_intervals == 0, $sformatf(
+          "compressed: %0d snapshots, %0d interval ends", snapshots, expected_intervals));
+    check(
+        done_event.result == RESULT_PASS && done_event.errors == '0 &&
+              done_event.failed_clusters == '0,
+        $sformatf(
+        "compressed result %s errors %b failed %h",
+        done_event.result.name(),
+        done_event.errors,
+        done_event.failed_clusters
+        ));
+    check(phase_cycles[PHASE_SYNC] == sync_delay + 1, $sformatf(
+          "%0d cycles in SYNC for a start word after %0d", phase_cycles[PHASE_SYNC], sync_delay));
+    expected_walk = {PHASE_QUIESCE, PHASE_HOLD, PHASE_SWITCH, PHASE_SEED, PHASE_SYNC};
+    for (int pass = 0; pass < patterns_count; pass++) begin
+      expected_walk.push_back(PHASE_SHIFT);
+      expected_walk.push_back(PHASE_CAPTURE);
+    end
+    expected_walk.push_back(PHASE_SHIFT);
+    expected_walk.push_back(PHASE_CHECK);
+    expected_walk.push_back(PHASE_RESTORE);
+    expected_walk.push_back(PHASE_RELEASE);
+    expected_walk.push_back(PHASE_IDLE);
+    check(trace_is(expected_walk), {"compressed walk", trace_text()});
+    check_history(0);
+
+    // A start word that never comes ends the session through the watchdog
+    default_cfg();
+    cfg.compressed = 1'b1;
+    cfg.watchdog_limit = 20'd50;
+    sync_never = 1'b1;
+    run_session();
+    check(done_event.result == RESULT_ABORTED && done_event.errors == 4'b1100, $sformatf(
+          "SYNC watchdog: %s %b", done_event.result.name(), done_event.errors));
+    check(phase_cycles[PHASE_SYNC] == 51, $sformatf(
+          "%0d cycles in SYNC for a watchdog limit of 50", phase_cycles[PHASE_SYNC]));
+    check(trace_is(
+          {
+            PHASE_QUIESCE,
+            PHASE_HOLD,
+            PHASE_SWITCH,
+            PHASE_SEED,
+            PHASE_SYNC,
+            PHASE_RESTORE,
+            PHASE_RELEASE,
+            PHASE_IDLE
+          }
+          ), {"SYNC watchdog walk", trace_text()});
+
+    // Every abort source in SYNC
+    for (int source = 0; source < 4; source++) begin
+      test_abort_phase(PHASE_SYNC, source, 1'b1);
+    end
+
+    // An LBIST session after compressed ones compares and signs again
+    fault_cluster = NoFault;
+    test_normal(70, 2, 1);
+    $display("compressed sessions done");
+  endtask
+
+  // A stuck acknowledge in RELEASE
+  task automatic test_release_timeout();
+    // The acknowledge never falls: the session ends after QUIESCE_TIMEOUT cycles. The same
+    // timeout bounds QUIESCE, so the acknowledge comes at once there.
+    int timeouts[$] = {25, 4, 16};
+    foreach (timeouts[index]) begin
+      int timeout;
+      timeout = timeouts[index];
+      default_cfg();
+      cfg.quiesce_timeout = 20'(timeout);
+      ack_delay = 0;
+      clear_monitors();
+      pulse_start();
+      wait_phase(PHASE_RESTORE);
+      ack_stuck = 1'b1;
+      wait_done();
+      check(done_event.result == RESULT_ABORTED && done_event.errors == 4'b1100, $sformatf(
+            "release timeout %0d: %s %b", timeout, done_event.result.name(), done_event.errors));
+      check(phase_cycles[PHASE_RELEASE] == timeout + 1, $sformatf(
+            "%0d cycles in RELEASE for a timeout of %0d", phase_cycles[PHASE_RELEASE], timeout));
+      check(seq_phase == PHASE_IDLE && !lbist_soc_busy, "idle after the release timeout");
+      repeat (5) begin
+        check(!seq_regs_status.start_allowed, "start refused while the acknowledge stands");
+        @(negedge clk);
+      end
+      ack_stuck = 1'b0;
+      @(negedge clk);
+      check(seq_regs_status.start_allowed, "start allowed once the acknowledge is low");
+    end
+
+    // Failures seen before the timeout are still reported
+    default_cfg();
+    cfg.quiesce_timeout = 20'd40;
+    fault_cluster = 3;
+    fault_pattern = 10;
+    clear_monitors();
+    pulse_start();
+    wait_phase(PHASE_RESTORE);
+    ack_stuck = 1'b1;
+    wait_done();
+    ack_stuck = 1'b0;
+    check(
+        done_event.result == RESULT_ABORTED && done_event.errors == 4'b1100 &&
+              done_event.failed_clusters == 16'h0008,
+        $sformatf(
+        "release timeout after a fail: %s %b %h",
+        done_event.result.name(),
+        done_event.errors,
+        done_event.failed_clusters
+        ));
+    repeat (3) @(negedge clk);
+
+    // An acknowledge that falls before the timeout ends the session normally
+    default_cfg();
+    cfg.quiesce_timeout = 20'd40;
+    clear_monitors();
+    pulse_start();
+    wait_phase(PHASE_RELEASE);
+    ack_stuck = 1'b1;
+    repeat (30) @(negedge clk);
+    ack_stuck = 1'b0;
+    wait_done();
+    check(done_event.result == RESULT_PASS && done_event.errors == '0, $sformatf(
+          "late acknowledge within the timeout: %s %b", done_event.result.name(), done_event.errors
+          ));
+  endtask
+
+  // The two masters read the history into their own registers
+  task automatic test_history_masters();
+    logic [HIST_WIDTH-1:0] apb_data;
+    logic [HIST_WIDTH-1:0] tap_data;
+    test_normal(200, 3, 0);
+    read_history(1, apb_data, MASTER_APB);
+    read_history(2, tap_data, MASTER_TAP);
+    check(apb_data == {expected_shared[1], expected_majority[1]}, "APB history entry 1");
+    check(tap_data == {expected_shared[2], expected_majority[2]}, "TAP history entry 2");
+    check(seq_regs_status.hist_data == apb_data, "APB copy kept across a TAP read");
+    read_history(3, apb_data, MASTER_APB);
+    check(seq_regs_status.hist_data_tap == tap_data, "TAP copy kept across an APB read");
+    check(apb_data == {expected_shared[3], expected_majority[3]}, "APB history entry 3");
+    read_history(100, tap_data, MASTER_TAP);
+    check(tap_data == '0, "TAP read of an unwritten entry");
+  endtask
+
   initial begin
     reset_all();
     default_cfg();
@@ -933,6 +1150,9 @@ module wkl_seq_tb;
     end
     test_abort_after_fail();
     test_timeouts();
+    test_compressed();
+    test_release_timeout();
+    test_history_masters();
     test_normal(64 * 130 + 17, 1, 2);
 
     // A core reset in mid-session leaves the sequencer idle
