@@ -3,6 +3,8 @@
 // The sequencer controls are free inputs, so test mode may fall in any cycle of a pass
 // or capture window. The clocking configuration is free but held constant, with the
 // settle time limited to SETTLE_LIMIT and short passes to keep the state space small.
+// Compressed sessions are covered too, with the start word and the decompressor's ring
+// advance free, up to two patterns, one mask entry and the shortest init.
 // The properties look at the gate enables and scan enables as they leave the last
 // output stage, which is what the partitions see.
 module wkl_occ_formal
@@ -11,17 +13,23 @@ module wkl_occ_formal
     parameter int unsigned SETTLE_LIMIT = 3,
     parameter int unsigned SHIFT_LIMIT  = 3
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               test_mode,
-    input logic                               run,
-    input logic                               last_pass,
-    input logic            [SETTLE_WIDTH-1:0] settle,
-    input logic                               single_pulse,
-    input logic                               pe_force_capture,
-    input shift_t                             shift_length_m1,
-    input partition_mask_t                    capture_enable,
-    input partition_mask_t                    macro_bound
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     test_mode,
+    input logic                                     run,
+    input logic                                     last_pass,
+    input logic            [      SETTLE_WIDTH-1:0] settle,
+    input logic                                     single_pulse,
+    input logic                                     pe_force_capture,
+    input shift_t                                   shift_length_m1,
+    input partition_mask_t                          capture_enable,
+    input partition_mask_t                          macro_bound,
+    input logic                                     compressed,
+    input logic                                     synced,
+    input logic                                     step,
+    input logic            [MASK_ENTRIES_WIDTH-1:0] mask_entries,
+    input logic            [ INIT_CYCLES_WIDTH-1:0] init_cycles,
+    input pattern_t                                 patterns_m1
 );
 
   localparam int unsigned AgeWidth = SETTLE_WIDTH + 1;
@@ -31,6 +39,8 @@ module wkl_occ_formal
   seq_occ_t seq_occ;
   occ_seq_t occ_seq;
   logic prpg_advance;
+  logic shifter_hold;
+  occ_decomp_t occ_decomp;
   sample_t sample;
   partition_mask_t part_clk;
   partition_mask_t part_se;
@@ -45,6 +55,10 @@ module wkl_occ_formal
     regs_cfg.shift_length_m1  = shift_length_m1;
     regs_cfg.capture_enable   = capture_enable;
     regs_cfg.macro_bound      = macro_bound;
+    regs_cfg.compressed       = compressed;
+    regs_cfg.mask_entries     = mask_entries;
+    regs_cfg.init_cycles      = init_cycles;
+    regs_cfg.patterns_m1      = patterns_m1;
     seq_occ                   = '0;
     seq_occ.test_mode         = test_mode;
     seq_occ.run               = run;
@@ -58,7 +72,11 @@ module wkl_occ_formal
       .seq_occ               (seq_occ),
       .occ_seq               (occ_seq),
       .occ_prpg_advance      (prpg_advance),
+      .occ_shifter_hold      (shifter_hold),
       .occ_sample            (sample),
+      .decomp_synced         (synced),
+      .decomp_occ            ('{step: step}),
+      .occ_decomp            (occ_decomp),
       .lbist_part_clk        (part_clk),
       .lbist_part_se         (part_se),
       .lbist_part_macro_hold (part_macro_hold),
@@ -85,8 +103,16 @@ module wkl_occ_formal
   shift_t shift_length_m1_q;
   partition_mask_t capture_enable_q;
   partition_mask_t macro_bound_q;
+  logic compressed_q;
+  logic [MASK_ENTRIES_WIDTH-1:0] mask_entries_q;
+  logic [INIT_CYCLES_WIDTH-1:0] init_cycles_q;
+  pattern_t patterns_m1_q;
 
   always_ff @(posedge clk) begin
+    compressed_q       <= compressed;
+    mask_entries_q     <= mask_entries;
+    init_cycles_q      <= init_cycles;
+    patterns_m1_q      <= patterns_m1;
     settle_q           <= settle;
     single_pulse_q     <= single_pulse;
     pe_force_capture_q <= pe_force_capture;
@@ -98,10 +124,13 @@ module wkl_occ_formal
   always_comb begin
     assume (settle >= SETTLE_MIN && settle <= SETTLE_LIMIT);
     assume (shift_length_m1 < SHIFT_LIMIT);
+    assume (mask_entries <= 1 && init_cycles == INIT_CYCLES_MIN && patterns_m1 <= 1);
     if (started_q) begin
       assume (settle == settle_q && single_pulse == single_pulse_q);
       assume (pe_force_capture == pe_force_capture_q && shift_length_m1 == shift_length_m1_q);
       assume (capture_enable == capture_enable_q && macro_bound == macro_bound_q);
+      assume (compressed == compressed_q && mask_entries == mask_entries_q);
+      assume (init_cycles == init_cycles_q && patterns_m1 == patterns_m1_q);
     end
   end
 

@@ -6,24 +6,30 @@
 // partition controls leave through two register stages. A gate enable decided in
 // cycle u gives a partition pulse on the edge that ends cycle u + 2, and that pulse
 // sees the scan enable decided in the same cycle u, so we do every settle count in
-// this local time base.
+// this local time base. In a compressed session the period phase runs freely from the
+// decompressor's start word, and a segment register walks each frame through its
+// capture, mask, init and shift periods.
 module wkl_occ
   import wkl_pkg::*;
 (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                             clk,
+    input  logic                             rst_n,
     // Only the clocking fields of the session configuration are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                          regs_cfg,
+    input  cfg_t                             regs_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  seq_occ_t                      seq_occ,
-    output occ_seq_t                      occ_seq,
-    output logic                          occ_prpg_advance,
-    output sample_t                       occ_sample,
-    output logic     [NUM_PARTITIONS-1:0] lbist_part_clk,
-    output logic     [NUM_PARTITIONS-1:0] lbist_part_se,
-    output logic     [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
-    output logic     [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force
+    input  seq_occ_t                         seq_occ,
+    output occ_seq_t                         occ_seq,
+    output logic                             occ_prpg_advance,
+    output logic                             occ_shifter_hold,
+    output sample_t                          occ_sample,
+    input  logic                             decomp_synced,
+    input  decomp_occ_t                      decomp_occ,
+    output occ_decomp_t                      occ_decomp,
+    output logic        [NUM_PARTITIONS-1:0] lbist_part_clk,
+    output logic        [NUM_PARTITIONS-1:0] lbist_part_se,
+    output logic        [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
+    output logic        [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force
 );
 
   localparam int unsigned CountWidth = SETTLE_WIDTH + 1;
@@ -33,6 +39,13 @@ module wkl_occ
   localparam logic [PhaseWidth-1:0] LastPhase = PhaseWidth'(SHIFT_PERIOD - 1);
 
   typedef logic [CountWidth-1:0] count_t;
+
+  typedef enum logic [1:0] {
+    SEGMENT_CAPTURE,
+    SEGMENT_MASK,
+    SEGMENT_INIT,
+    SEGMENT_SHIFT
+  } segment_e;
 
   typedef enum logic [2:0] {
     STATE_FUNCTIONAL,
@@ -59,8 +72,22 @@ module wkl_occ
   shift_t shift_last_q;
   partition_mask_t capture_enable_q;
   partition_mask_t macro_bound_q;
+  logic compressed_q;
+  logic has_mask_q;
+  shift_t mask_last_q;
+  shift_t init_last_q;
+  shift_t capture_last_q;
+  pattern_t pass_last_q;
+  logic [MASK_ENTRIES_WIDTH-1:0] mask_entries;
+
+  count_t capture_periods;
 
   assign settle = (regs_cfg.settle == '0) ? count_t'(1) : count_t'(regs_cfg.settle);
+
+  // C = ceil((2S - 1) / 4), which is (S + 1) / 2 rounded down
+  assign capture_periods = (settle + count_t'(1)) >> 1;
+  assign mask_entries = (regs_cfg.mask_entries > MASK_ENTRIES_WIDTH'(MASK_ENTRIES_MAX)) ?
+      MASK_ENTRIES_WIDTH'(MASK_ENTRIES_MAX) : regs_cfg.mask_entries;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -74,6 +101,12 @@ module wkl_occ
       shift_last_q       <= '0;
       capture_enable_q   <= '0;
       macro_bound_q      <= '0;
+      compressed_q       <= 1'b0;
+      has_mask_q         <= 1'b0;
+      mask_last_q        <= '0;
+      init_last_q        <= '0;
+      capture_last_q     <= '0;
+      pass_last_q        <= '0;
     end else begin
       settle_q <= settle;
       launch_at_q <= settle - count_t'(1);
@@ -86,6 +119,12 @@ module wkl_occ
       shift_last_q <= regs_cfg.shift_length_m1;
       capture_enable_q <= regs_cfg.capture_enable;
       macro_bound_q <= regs_cfg.macro_bound;
+      compressed_q <= regs_cfg.compressed;
+      has_mask_q <= (mask_entries != '0);
+      mask_last_q <= shift_t'({mask_entries, 1'b0}) - shift_t'(1);
+      init_last_q <= shift_t'(regs_cfg.init_cycles) - shift_t'(1);
+      capture_last_q <= shift_t'(capture_periods) - shift_t'(1);
+      pass_last_q <= regs_cfg.patterns_m1;
     end
   end
 
@@ -98,10 +137,14 @@ module wkl_occ
   count_t event_q;
   logic event_active_q;
   count_t quiet_q;
+  segment_e segment_q;
+  logic frame_last_q;
 
+  logic shift_segment;
   logic shift_slot;
   logic advance_slot;
   logic pass_last_cycle;
+  logic final_pass;
   logic window_start;
   logic launch_slot;
   logic capture_slot;
@@ -109,11 +152,14 @@ module wkl_occ
   logic exit_ready;
   logic exit_entry;
 
-  assign shift_slot = (state_q == STATE_SHIFT) && (phase_q == PulsePhase);
-  assign advance_slot = (state_q == STATE_SHIFT) && (phase_q == AdvancePhase);
+  // In an LBIST session every pass is all shift periods, so the segment is ignored
+  assign shift_segment = !compressed_q || (segment_q == SEGMENT_SHIFT);
+  assign shift_slot = (state_q == STATE_SHIFT) && (phase_q == PulsePhase) && shift_segment;
+  assign advance_slot = (state_q == STATE_SHIFT) && (phase_q == AdvancePhase) && shift_segment;
   assign pass_last_cycle = (state_q == STATE_SHIFT) && (phase_q == LastPhase) &&
-      (shift_q == shift_last_q);
-  assign window_start = pass_last_cycle && seq_occ.test_mode && !seq_occ.last_pass;
+      (shift_q == shift_last_q) && shift_segment;
+  assign final_pass = compressed_q ? frame_last_q : seq_occ.last_pass;
+  assign window_start = pass_last_cycle && seq_occ.test_mode && !final_pass;
   assign launch_slot = event_active_q && (event_q == launch_at_q);
   assign capture_slot = event_active_q && (event_q == capture_at_q) && !single_pulse_q;
   assign pair_slot = launch_slot || capture_slot;
@@ -122,6 +168,12 @@ module wkl_occ
   assign exit_entry = (state_next == STATE_EXIT) && (state_q != STATE_EXIT);
 
   // Next state
+  // A compressed session starts its grid on the start word and stays in STATE_SHIFT
+  // through the capture, mask and init periods of every frame.
+  logic pass_go;
+
+  assign pass_go = compressed_q ? decomp_synced : seq_occ.run;
+
   always_comb begin
     unique case (state_q)
       STATE_FUNCTIONAL: state_next = seq_occ.test_mode ? STATE_ENTER : STATE_FUNCTIONAL;
@@ -129,10 +181,11 @@ module wkl_occ
       state_next = !seq_occ.test_mode ? STATE_EXIT :
           (count_q == settle_q) ? STATE_READY : STATE_ENTER;
       STATE_READY:
-      state_next = !seq_occ.test_mode ? STATE_EXIT : seq_occ.run ? STATE_SHIFT : STATE_READY;
+      state_next = !seq_occ.test_mode ? STATE_EXIT : pass_go ? STATE_SHIFT : STATE_READY;
       STATE_SHIFT:
       state_next = !seq_occ.test_mode ? STATE_EXIT : !pass_last_cycle ? STATE_SHIFT :
-          seq_occ.last_pass ? STATE_FINISH : (window_cycles_q != '0) ? STATE_WINDOW : STATE_SHIFT;
+          final_pass ? STATE_FINISH : compressed_q ? STATE_SHIFT :
+          (window_cycles_q != '0) ? STATE_WINDOW : STATE_SHIFT;
       STATE_WINDOW:
       state_next = !seq_occ.test_mode ? STATE_EXIT :
           (count_q == window_cycles_q - count_t'(1)) ? STATE_SHIFT : STATE_WINDOW;
@@ -167,15 +220,85 @@ module wkl_occ
     end
   end
 
+  // Compressed frame segments
+  // shift_q counts the periods of the current segment. The pass count only has to
+  // tell the frame of pass N, which has no init periods and takes no shift words.
+  logic grid_start;
+  logic period_end;
+  logic segment_end;
+  logic shift_segment_end;
+  shift_t segment_last;
+  segment_e segment_next;
+  segment_e segment_first;
+  pattern_t frame_pass_q;
+  logic frame_first_q;
+  logic frame_enable;
+
+  assign grid_start = compressed_q && (state_q == STATE_READY) && (state_next == STATE_SHIFT);
+  assign period_end = compressed_q && (state_q == STATE_SHIFT) && (phase_q == LastPhase);
+  assign segment_end = period_end && (shift_q == segment_last);
+  assign shift_segment_end = segment_end && (segment_q == SEGMENT_SHIFT);
+  assign segment_first = has_mask_q ? SEGMENT_MASK : SEGMENT_INIT;
+  assign frame_enable = grid_start || period_end;
+
+  always_comb begin
+    unique case (segment_q)
+      SEGMENT_CAPTURE: segment_last = capture_last_q;
+      SEGMENT_MASK:    segment_last = mask_last_q;
+      SEGMENT_INIT:    segment_last = init_last_q;
+      default:         segment_last = shift_last_q;
+    endcase
+  end
+
+  always_comb begin
+    unique case (segment_q)
+      SEGMENT_SHIFT: segment_next = SEGMENT_CAPTURE;
+      SEGMENT_CAPTURE:
+      segment_next = has_mask_q ? SEGMENT_MASK : frame_last_q ? SEGMENT_SHIFT : SEGMENT_INIT;
+      SEGMENT_MASK: segment_next = frame_last_q ? SEGMENT_SHIFT : SEGMENT_INIT;
+      default: segment_next = SEGMENT_SHIFT;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segment_q     <= SEGMENT_SHIFT;
+      frame_pass_q  <= '0;
+      frame_last_q  <= 1'b0;
+      frame_first_q <= 1'b0;
+    end else if (frame_enable) begin
+      if (grid_start) begin
+        segment_q     <= segment_first;
+        frame_pass_q  <= '0;
+        frame_last_q  <= 1'b0;
+        frame_first_q <= 1'b1;
+      end else begin
+        if (segment_end) begin
+          segment_q <= segment_next;
+        end
+        if (shift_segment_end) begin
+          frame_pass_q <= frame_pass_q + pattern_t'(1);
+          frame_last_q <= (frame_pass_q == pass_last_q);
+        end
+        frame_first_q <= shift_segment_end;
+      end
+    end
+  end
+
   // Shift period phase and shift cycle
+  // The phase of a compressed session never restarts, so every period stays on the
+  // tester's grid.
   logic shift_enable;
   logic shift_restart;
+  logic phase_restart;
   logic [PhaseWidth-1:0] phase_next;
   shift_t shift_next;
 
   assign shift_enable = (state_q == STATE_SHIFT);
-  assign shift_restart = (state_next != STATE_SHIFT) || pass_last_cycle;
-  assign phase_next = shift_restart ? '0 : phase_q + PhaseWidth'(1);
+  assign phase_restart = (state_next != STATE_SHIFT) || (pass_last_cycle && !compressed_q);
+  assign shift_restart = (state_next != STATE_SHIFT) ||
+      (compressed_q ? segment_end : pass_last_cycle);
+  assign phase_next = phase_restart ? '0 : phase_q + PhaseWidth'(1);
   assign shift_next = shift_restart ? '0 :
       (phase_q == LastPhase) ? shift_q + SHIFT_WIDTH'(1) : shift_q;
 
@@ -333,8 +456,58 @@ module wkl_occ
     end
   end
 
-  assign occ_prpg_advance = advance_q;
+  // An LBIST pass advances the ring and the hold bits together. In a compressed session
+  // the ring advances when the decompressor injects a word, a cycle before the hold bits
+  // sample it for the next shift cycle.
+  assign occ_shifter_hold = advance_q;
+  assign occ_prpg_advance = compressed_q ? decomp_occ.step : advance_q;
   assign occ_sample = sample_q;
+
+  // Decompressor commands
+  // A take decided at phase 0 reaches the decompressor at phase 1, and its strobe is high
+  // at phase 2, the cycle after the channel input register took the word from the pins.
+  logic take_slot;
+  logic frame_start_slot;
+  logic word_segment;
+  word_kind_e word_kind;
+  occ_decomp_t decomp_q;
+
+  assign word_segment = (segment_q == SEGMENT_MASK) || (segment_q == SEGMENT_INIT) ||
+      ((segment_q == SEGMENT_SHIFT) && !frame_last_q);
+  assign take_slot = compressed_q && seq_occ.test_mode && (state_q == STATE_SHIFT) &&
+      (phase_q == AdvancePhase) && word_segment;
+  assign frame_start_slot = compressed_q && seq_occ.test_mode && (state_q == STATE_SHIFT) &&
+      (phase_q == AdvancePhase) && frame_first_q;
+
+  always_comb begin
+    unique case (segment_q)
+      SEGMENT_MASK: word_kind = WORD_MASK;
+      SEGMENT_INIT: word_kind = WORD_INIT;
+      default:      word_kind = WORD_SHIFT;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decomp_q.take        <= 1'b0;
+      decomp_q.frame_start <= 1'b0;
+    end else begin
+      decomp_q.take        <= take_slot;
+      decomp_q.frame_start <= frame_start_slot;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decomp_q.kind      <= WORD_MASK;
+      decomp_q.mask_word <= '0;
+    end else if (take_slot) begin
+      decomp_q.kind      <= word_kind;
+      decomp_q.mask_word <= shift_q[MASK_WORD_WIDTH-1:0];
+    end
+  end
+
+  assign occ_decomp = decomp_q;
 
   // Sequencer status
   logic ready_q;

@@ -1,9 +1,11 @@
 // Phase shifter, low-toggle hold bits and replicated stimulus registers
 //
-// On every PRPG advance the hold bits take the parity of the PRPG state under each tap
+// Once per shift cycle the hold bits take the parity of the PRPG state under each tap
 // mask, unless low-toggle mode holds them for this shift cycle. One cycle later the hold
 // bits are copied into one output register per partition, and these drive the chains.
-// The 60 cluster-class bits go identically to all 16 clusters.
+// The 60 cluster-class bits go identically to all 16 clusters. The strobe on
+// occ_prpg_advance is the clock controller's hold strobe, which is the ring's own advance
+// in BIST mode and comes a cycle after the ring took its word in compressed mode.
 
 module wkl_phase_shifter
   import wkl_pkg::*;

@@ -11,6 +11,7 @@ module wkl_occ_checker
     input logic                      done,
     input logic                      functional,
     input logic                      occ_prpg_advance,
+    input logic                      occ_shifter_hold,
     input logic                      sample_valid,
     input logic                      sample_last,
     input logic [    SETTLE_WIDTH:0] settle_q,
@@ -21,7 +22,21 @@ module wkl_occ_checker
     input logic [NUM_PARTITIONS-1:0] gate_enable_q2,
     input logic [NUM_PARTITIONS-1:0] lbist_part_se,
     input logic [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
-    input logic [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force
+    input logic [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force,
+    input logic                      pair_slot,
+    input logic                      last_pass,
+    input logic                      compressed_q,
+    input logic                      decomp_synced,
+    input logic                      decomp_step,
+    input logic                      take,
+    input logic                      frame_start,
+    input logic                      in_shift_state,
+    input logic                      word_segment,
+    input logic                      shift_segment,
+    input logic                      pass_last_cycle,
+    input logic                      frame_last_q,
+    input logic                      scan_enable,
+    input logic [NUM_PARTITIONS-1:0] gate_enable
 );
 
   localparam int unsigned AgeWidth = SETTLE_WIDTH + 1;
@@ -116,9 +131,17 @@ module wkl_occ_checker
   assert property (@(posedge clk) disable iff (!rst_n || !test_mode)
       sample_valid && !sample_last |-> ##SHIFT_PERIOD sample_valid);
 
-  advance_before_pulse_a :
+  hold_before_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n || !test_mode)
-      occ_prpg_advance |=> shift_slot);
+      occ_shifter_hold |=> shift_slot);
+
+  lbist_advance_with_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !compressed_q |-> occ_prpg_advance == occ_shifter_hold);
+
+  // Capture pulses only with scan enable low at the ports, in both modes. The settle
+  // time before them is settle_a.
+  capture_scan_enable_low_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_slot |-> ##2 (lbist_part_se == '0));
 
   sample_before_pulse_a :
   assert property (@(posedge clk) disable iff (!rst_n) sample_valid |=> &gate_enable_q2);
@@ -131,8 +154,8 @@ module wkl_occ_checker
   status_onehot_a :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ready, done, functional}));
 
-  pass_markers_on_advance_a :
-  assert property (@(posedge clk) disable iff (!rst_n) pass_start || pass_end |-> occ_prpg_advance);
+  pass_markers_on_hold_a :
+  assert property (@(posedge clk) disable iff (!rst_n) pass_start || pass_end |-> occ_shifter_hold);
 
   functional_clocks_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -142,6 +165,65 @@ module wkl_occ_checker
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       test_mode
   ) |-> ##[1:ExitBound] functional);
+
+  // Compressed grid
+  // Slot s marks the cycle that ends on an edge Z + 4m + s, counted from the start word's
+  // pulse, which is high in the cycle that ends on Z + 2.
+  localparam int unsigned SlotWidth = $clog2(SHIFT_PERIOD);
+  localparam logic [SlotWidth-1:0] SlotSample = SlotWidth'(2);
+  localparam logic [SlotWidth-1:0] SlotPulse = SlotWidth'(3);
+  localparam logic [SlotWidth-1:0] SlotHold = SlotWidth'(0);
+
+  logic grid_q;
+  logic [SlotWidth-1:0] slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_q <= 1'b0;
+      slot_q <= '0;
+    end else begin
+      grid_q <= compressed_q && test_mode && (grid_q || decomp_synced);
+      slot_q <= decomp_synced ? SlotPulse : slot_q + SlotWidth'(1);
+    end
+  end
+
+  compressed_shift_pulse_on_grid_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !compressed_q || !test_mode)
+      gate_enable_q2[SHARED_PARTITION] && lbist_part_se[SHARED_PARTITION]
+      |-> grid_q && (slot_q == SlotPulse));
+
+  compressed_hold_on_grid_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !compressed_q || !test_mode)
+      occ_shifter_hold |-> grid_q && (slot_q == SlotHold));
+
+  compressed_sample_on_grid_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !compressed_q || !test_mode)
+      sample_valid |-> grid_q && (slot_q == SlotSample));
+
+  compressed_take_on_grid_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !compressed_q)
+      take || frame_start |-> grid_q && (slot_q == SlotHold));
+
+  compressed_advance_is_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !compressed_q)
+      occ_prpg_advance == decomp_step);
+
+  // Mask and init periods have no pulse and keep scan enable high
+  word_period_quiet_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compressed_q && in_shift_state && !shift_segment |-> !(|gate_enable) || pair_slot);
+
+  word_period_scan_enable_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      compressed_q && in_shift_state && word_segment && !shift_segment |-> scan_enable);
+
+  // The pass count agrees with the sequencer's last pass
+  final_pass_agrees_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !test_mode)
+      compressed_q && pass_last_cycle |-> frame_last_q == last_pass);
+
+  no_take_outside_compressed_a :
+  assert property (@(posedge clk) disable iff (!rst_n) !compressed_q |-> !take && !frame_start);
 
 endmodule
 
@@ -165,5 +247,20 @@ bind wkl_occ wkl_occ_checker occ_checker (
     .gate_enable_q2        (gate_enable_q2),
     .lbist_part_se         (lbist_part_se),
     .lbist_part_macro_hold (lbist_part_macro_hold),
-    .lbist_clu_pe_clk_force(lbist_clu_pe_clk_force)
+    .lbist_clu_pe_clk_force(lbist_clu_pe_clk_force),
+    .occ_shifter_hold      (occ_shifter_hold),
+    .pair_slot             (pair_slot),
+    .last_pass             (seq_occ.last_pass),
+    .compressed_q          (compressed_q),
+    .decomp_synced         (decomp_synced),
+    .decomp_step           (decomp_occ.step),
+    .take                  (occ_decomp.take),
+    .frame_start           (occ_decomp.frame_start),
+    .in_shift_state        (state_q == STATE_SHIFT),
+    .word_segment          (word_segment),
+    .shift_segment         (shift_segment),
+    .pass_last_cycle       (pass_last_cycle),
+    .frame_last_q          (frame_last_q),
+    .scan_enable           (scan_enable),
+    .gate_enable           (gate_enable)
 );

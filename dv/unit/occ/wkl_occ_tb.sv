@@ -24,6 +24,8 @@ module wkl_occ_tb
   seq_occ_t seq_occ;
   occ_seq_t occ_seq;
   logic occ_prpg_advance;
+  logic occ_shifter_hold;
+  occ_decomp_t occ_decomp;
   sample_t occ_sample;
   logic [NUM_PARTITIONS-1:0] lbist_part_clk;
   logic [NUM_PARTITIONS-1:0] lbist_part_se;
@@ -37,7 +39,11 @@ module wkl_occ_tb
       .seq_occ               (seq_occ),
       .occ_seq               (occ_seq),
       .occ_prpg_advance      (occ_prpg_advance),
+      .occ_shifter_hold      (occ_shifter_hold),
       .occ_sample            (occ_sample),
+      .decomp_synced         (1'b0),
+      .decomp_occ            ('0),
+      .occ_decomp            (occ_decomp),
       .lbist_part_clk        (lbist_part_clk),
       .lbist_part_se         (lbist_part_se),
       .lbist_part_macro_hold (lbist_part_macro_hold),
@@ -138,6 +144,8 @@ module wkl_occ_tb
               {lbist_part_clk, lbist_part_se, lbist_part_macro_hold, lbist_clu_pe_clk_force}
           ))
         fail("unknown partition control");
+      if (occ_shifter_hold != occ_prpg_advance) fail("hold strobe apart from the ring advance");
+      if (occ_decomp != '0) fail("decompressor command in an LBIST session");
     end
 
   // Session settings

@@ -1,0 +1,192 @@
+// Decompressor control, hybrid build
+//
+// We register the tester channels on every core edge and, in SYNC, look for the start
+// word that fixes the session's period grid. The clock controller runs the frames on that
+// grid and tells us when a word is taken and what it is. An init or shift word asks for a
+// ring advance two edges after it is taken, with the word on the injection sites, and the
+// mask words of a frame are assembled into its mask-stream entries.
+
+module wkl_decomp
+  import wkl_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    // Only the compressed-session fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                             regs_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  phase_e                           seq_phase,
+    input  logic          [NUM_CHANNELS-1:0] tester_lbist_chan,
+    output logic                             lbist_tester_strobe,
+    output logic                             decomp_synced,
+    input  occ_decomp_t                      occ_decomp,
+    output decomp_occ_t                      decomp_occ,
+    output logic                             decomp_prpg_clear,
+    output compact_t                         decomp_prpg_inject,
+    output stream_masks_t                    decomp_xctl_stream
+);
+
+  localparam int unsigned EntryHighWidth = $bits(window_t) - NUM_CHANNELS;
+
+  typedef logic [NUM_CHANNELS-1:0] channel_word_t;
+
+  // Compressed session in progress
+  logic active;
+  logic sync_phase;
+
+  assign sync_phase = regs_cfg.compressed && (seq_phase == PHASE_SYNC);
+  assign active = regs_cfg.compressed &&
+      ((seq_phase == PHASE_SYNC) || (seq_phase == PHASE_SHIFT) || (seq_phase == PHASE_CAPTURE));
+
+  // Channel input register
+  channel_word_t chan_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_q <= '0;
+    end else begin
+      chan_q <= tester_lbist_chan;
+    end
+  end
+
+  // Start word
+  // The sequencer leaves SYNC on the edge that ends our pulse, and the tester still
+  // drives the start word in that cycle, so a second match is blocked until the session
+  // ends.
+  logic start_match;
+  logic synced_q;
+  logic sync_seen_q;
+  logic sync_seen_enable;
+
+  assign start_match = sync_phase && !sync_seen_q && (chan_q == CHANNEL_START_WORD);
+  assign sync_seen_enable = start_match || (sync_seen_q && !active);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      synced_q <= 1'b0;
+    end else begin
+      synced_q <= start_match;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_seen_q <= 1'b0;
+    end else if (sync_seen_enable) begin
+      sync_seen_q <= start_match;
+    end
+  end
+
+  // Word strobe
+  logic strobe_q;
+  word_kind_e kind_q;
+  logic [MASK_WORD_WIDTH-1:0] mask_word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe_q <= 1'b0;
+    end else begin
+      strobe_q <= occ_decomp.take && active;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_q      <= WORD_MASK;
+      mask_word_q <= '0;
+    end else if (occ_decomp.take) begin
+      kind_q      <= occ_decomp.kind;
+      mask_word_q <= occ_decomp.mask_word;
+    end
+  end
+
+  // Word register and ring advance
+  channel_word_t word_q;
+  logic stimulus_q;
+  logic step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_q <= '0;
+    end else if (strobe_q) begin
+      word_q <= chan_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stimulus_q <= 1'b0;
+      step_q     <= 1'b0;
+    end else begin
+      stimulus_q <= strobe_q && (kind_q != WORD_MASK);
+      step_q     <= stimulus_q && active;
+    end
+  end
+
+  // Ring clear
+  logic clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= occ_decomp.frame_start && active;
+    end
+  end
+
+  // Mask stream
+  // Word 2e is the low half of entry e and word 2e + 1 completes it. The first mask word
+  // of a frame drops the previous frame's entries.
+  logic mask_take;
+  logic mask_first;
+  channel_word_t low_half_q;
+  stream_masks_t entry_q;
+
+  assign mask_take  = strobe_q && (kind_q == WORD_MASK);
+  assign mask_first = mask_take && (mask_word_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      low_half_q <= '0;
+    end else if (mask_take && !mask_word_q[0]) begin
+      low_half_q <= chan_q;
+    end
+  end
+
+  for (genvar entry = 0; entry < MASK_ENTRIES_MAX; entry++) begin : g_entry
+    localparam logic [MASK_WORD_WIDTH-1:0] HighWord = MASK_WORD_WIDTH'(2 * entry + 1);
+
+    logic entry_clear;
+    logic entry_write;
+
+    assign entry_clear = !active || mask_first;
+    assign entry_write = mask_take && (mask_word_q == HighWord);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_q[entry] <= '0;
+      end else if (entry_clear || entry_write) begin
+        entry_q[entry] <= entry_clear ? '0 : {chan_q[EntryHighWidth-1:0], low_half_q};
+      end
+    end
+
+    always_comb begin
+      decomp_xctl_stream[entry] = entry_q[entry];
+      decomp_xctl_stream[entry].valid = entry_q[entry].valid &&
+          (regs_cfg.mask_entries > MASK_ENTRIES_WIDTH'(entry));
+    end
+  end
+
+  // Outputs
+  assign lbist_tester_strobe = strobe_q;
+  // An abort in the cycle of the match leaves SYNC before the pulse, which then stays low
+  assign decomp_synced = synced_q && sync_phase;
+  assign decomp_prpg_clear = clear_q;
+  assign decomp_prpg_inject = step_q ? word_q : '0;
+
+  always_comb begin
+    decomp_occ      = '0;
+    decomp_occ.step = step_q;
+  end
+
+endmodule
