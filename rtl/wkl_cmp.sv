@@ -17,7 +17,10 @@ module wkl_cmp
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             seq_session_clear,
     input  compact_t      [NUM_CLUSTERS-1:0] compactor_word,
+    // The comparator steps on compare alone, which the sequencer clears in compressed sessions
+    /* verilator lint_off UNUSEDSIGNAL */
     input  tag_t                             compactor_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  snapshot_t                        seq_cmp_snapshot,
     output vote_t                            cmp_seq_vote,
     output cluster_mask_t                    cmp_seq_failed,

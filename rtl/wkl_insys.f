@@ -6,6 +6,7 @@ rtl/wkl_reset_sync.sv
 rtl/wkl_regfile_1r1w.sv
 rtl/wkl_fifo.sv
 rtl/wkl_apb.sv
+rtl/wkl_regs_copies.sv
 rtl/wkl_regs.sv
 rtl/wkl_seq_history.sv
 rtl/wkl_seq.sv

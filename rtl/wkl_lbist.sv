@@ -13,7 +13,8 @@ module wkl_lbist
     parameter int unsigned ACC_IN_WIDTH = 32,
     parameter logic [ACC_OUT_WIDTH-1:0] ACC_OUT_CONTROL_MASK = '0,
     parameter logic [ACC_OUT_WIDTH-1:0] ACC_OUT_SAFE_VALUE = '0,
-    parameter logic [ACC_IN_WIDTH-1:0] ACC_IN_IDLE_VALUE = '0
+    parameter logic [ACC_IN_WIDTH-1:0] ACC_IN_IDLE_VALUE = '0,
+    parameter logic [TAP_IDCODE_WIDTH-1:0] TAP_IDCODE = TAP_IDCODE_DEFAULT
 ) (
     input  logic                         clk_core,
     input  logic                         rst_core_n,
@@ -52,7 +53,18 @@ module wkl_lbist
     output logic                         lbist_soc_busy,
     output logic [     NUM_CLUSTERS-1:0] lbist_soc_fence,
     output logic                         lbist_soc_irq,
-    output logic [NUM_ERROR_CLASSES-1:0] lbist_soc_alarm
+    output logic [NUM_ERROR_CLASSES-1:0] lbist_soc_alarm,
+    // TAP, hybrid build
+    input  logic                         tck,
+    input  logic                         trst_n,
+    input  logic                         tms,
+    input  logic                         tdi,
+    output logic                         tdo,
+    output logic                         tdo_en,
+    // Tester channels, hybrid build
+    input  logic [     NUM_CHANNELS-1:0] tester_lbist_chan,
+    output logic [     NUM_CHANNELS-1:0] lbist_tester_chan,
+    output logic                         lbist_tester_strobe
 );
 
   // Reset and asynchronous inputs
@@ -92,9 +104,10 @@ module wkl_lbist
   reg_req_t apb_regs_req;
   reg_rsp_t regs_apb_rsp;
   reg_req_t tap_regs_req;
-  // Only the hybrid build's TAP crossing takes the response
+  // Only the hybrid build's TAP crossing takes the response and the status
   /* verilator lint_off UNUSEDSIGNAL */
   reg_rsp_t regs_tap_rsp;
+  tap_core_status_t regs_cdc_status;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wkl_apb u_apb (
@@ -114,13 +127,6 @@ module wkl_lbist
       .regs_apb_rsp(regs_apb_rsp)
   );
 
-  if (HYBRID) begin : g_hybrid
-    // The TAP and its crossing join here with the hybrid build
-    initial $fatal(1, "wkl_lbist: the hybrid build is not implemented");
-  end else begin : g_insys
-    assign tap_regs_req = '0;
-  end
-
   // Configuration and status
   cfg_t regs_cfg;
   logic regs_seq_start;
@@ -128,8 +134,10 @@ module wkl_lbist
   logic regs_seq_parity_error;
   logic regs_seq_hist_read;
   logic [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index;
+  master_e regs_seq_hist_master;
   logic regs_cmp_fifo_pop;
   report_write_t regs_report_write;
+  logic regs_report_parity_rise;
   seq_status_t seq_regs_status;
   cmp_status_t cmp_regs_status;
   report_status_t report_regs_status;
@@ -158,8 +166,11 @@ module wkl_lbist
       .regs_seq_parity_error  (regs_seq_parity_error),
       .regs_seq_hist_read     (regs_seq_hist_read),
       .regs_seq_hist_index    (regs_seq_hist_index),
+      .regs_seq_hist_master   (regs_seq_hist_master),
       .regs_cmp_fifo_pop      (regs_cmp_fifo_pop),
-      .regs_report_write      (regs_report_write)
+      .regs_report_write      (regs_report_write),
+      .regs_report_parity_rise(regs_report_parity_rise),
+      .regs_cdc_status        (regs_cdc_status)
   );
 
   // Session sequencer
@@ -178,6 +189,7 @@ module wkl_lbist
   logic cmp_seq_busy;
   quiesce_seq_t quiesce_seq;
   session_event_t seq_report_event;
+  logic decomp_synced;
 
   wkl_seq u_seq (
       .clk                   (clk_core),
@@ -204,8 +216,10 @@ module wkl_lbist
       .cmp_seq_failed        (cmp_seq_failed),
       .cmp_seq_busy          (cmp_seq_busy),
       .quiesce_seq           (quiesce_seq),
+      .decomp_synced         (decomp_synced),
       .regs_seq_hist_read    (regs_seq_hist_read),
       .regs_seq_hist_index   (regs_seq_hist_index),
+      .regs_seq_hist_master  (regs_seq_hist_master),
       .seq_regs_status       (seq_regs_status),
       .seq_report_event      (seq_report_event),
       .lbist_soc_busy        (lbist_soc_busy)
@@ -213,6 +227,12 @@ module wkl_lbist
 
   // Clock controller
   logic occ_prpg_advance;
+  logic occ_shifter_hold;
+  decomp_occ_t decomp_occ;
+  // Only the hybrid build's decompressor takes the clock controller's commands
+  /* verilator lint_off UNUSEDSIGNAL */
+  occ_decomp_t occ_decomp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wkl_occ u_occ (
       .clk                   (clk_core),
@@ -221,7 +241,11 @@ module wkl_lbist
       .seq_occ               (seq_occ),
       .occ_seq               (occ_seq),
       .occ_prpg_advance      (occ_prpg_advance),
+      .occ_shifter_hold      (occ_shifter_hold),
       .occ_sample            (occ_sample),
+      .decomp_synced         (decomp_synced),
+      .decomp_occ            (decomp_occ),
+      .occ_decomp            (occ_decomp),
       .lbist_part_clk        (lbist_part_clk),
       .lbist_part_se         (lbist_part_se),
       .lbist_part_macro_hold (lbist_part_macro_hold),
@@ -233,12 +257,6 @@ module wkl_lbist
   compact_t decomp_prpg_inject;
   logic decomp_prpg_clear;
   logic decomp_compressed_mode;
-
-  if (!HYBRID) begin : g_no_decomp
-    assign decomp_prpg_inject = '0;
-    assign decomp_prpg_clear = 1'b0;
-    assign decomp_compressed_mode = 1'b0;
-  end
 
   wkl_prpg u_prpg (
       .clk               (clk_core),
@@ -256,23 +274,25 @@ module wkl_lbist
       .rst_n                 (rst_n),
       .regs_cfg              (regs_cfg),
       .seq_session_clear     (seq_session_clear),
-      .occ_prpg_advance      (occ_prpg_advance),
+      .occ_prpg_advance      (occ_shifter_hold),
       .decomp_compressed_mode(decomp_compressed_mode),
       .prpg_state            (prpg_state),
       .lbist_chain_scan_in   (lbist_chain_scan_in)
   );
 
   // X-control
+  stream_masks_t   decomp_xctl_stream;
   cluster_chains_t xctl_cluster_mask;
   shared_chains_t  xctl_shared_mask;
 
   wkl_xctl u_xctl (
-      .clk              (clk_core),
-      .rst_n            (rst_n),
-      .regs_cfg         (regs_cfg),
-      .seq_resp_tag     (seq_resp_tag),
-      .xctl_cluster_mask(xctl_cluster_mask),
-      .xctl_shared_mask (xctl_shared_mask)
+      .clk               (clk_core),
+      .rst_n             (rst_n),
+      .regs_cfg          (regs_cfg),
+      .seq_resp_tag      (seq_resp_tag),
+      .decomp_xctl_stream(decomp_xctl_stream),
+      .xctl_cluster_mask (xctl_cluster_mask),
+      .xctl_shared_mask  (xctl_shared_mask)
   );
 
   // Compactors and MISRs, one per partition
@@ -350,6 +370,8 @@ module wkl_lbist
       .rst_n                  (rst_n),
       .seq_phase              (seq_phase),
       .occ_functional         (occ_seq.functional),
+      .regs_quiesce_compressed(regs_cfg.compressed),
+      .regs_quiesce_iso_off   (regs_cfg.iso_off),
       .quiesce_seq            (quiesce_seq),
       .lbist_acc_quiesce_req  (lbist_acc_quiesce_req),
       .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),
@@ -364,18 +386,96 @@ module wkl_lbist
 
   // Reporting and scheduler
   wkl_report u_report (
-      .clk                   (clk_core),
-      .rst_n                 (rst_n),
-      .seq_report_event      (seq_report_event),
-      .seq_start_allowed     (seq_regs_status.start_allowed),
-      .regs_seq_start        (regs_seq_start),
-      .regs_seq_abort        (regs_seq_abort),
-      .regs_report_write     (regs_report_write),
-      .report_seq_sched_start(report_seq_sched_start),
-      .report_regs_status    (report_regs_status),
-      .lbist_soc_irq         (lbist_soc_irq),
-      .lbist_soc_alarm       (lbist_soc_alarm),
-      .lbist_soc_fence       (lbist_soc_fence)
+      .clk                    (clk_core),
+      .rst_n                  (rst_n),
+      .seq_report_event       (seq_report_event),
+      .seq_start_allowed      (seq_regs_status.start_allowed),
+      .regs_seq_start         (regs_seq_start),
+      .regs_seq_abort         (regs_seq_abort),
+      .regs_report_write      (regs_report_write),
+      .regs_report_parity_rise(regs_report_parity_rise),
+      .report_seq_sched_start (report_seq_sched_start),
+      .report_regs_status     (report_regs_status),
+      .lbist_soc_irq          (lbist_soc_irq),
+      .lbist_soc_alarm        (lbist_soc_alarm),
+      .lbist_soc_fence        (lbist_soc_fence)
   );
+
+  // Hybrid build: TAP, decompressor control and tester channels
+  if (HYBRID) begin : g_hybrid
+    tap_access_t tap_cdc_access;
+    logic tap_cdc_reset;
+    tap_result_t cdc_tap_result;
+    tap_status_t cdc_tap_status;
+
+    wkl_tap #(
+        .TAP_IDCODE(TAP_IDCODE)
+    ) u_tap (
+        .tck           (tck),
+        .trst_n        (trst_n),
+        .tms           (tms),
+        .tdi           (tdi),
+        .tdo           (tdo),
+        .tdo_en        (tdo_en),
+        .tap_cdc_access(tap_cdc_access),
+        .tap_cdc_reset (tap_cdc_reset),
+        .cdc_tap_result(cdc_tap_result),
+        .cdc_tap_status(cdc_tap_status)
+    );
+
+    wkl_tap_cdc u_tap_cdc (
+        .tck            (tck),
+        .trst_n         (trst_n),
+        .clk_core       (clk_core),
+        .rst_core_n     (rst_core_n),
+        .rst_n          (rst_n),
+        .tap_cdc_access (tap_cdc_access),
+        .tap_cdc_reset  (tap_cdc_reset),
+        .cdc_tap_result (cdc_tap_result),
+        .cdc_tap_status (cdc_tap_status),
+        .cdc_regs_req   (tap_regs_req),
+        .regs_cdc_rsp   (regs_tap_rsp),
+        .regs_cdc_status(regs_cdc_status)
+    );
+
+    wkl_decomp u_decomp (
+        .clk                (clk_core),
+        .rst_n              (rst_n),
+        .regs_cfg           (regs_cfg),
+        .seq_phase          (seq_phase),
+        .tester_lbist_chan  (tester_lbist_chan),
+        .lbist_tester_strobe(lbist_tester_strobe),
+        .decomp_synced      (decomp_synced),
+        .occ_decomp         (occ_decomp),
+        .decomp_occ         (decomp_occ),
+        .decomp_prpg_clear  (decomp_prpg_clear),
+        .decomp_prpg_inject (decomp_prpg_inject),
+        .decomp_xctl_stream (decomp_xctl_stream)
+    );
+
+    // Low toggle would make the decompressor's equations nonlinear
+    assign decomp_compressed_mode = regs_cfg.compressed;
+
+    wkl_tester_io u_tester_io (
+        .clk              (clk_core),
+        .rst_n            (rst_n),
+        .regs_cfg         (regs_cfg),
+        .compactor_tag    (compactor_tag[SHARED_PARTITION]),
+        .compactor_word   (compactor_word),
+        .lbist_tester_chan(lbist_tester_chan)
+    );
+  end else begin : g_insys
+    assign tdo = 1'b0;
+    assign tdo_en = 1'b0;
+    assign tap_regs_req = '0;
+    assign lbist_tester_strobe = 1'b0;
+    assign decomp_synced = 1'b0;
+    assign decomp_occ = '0;
+    assign decomp_prpg_clear = 1'b0;
+    assign decomp_prpg_inject = '0;
+    assign decomp_xctl_stream = '0;
+    assign decomp_compressed_mode = 1'b0;
+    assign lbist_tester_chan = '0;
+  end
 
 endmodule

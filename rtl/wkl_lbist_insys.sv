@@ -89,7 +89,16 @@ module wkl_lbist_insys
       .lbist_soc_busy         (lbist_soc_busy),
       .lbist_soc_fence        (lbist_soc_fence),
       .lbist_soc_irq          (lbist_soc_irq),
-      .lbist_soc_alarm        (lbist_soc_alarm)
+      .lbist_soc_alarm        (lbist_soc_alarm),
+      .tck                    (1'b0),
+      .trst_n                 (1'b0),
+      .tms                    (1'b0),
+      .tdi                    (1'b0),
+      .tdo                    (),
+      .tdo_en                 (),
+      .tester_lbist_chan      ('0),
+      .lbist_tester_chan      (),
+      .lbist_tester_strobe    ()
   );
 
 endmodule

@@ -11,34 +11,48 @@ module wkl_lbist_checker
     parameter int unsigned ACC_OUT_WIDTH = 32,
     parameter int unsigned ACC_IN_WIDTH  = 32
 ) (
-    input logic                        clk_core,
-    input logic                        rst_core_n,
-    input logic                        pll_lock,
-    input logic                        soc_lbist_abort,
-    input logic                        apb_psel,
-    input logic                        apb_penable,
-    input logic                        apb_pwrite,
-    input logic   [REG_ADDR_WIDTH-1:0] apb_paddr,
-    input logic   [REG_DATA_WIDTH-1:0] apb_pwdata,
-    input logic   [REG_STRB_WIDTH-1:0] apb_pstrb,
-    input logic                        apb_pready,
-    input logic                        apb_pslverr,
-    input logic   [    NUM_CHAINS-1:0] lbist_chain_scan_in,
-    input logic   [NUM_PARTITIONS-1:0] lbist_part_clk,
-    input logic   [NUM_PARTITIONS-1:0] lbist_part_se,
-    input logic   [NUM_PARTITIONS-1:0] lbist_part_rst_n,
-    input logic   [NUM_PARTITIONS-1:0] lbist_part_iso,
-    input logic   [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
-    input logic   [NUM_PARTITIONS-1:0] lbist_part_macro_wblock,
-    input logic   [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force,
-    input logic                        lbist_acc_quiesce_req,
-    input logic                        acc_lbist_quiesce_ack,
-    input logic   [ ACC_OUT_WIDTH-1:0] acc_wrap_out,
-    input logic   [ ACC_OUT_WIDTH-1:0] wrap_soc_out,
-    input logic   [  ACC_IN_WIDTH-1:0] soc_wrap_in,
-    input logic   [  ACC_IN_WIDTH-1:0] wrap_acc_in,
-    input logic   [  SETTLE_WIDTH-1:0] settle,
-    input phase_e                      seq_phase
+    input logic                             clk_core,
+    input logic                             rst_core_n,
+    input logic                             pll_lock,
+    input logic                             soc_lbist_abort,
+    input logic                             apb_psel,
+    input logic                             apb_penable,
+    input logic                             apb_pwrite,
+    input logic        [REG_ADDR_WIDTH-1:0] apb_paddr,
+    input logic        [REG_DATA_WIDTH-1:0] apb_pwdata,
+    input logic        [REG_STRB_WIDTH-1:0] apb_pstrb,
+    input logic                             apb_pready,
+    input logic                             apb_pslverr,
+    input logic        [    NUM_CHAINS-1:0] lbist_chain_scan_in,
+    input logic        [NUM_PARTITIONS-1:0] lbist_part_clk,
+    input logic        [NUM_PARTITIONS-1:0] lbist_part_se,
+    input logic        [NUM_PARTITIONS-1:0] lbist_part_rst_n,
+    input logic        [NUM_PARTITIONS-1:0] lbist_part_iso,
+    input logic        [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
+    input logic        [NUM_PARTITIONS-1:0] lbist_part_macro_wblock,
+    input logic        [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force,
+    input logic                             lbist_acc_quiesce_req,
+    input logic                             acc_lbist_quiesce_ack,
+    input logic        [ ACC_OUT_WIDTH-1:0] acc_wrap_out,
+    input logic        [ ACC_OUT_WIDTH-1:0] wrap_soc_out,
+    input logic        [  ACC_IN_WIDTH-1:0] soc_wrap_in,
+    input logic        [  ACC_IN_WIDTH-1:0] wrap_acc_in,
+    input logic        [  SETTLE_WIDTH-1:0] settle,
+    input phase_e                           seq_phase,
+    // Compressed sessions, idle where the checker runs on its own
+    input logic                             compressed = 1'b0,
+    input logic                             iso_off = 1'b0,
+    input logic        [  NUM_CHANNELS-1:0] lbist_tester_chan = '0,
+    input logic                             resp_tag_valid = 1'b0,
+    input logic                             resp_tag_compare = 1'b0,
+    input signature_t  [NUM_PARTITIONS-1:0] misr_signature = '0,
+    // Only the FIFO count, the drop count and the valid bits are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cmp_status_t                      cmp_regs_status = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                             seq_cmp_snapshot_valid = 1'b0,
+    input logic                             cmp_seq_vote_valid = 1'b0,
+    input logic        [  NUM_CLUSTERS-1:0] lbist_soc_fence = '0
 );
 
   localparam int unsigned AGE_WIDTH = 5;
@@ -122,17 +136,18 @@ module wkl_lbist_checker
   logic test_phase_before;
   logic [NUM_PARTITIONS-1:0] test_pulse;
 
-  assign test_phase_before = seq_phase_before_q inside {PHASE_SWITCH, PHASE_SEED, PHASE_SHIFT,
-                                                        PHASE_CAPTURE, PHASE_CHECK};
+  assign test_phase_before = seq_phase_before_q inside {PHASE_SWITCH, PHASE_SEED, PHASE_SYNC,
+                                                        PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK};
   assign test_pulse = part_pulse & (part_se_before_q | {NUM_PARTITIONS{test_phase_before}});
 
   test_pulse_wblock_a :
   assert property (@(negedge clk_core) disable iff (!rst_core_n)
       (test_pulse & ~part_wblock_before_q) == '0);
 
+  // ISO_OFF leaves isolation off through a compressed session
   test_pulse_isolation_a :
   assert property (@(negedge clk_core) disable iff (!rst_core_n)
-      (test_pulse & ~part_iso_before_q) == '0);
+      !(compressed && iso_off) |-> (test_pulse & ~part_iso_before_q) == '0);
 
   // Scan-in stability: no change on the edge before, at or after a shift pulse
   logic [NUM_PARTITIONS-1:0] scan_in_changed;
@@ -178,13 +193,35 @@ module wkl_lbist_checker
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
       !lbist_acc_quiesce_req && acc_lbist_quiesce_ack |=> !lbist_acc_quiesce_req);
 
+  // Edges since the quiesce request fell, saturating
+  localparam int unsigned REQUEST_AGE_WIDTH = 5;
+  localparam logic [REQUEST_AGE_WIDTH-1:0] REQUEST_AGE_MAX = '1;
+
+  logic [REQUEST_AGE_WIDTH-1:0] request_low_age_q;
+  logic                         ack_late;
+
+  always_ff @(negedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      request_low_age_q <= REQUEST_AGE_MAX;
+    end else if (lbist_acc_quiesce_req) begin
+      request_low_age_q <= '0;
+    end else if (request_low_age_q != REQUEST_AGE_MAX) begin
+      request_low_age_q <= request_low_age_q + 1'b1;
+    end
+  end
+
+  // An accelerator that holds its acknowledge past the 16-cycle rule is outside the
+  // abort bound, which then covers every other output of the functional-safe state.
+  assign ack_late = request_low_age_q > REQUEST_AGE_WIDTH'(ACK_RELEASE_CYCLES);
+
   // Functional-safe state at the last rising edge
   logic functional_safe;
 
   assign functional_safe = (&part_pulse) && lbist_part_se == '0 && lbist_part_iso == '0 &&
       lbist_part_macro_hold == '0 && lbist_part_macro_wblock == '0 &&
       lbist_clu_pe_clk_force == '0 && (&lbist_part_rst_n) && wrap_soc_out == acc_wrap_out &&
-      wrap_acc_in == soc_wrap_in && !lbist_acc_quiesce_req && !acc_lbist_quiesce_ack;
+      wrap_acc_in == soc_wrap_in && !lbist_acc_quiesce_req &&
+      (!acc_lbist_quiesce_ack || ack_late);
 
   // Abort sources visible at the ports, sampled at the rising edge that sees them
   logic apb_write_end;
@@ -245,6 +282,88 @@ module wkl_lbist_checker
   assert property (@(negedge clk_core) disable iff (!rst_core_n)
       !(abort_pending_q && abort_age_q >= ABORT_AGE_WIDTH'(ABORT_BOUND_CYCLES)));
 
+  // Compressed sessions
+  // The fence is posted up to two cycles after the phase returns to IDLE, so a
+  // compressed session is watched a little longer than it runs.
+  localparam int unsigned SESSION_TAIL = 4;
+
+  logic                              compressed_session;
+  logic       [    SESSION_TAIL-1:0] compressed_tail_q;
+  logic                              compressed_watch;
+  signature_t [  NUM_PARTITIONS-1:0] misr_before_q;
+  logic       [FAIL_COUNT_WIDTH-1:0] fifo_count_before_q;
+  logic       [DROP_COUNT_WIDTH-1:0] dropped_before_q;
+  logic       [    NUM_CLUSTERS-1:0] first_fail_valid;
+  logic       [    NUM_CLUSTERS-1:0] first_fail_before_q;
+  logic       [    NUM_CLUSTERS-1:0] vote_fail_valid;
+  logic       [    NUM_CLUSTERS-1:0] vote_fail_before_q;
+  logic       [    NUM_CLUSTERS-1:0] fence_before_q;
+  logic       [  NUM_PARTITIONS-1:0] misr_moved;
+
+  assign compressed_session = compressed && seq_phase != PHASE_IDLE;
+  assign compressed_watch   = compressed_session || compressed_tail_q != '0;
+
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      compressed_tail_q   <= '0;
+      misr_before_q       <= '0;
+      fifo_count_before_q <= '0;
+      dropped_before_q    <= '0;
+      first_fail_before_q <= '0;
+      vote_fail_before_q  <= '0;
+      fence_before_q      <= '0;
+    end else begin
+      compressed_tail_q   <= {compressed_tail_q[SESSION_TAIL-2:0], compressed_session};
+      misr_before_q       <= misr_signature;
+      fifo_count_before_q <= cmp_regs_status.count;
+      dropped_before_q    <= cmp_regs_status.dropped;
+      first_fail_before_q <= first_fail_valid;
+      vote_fail_before_q  <= vote_fail_valid;
+      fence_before_q      <= lbist_soc_fence;
+    end
+  end
+
+  // A signature may only be cleared, by SEED
+  always_comb begin
+    for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+      misr_moved[partition] = misr_signature[partition] != misr_before_q[partition] &&
+          misr_signature[partition] != '0;
+    end
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      first_fail_valid[cluster] = cmp_regs_status.first_fail[cluster].valid;
+      vote_fail_valid[cluster]  = cmp_regs_status.vote_fail[cluster].valid;
+    end
+  end
+
+  compressed_no_compare_a :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      resp_tag_valid && compressed |-> !resp_tag_compare);
+
+  compressed_misr_held_a :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      compressed_session |=> misr_moved == '0);
+
+  // The comparator never pushes, drops, records a first fail or votes
+  compressed_cmp_held_a :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      compressed_session |=> cmp_regs_status.count <= fifo_count_before_q &&
+      cmp_regs_status.dropped == dropped_before_q &&
+      (first_fail_valid & ~first_fail_before_q) == '0 &&
+      (vote_fail_valid & ~vote_fail_before_q) == '0);
+
+  compressed_no_vote_a :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      compressed_session |-> !seq_cmp_snapshot_valid && !cmp_seq_vote_valid);
+
+  compressed_fence_held_a :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      compressed_watch |-> (lbist_soc_fence & ~fence_before_q) == '0);
+
+  // The channels carry words of compressed sessions only
+  chan_zero_outside_compressed_a :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      !compressed_session |-> lbist_tester_chan == '0);
+
 endmodule
 
 bind wkl_lbist wkl_lbist_checker #(
@@ -278,5 +397,15 @@ bind wkl_lbist wkl_lbist_checker #(
     .soc_wrap_in            (soc_wrap_in),
     .wrap_acc_in            (wrap_acc_in),
     .settle                 (regs_cfg.settle),
-    .seq_phase              (seq_phase)
+    .seq_phase              (seq_phase),
+    .compressed             (regs_cfg.compressed),
+    .iso_off                (regs_cfg.iso_off),
+    .lbist_tester_chan      (lbist_tester_chan),
+    .resp_tag_valid         (seq_resp_tag.valid),
+    .resp_tag_compare       (seq_resp_tag.compare),
+    .misr_signature         (misr_signature),
+    .cmp_regs_status        (cmp_regs_status),
+    .seq_cmp_snapshot_valid (seq_cmp_snapshot.valid),
+    .cmp_seq_vote_valid     (cmp_seq_vote.valid),
+    .lbist_soc_fence        (lbist_soc_fence)
 );

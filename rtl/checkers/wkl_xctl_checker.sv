@@ -2,13 +2,16 @@
 module wkl_xctl_checker
   import wkl_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input cluster_chains_t static_mask_cluster,
-    input shared_chains_t  static_mask_shared,
-    input logic            tag_valid,
-    input cluster_chains_t xctl_cluster_mask,
-    input shared_chains_t  xctl_shared_mask
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input cluster_chains_t                          static_mask_cluster,
+    input shared_chains_t                           static_mask_shared,
+    input logic                                     tag_valid,
+    input logic                                     compressed,
+    input logic            [MASK_ENTRIES_WIDTH-1:0] mask_entries,
+    input stream_masks_t                            decomp_xctl_stream,
+    input cluster_chains_t                          xctl_cluster_mask,
+    input shared_chains_t                           xctl_shared_mask
 );
 
   logic tag_valid_q;
@@ -47,6 +50,23 @@ module wkl_xctl_checker
       static_mask_shared
   ));
 
+  // Stream entries only in compressed sessions, and only the first MASK_ENTRIES
+  logic [MASK_ENTRIES_MAX-1:0] stream_valid;
+  logic [MASK_ENTRIES_MAX-1:0] stream_counted;
+
+  always_comb begin
+    for (int entry = 0; entry < MASK_ENTRIES_MAX; entry++) begin
+      stream_valid[entry]   = decomp_xctl_stream[entry].valid;
+      stream_counted[entry] = MASK_ENTRIES_WIDTH'(entry) < mask_entries;
+    end
+  end
+
+  stream_compressed_only_a :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_valid != '0 |-> compressed);
+
+  stream_entries_counted_a :
+  assert property (@(posedge clk) disable iff (!rst_n) (stream_valid & ~stream_counted) == '0);
+
   tag_valid_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(tag_valid));
 
@@ -58,6 +78,9 @@ bind wkl_xctl wkl_xctl_checker xctl_checker (
     .static_mask_cluster(regs_cfg.static_mask_cluster),
     .static_mask_shared (regs_cfg.static_mask_shared),
     .tag_valid          (seq_resp_tag.valid),
+    .compressed         (regs_cfg.compressed),
+    .mask_entries       (regs_cfg.mask_entries),
+    .decomp_xctl_stream (decomp_xctl_stream),
     .xctl_cluster_mask  (xctl_cluster_mask),
     .xctl_shared_mask   (xctl_shared_mask)
 );

@@ -13,3 +13,18 @@ lint_off -rule SYNCASYNCNET -file "*rtl/wkl_reset_sync.sv"
 // documents, so a build need not use each of them.
 lint_off -rule UNUSEDPARAM -file "*rtl/wkl_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/wkl_tables_pkg.sv"
+
+// The in-system build has no TAP and no tester channels. Its top ties the core's
+// hybrid inputs to 0 and leaves the hybrid outputs open, and the core reads neither
+// the TAP pins, the input channels nor TAP_IDCODE there.
+lint_off -rule PINCONNECTEMPTY -file "*rtl/wkl_lbist_insys.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/wkl_lbist.sv" -match "*'TAP_IDCODE'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/wkl_lbist.sv" -match "*'tck'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/wkl_lbist.sv" -match "*'trst_n'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/wkl_lbist.sv" -match "*'tms'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/wkl_lbist.sv" -match "*'tdi'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/wkl_lbist.sv" -match "*'tester_lbist_chan'*"
+
+// The TAP crossing testbench draws its clock periods and reset delays at run time,
+// and none of them is zero.
+lint_off -rule ZERODLY -file "*dv/unit/tap_cdc/wkl_tap_cdc_tb.sv"

@@ -15,7 +15,9 @@ module wkl_datapath_tb
 );
 
   localparam int HalfPeriod = 5;
-  localparam int ClusterCopies = 2;
+  localparam int ClusterCopies = NUM_CLUSTERS;
+  localparam int ChanFirst = 7;
+  localparam int ChanLast = 10;
   localparam int WatchdogCycles = 400000;
 
   logic clk;
@@ -55,8 +57,9 @@ module wkl_datapath_tb
       .lbist_chain_scan_in   (lbist_chain_scan_in)
   );
 
-  // Response side, two cluster partitions and the shared partition
+  // Response side, every partition and the output channels
   tag_t seq_resp_tag;
+  stream_masks_t decomp_xctl_stream;
   cluster_chains_t xctl_cluster_mask;
   shared_chains_t xctl_shared_mask;
   cluster_chains_t [ClusterCopies-1:0] cluster_scan_out;
@@ -65,14 +68,25 @@ module wkl_datapath_tb
   tag_t [ClusterCopies:0] compactor_tag;
   signature_t [ClusterCopies:0] misr_signature;
   tag_t [ClusterCopies:0] misr_tag;
+  logic [NUM_CHANNELS-1:0] lbist_tester_chan;
 
   wkl_xctl u_xctl (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .regs_cfg          (cfg),
+      .seq_resp_tag      (seq_resp_tag),
+      .decomp_xctl_stream(decomp_xctl_stream),
+      .xctl_cluster_mask (xctl_cluster_mask),
+      .xctl_shared_mask  (xctl_shared_mask)
+  );
+
+  wkl_tester_io u_tester_io (
       .clk              (clk),
       .rst_n            (rst_n),
       .regs_cfg         (cfg),
-      .seq_resp_tag     (seq_resp_tag),
-      .xctl_cluster_mask(xctl_cluster_mask),
-      .xctl_shared_mask (xctl_shared_mask)
+      .compactor_tag    (compactor_tag[ClusterCopies]),
+      .compactor_word   (compactor_word),
+      .lbist_tester_chan(lbist_tester_chan)
   );
 
   for (genvar partition = 0; partition <= ClusterCopies; partition++) begin : g_partition
@@ -134,6 +148,7 @@ module wkl_datapath_tb
   // Words due at a given cycle
   compact_t [ClusterCopies:0] due_word[int];
   tag_t due_tag[int];
+  logic [NUM_CHANNELS-1:0] due_chan[int];
 
   int cycle;
   int errors;
@@ -144,6 +159,8 @@ module wkl_datapath_tb
   int low_toggle_holds;
   int resets;
   int injected_advances;
+  int channel_words;
+  int stream_masked_bits;
 
   // Reference formulas
 
@@ -183,26 +200,55 @@ module wkl_datapath_tb
         && (int'(entry.first) <= shift) && (shift <= int'(entry.last));
   endfunction
 
-  function automatic cluster_chains_t model_cluster_mask(input int shift);
+  // Stream entries count in compressed sessions only, with the layout of a window
+  function automatic cluster_chains_t model_cluster_mask(input int shift,
+                                                         input stream_masks_t stream);
     cluster_chains_t mask;
     for (int k = 0; k < CLUSTER_CHAINS; k++) begin
       mask[k] = cfg.static_mask_cluster[k];
       for (int w = 0; w < NUM_WINDOWS; w++) begin
         if (window_masks(cfg.windows[w], 1'b0, k, shift)) mask[k] = 1'b1;
       end
+      for (int e = 0; e < MASK_ENTRIES_MAX; e++) begin
+        if (cfg.compressed && window_masks(stream[e], 1'b0, k, shift)) mask[k] = 1'b1;
+      end
     end
     return mask;
   endfunction
 
-  function automatic shared_chains_t model_shared_mask(input int shift);
+  function automatic shared_chains_t model_shared_mask(input int shift,
+                                                       input stream_masks_t stream);
     shared_chains_t mask;
     for (int k = 0; k < SHARED_CHAINS; k++) begin
       mask[k] = cfg.static_mask_shared[k];
       for (int w = 0; w < NUM_WINDOWS; w++) begin
         if (window_masks(cfg.windows[w], 1'b1, k, shift)) mask[k] = 1'b1;
       end
+      for (int e = 0; e < MASK_ENTRIES_MAX; e++) begin
+        if (cfg.compressed && window_masks(stream[e], 1'b1, k, shift)) mask[k] = 1'b1;
+      end
     end
     return mask;
+  endfunction
+
+  // Bits masked by the stream alone, to show that the stream was exercised
+  function automatic int stream_only_bits(input int shift, input stream_masks_t stream);
+    stream_masks_t none = '0;
+    return $countones(
+        model_cluster_mask(shift, stream) & ~model_cluster_mask(shift, none)
+    ) + $countones(
+        model_shared_mask(shift, stream) & ~model_shared_mask(shift, none)
+    );
+  endfunction
+
+  // Channel j is the XOR of bit j of the shared word and of every enabled cluster
+  function automatic logic [NUM_CHANNELS-1:0] model_channels(
+      input compact_t [ClusterCopies:0] words);
+    logic [NUM_CHANNELS-1:0] chan = words[ClusterCopies];
+    for (int c = 0; c < NUM_CLUSTERS; c++) begin
+      if (cfg.chan_cluster_enable[c]) chan ^= words[c];
+    end
+    return chan;
   endfunction
 
   // Bit j is the parity of the unmasked chains whose column sets j
@@ -248,6 +294,7 @@ module wkl_datapath_tb
     model_misr = '0;
     due_word.delete();
     due_tag.delete();
+    due_chan.delete();
   endtask
 
   // Output checks, at the falling edge, for the state after the last rising edge
@@ -308,6 +355,13 @@ module wkl_datapath_tb
         fail($sformatf("partition %0d MISR tag valid without a word", p));
       end
     end
+    if (due_chan.exists(cycle)) begin
+      if (lbist_tester_chan !== due_chan[cycle]) begin
+        fail($sformatf("channels %h, expected %h", lbist_tester_chan, due_chan[cycle]));
+      end
+    end else if (lbist_tester_chan !== '0) begin
+      fail($sformatf("channels %h outside a channel word", lbist_tester_chan));
+    end
     if (due_tag.exists(cycle)) begin
       words_checked++;
       if (due_tag[cycle].compare) compared_words++;
@@ -352,8 +406,8 @@ module wkl_datapath_tb
     model_mask_pending = seq_resp_tag.valid;
     if (seq_resp_tag.valid) begin
       int shift = int'(seq_resp_tag.shift);
-      cluster_chains_t mask_cluster = model_cluster_mask(shift);
-      shared_chains_t mask_shared = model_shared_mask(shift);
+      cluster_chains_t mask_cluster = model_cluster_mask(shift, decomp_xctl_stream);
+      shared_chains_t mask_shared = model_shared_mask(shift, decomp_xctl_stream);
       model_next_mask_cluster = mask_cluster;
       model_next_mask_shared  = mask_shared;
       for (int p = 0; p < ClusterCopies; p++) begin
@@ -362,6 +416,13 @@ module wkl_datapath_tb
       due_word[cycle+3][ClusterCopies] = model_compact(shared_scan_out, mask_shared, 1'b1);
       due_tag[cycle+3] = seq_resp_tag;
       if (&mask_cluster && &mask_shared) all_masked_words++;
+      if (cfg.compressed) stream_masked_bits += stream_only_bits(shift, decomp_xctl_stream);
+      if (cfg.compressed && seq_resp_tag.observe) begin
+        channel_words++;
+        for (int k = ChanFirst; k <= ChanLast; k++) begin
+          due_chan[cycle+k] = model_channels(due_word[cycle+3]);
+        end
+      end
     end
 
     // MISRs
@@ -375,6 +436,7 @@ module wkl_datapath_tb
       due_tag.delete(cycle - 2);
       due_word.delete(cycle - 2);
     end
+    if (due_chan.exists(cycle - 2)) due_chan.delete(cycle - 2);
   endtask
 
   // Stimulus choices
@@ -399,6 +461,26 @@ module wkl_datapath_tb
     if (session == 3) begin
       cfg.static_mask_cluster = '1;
       cfg.static_mask_shared  = '1;
+    end
+    cfg.compressed   = (session % 4 == 2);
+    cfg.mask_entries = MASK_ENTRIES_WIDTH'($urandom_range(0, MASK_ENTRIES_MAX));
+    case ($urandom_range(
+        0, 3
+    ))
+      0: cfg.chan_cluster_enable = '1;
+      1: cfg.chan_cluster_enable = '0;
+      default: cfg.chan_cluster_enable = cluster_mask_t'($urandom);
+    endcase
+  endtask
+
+  // A new frame's entries, only the first MASK_ENTRIES of them valid, as the
+  // decompressor hands them over
+  task automatic random_stream();
+    for (int e = 0; e < MASK_ENTRIES_MAX; e++) begin
+      decomp_xctl_stream[e] = window_t'($urandom);
+      decomp_xctl_stream[e].first = shift_t'($urandom_range(0, 40));
+      decomp_xctl_stream[e].last = shift_t'($urandom_range(0, 48));
+      decomp_xctl_stream[e].valid = (e < int'(cfg.mask_entries)) && $urandom_range(0, 5) != 0;
     end
   endtask
 
@@ -441,6 +523,7 @@ module wkl_datapath_tb
     cycle = 0;
     cfg = '0;
     decomp_compressed_mode = 1'b0;
+    decomp_xctl_stream = '0;
     cluster_scan_out = '0;
     shared_scan_out = '0;
     idle_inputs();
@@ -452,9 +535,11 @@ module wkl_datapath_tb
     for (int session = 0; session < SESSIONS; session++) begin
       // Configuration is only changed with nothing in flight
       repeat (6) step();
+      decomp_xctl_stream = '0;
       random_config(session);
-      compressed = (session % 4 == 2);
+      compressed = cfg.compressed;
       decomp_compressed_mode = compressed;
+      if (compressed) random_stream();
       step();
 
       // SEED
@@ -487,13 +572,19 @@ module wkl_datapath_tb
         // Response tags, at least a shift period apart
         if (t == next_tag) begin
           seq_resp_tag.valid = 1'b1;
-          seq_resp_tag.compare = $urandom_range(0, 7) != 0;
+          seq_resp_tag.observe = $urandom_range(0, 7) != 0;
+          seq_resp_tag.compare = seq_resp_tag.observe && !compressed;
           seq_resp_tag.shift = shift_t'(shift_count);
           seq_resp_tag.pattern = pattern_t'($urandom);
           seq_resp_tag.last_shift = 1'($urandom_range(0, 1));
           seq_resp_tag.interval_end = 1'($urandom_range(0, 1));
           shift_count = (shift_count + 1) % 56;
           next_tag = t + SHIFT_PERIOD + (($urandom_range(0, 3) == 0) ? $urandom_range(1, 3) : 0);
+        end else if (compressed && t == next_tag - SHIFT_PERIOD + 1 && $urandom_range(
+                0, 15
+            ) == 0) begin
+          // A new frame starts right after a tag, while its masks are still decoded
+          random_stream();
         end
 
         // Scan-out is sampled only in the tag cycle, so it changes every cycle
@@ -511,7 +602,8 @@ module wkl_datapath_tb
           rst_n = 1'b1;
           occ_prpg_advance = 1'b1;
           seq_resp_tag.valid = 1'b1;
-          seq_resp_tag.compare = 1'b1;
+          seq_resp_tag.observe = 1'b1;
+          seq_resp_tag.compare = !compressed;
           seq_resp_tag.shift = '0;
           next_tag = t + SHIFT_PERIOD;
           t = t - (t % SHIFT_PERIOD);
@@ -529,8 +621,11 @@ module wkl_datapath_tb
              words_checked, compared_words, all_masked_words);
     $display("  %0d low-toggle holds, %0d advances with injection, %0d resets", low_toggle_holds,
              injected_advances, resets);
+    $display("  %0d channel words, %0d bits masked by the stream alone", channel_words,
+             stream_masked_bits);
     if (compared_words < 1000 || all_masked_words == 0 || low_toggle_holds == 0 ||
-        injected_advances == 0 || resets == 0) begin
+        injected_advances == 0 || resets == 0 || channel_words < 1000 ||
+        stream_masked_bits == 0) begin
       fail("a stimulus class was not exercised");
     end
     if (errors == 0) begin
