@@ -1,11 +1,14 @@
-# OpenROAD flow configuration of the in-system build on ASAP7
+# OpenROAD flow configuration of both builds on ASAP7, chosen by WKL_TOP
 
 WKL_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
-WKL_FILELIST ?= $(WKL_ROOT)/rtl/wkl_insys.f
+WKL_TOP ?= wkl_lbist_insys
+WKL_FILELIST_wkl_lbist_insys := rtl/wkl_insys.f
+WKL_FILELIST_wkl_lbist_hybrid := rtl/wkl_hybrid.f
+WKL_FILELIST ?= $(WKL_ROOT)/$(WKL_FILELIST_$(WKL_TOP))
 
 export PLATFORM = asap7
-export DESIGN_NAME = wkl_lbist_insys
-export DESIGN_NICKNAME = wkl_lbist_insys
+export DESIGN_NAME = $(WKL_TOP)
+export DESIGN_NICKNAME = $(WKL_TOP)
 
 export VERILOG_FILES = $(foreach file,$(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(WKL_FILELIST)),$(if $(filter /%,$(file)),$(file),$(WKL_ROOT)/$(file)))
 export VERILOG_DEFINES = -D WKL_ASAP7

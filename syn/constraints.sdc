@@ -1,8 +1,7 @@
-# Timing constraints of the in-system build, clk_core at 480 MHz
-
-current_design wkl_lbist_insys
+# Timing constraints of both builds, clk_core at 480 MHz and TCK at 50 MHz
 
 set clk_period 2083
+set tck_period 20000
 set clusters 16
 set cluster_chains 60
 set shared_partition 16
@@ -90,6 +89,40 @@ for {set p 0} {$p <= $shared_partition} {incr p} {
 # Asynchronous inputs
 # pll_lock and soc_lbist_abort enter through two-flop synchronizers, so their
 # first flop has no timing relation to the pin. rst_core_n reaches the reset
-# synchronizer and the unbuffered reset tree, which is checked only after
+# synchronizers and the unbuffered reset tree, which is checked only after
 # placement.
 set_false_path -from [get_ports {pll_lock soc_lbist_abort rst_core_n}]
+
+# Hybrid build: tester channels and TAP
+if {[llength [get_ports -quiet tck]] > 0} {
+  constrain_inputs clk_core [get_ports {tester_lbist_chan[*]}]
+  constrain_outputs clk_core [get_ports {lbist_tester_chan[*] lbist_tester_strobe}]
+
+  create_clock -name tck -period $tck_period [get_ports tck]
+
+  # TMS and TDI are launched by the tester on the falling edge of TCK and
+  # sampled here on the rising edge. TDO and its enable leave on the falling
+  # edge and are sampled by the tester on the next rising edge.
+  set tap_delay_max [expr {0.30 * $tck_period}]
+  set_input_delay -clock tck -clock_fall -max $tap_delay_max [get_ports {tms tdi}]
+  set_input_delay -clock tck -clock_fall -min $input_delay_min [get_ports {tms tdi}]
+  set_output_delay -clock tck -max $tap_delay_max [get_ports {tdo tdo_en}]
+  set_output_delay -clock tck -min $output_delay_min [get_ports {tdo tdo_en}]
+
+  # trst_n resets the TAP asynchronously, and the tester holds TMS high while
+  # it rises, so the controller stays in Test-Logic-Reset.
+  set_false_path -from [get_ports trst_n]
+
+  # TCK is asynchronous to the core clock. Every path between the two domains
+  # ends in a wkl_sync stage or in a flop that loads data held still under a
+  # synchronized handshake, so its only requirement is a delay well within one
+  # core period, which keeps the skew between the bits of a word below the
+  # synchronizer latency. The groups are declared with -allow_paths so that the
+  # maximum delays still apply, and hold is not checked across them.
+  set core_clocks [get_clocks {clk_core part_clk_*}]
+  set_clock_groups -asynchronous -allow_paths -group $core_clocks -group [get_clocks tck]
+  set_max_delay -ignore_clock_latency -from [get_clocks tck] -to $core_clocks $clk_period
+  set_max_delay -ignore_clock_latency -from $core_clocks -to [get_clocks tck] $clk_period
+  set_false_path -hold -from [get_clocks tck] -to $core_clocks
+  set_false_path -hold -from $core_clocks -to [get_clocks tck]
+}

@@ -77,6 +77,44 @@ proc worst_paths {report title args} {
   puts $report ""
 }
 
+# Replicated stimulus registers
+# Every partition drives its chains from its own copy of the phase-shifter output
+# register, kept apart by keep attributes. A copy with fewer flops than its
+# partition has chains was merged into another one.
+set cluster_chains 60
+set shared_chains 64
+set partitions 17
+array set copy_flops {}
+for {set partition 0} {$partition < $partitions} {incr partition} {
+  set copy_flops($partition) 0
+}
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  if {![string match "*scan_in_q*" $name]} {
+    continue
+  }
+  if {![string match "*DFF*" [get_property [get_property $cell liberty_cell] name]]} {
+    continue
+  }
+  if {[regexp {g_cluster_copy\[([0-9]+)\]\.cluster_scan_in_q} $name -> partition]} {
+    incr copy_flops($partition)
+  } elseif {[regexp {u_phase_shifter\.shared_scan_in_q} $name]} {
+    incr copy_flops([expr {$partitions - 1}])
+  }
+}
+set intact 0
+set copy_rows {}
+for {set partition 0} {$partition < $partitions} {incr partition} {
+  set width [expr {$partition == $partitions - 1 ? $shared_chains : $cluster_chains}]
+  if {$copy_flops($partition) == $width} {
+    incr intact
+  }
+  lappend copy_rows [format "  partition %2d: %3d of %3d flops" $partition $copy_flops($partition) $width]
+}
+puts $report "Stimulus register copies: $intact of $partitions intact"
+puts $report [join $copy_rows "\n"]
+puts $report ""
+
 worst_paths $report "Ten worst setup paths (WC)"
 worst_paths $report "Ten worst setup paths between flops (WC)" \
   -from [all_registers -clock_pins] -to [all_registers -data_pins]

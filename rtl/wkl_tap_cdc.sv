@@ -1,0 +1,367 @@
+// TAP register access and status crossing between tck and clk_core
+//
+// A TAP access raises a four-phase request into the core with its address and data held
+// still, and the core acknowledges once the register file has served it, keeping the
+// response still until the request falls. The request side on tck is reset by the core
+// reset only, and the result side by the TAP reset only, so that neither reset alone
+// loses or invents an access. A toggle handshake keeps a copy of the core status on tck.
+
+module wkl_tap_cdc
+  import wkl_pkg::*;
+(
+    input  logic             tck,
+    input  logic             trst_n,
+    input  logic             clk_core,
+    input  logic             rst_core_n,
+    input  logic             rst_n,
+    input  tap_access_t      tap_cdc_access,
+    input  logic             tap_cdc_reset,
+    output tap_result_t      cdc_tap_result,
+    output tap_status_t      cdc_tap_status,
+    output reg_req_t         cdc_regs_req,
+    input  reg_rsp_t         regs_cdc_rsp,
+    input  tap_core_status_t regs_cdc_status
+);
+
+  // Core reset on tck
+  // The request side uses the synchronizer output as its asynchronous reset, so a core
+  // reset drops the request at once. The result side sees the same reset through a data
+  // synchronizer, because it must keep its state through a core reset.
+  logic tck_rst_n;
+  logic sync_core_up;
+
+  wkl_reset_sync u_tck_reset_sync (
+      .clk        (tck),
+      .rst_async_n(rst_core_n),
+      .rst_sync_n (tck_rst_n)
+  );
+
+  wkl_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_sync_core_up (
+      .clk     (tck),
+      .rst_n   (trst_n),
+      .async_in(tck_rst_n),
+      .sync_out(sync_core_up)
+  );
+
+  // Acknowledge on tck
+  // Each side has its own synchronizer, reset with it, so a TAP reset never makes the
+  // request side think the acknowledge has fallen.
+  logic core_ack_q;
+  logic sync_ack_request;
+  logic sync_ack_result;
+
+  wkl_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_sync_ack_request (
+      .clk     (tck),
+      .rst_n   (tck_rst_n),
+      .async_in(core_ack_q),
+      .sync_out(sync_ack_request)
+  );
+
+  wkl_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_sync_ack_result (
+      .clk     (tck),
+      .rst_n   (trst_n),
+      .async_in(core_ack_q),
+      .sync_out(sync_ack_result)
+  );
+
+  // Issue
+  logic tck_req_q;
+  logic wait_q;
+  logic in_flight;
+  logic issue;
+  logic issue_in_reset;
+
+  assign in_flight = tck_req_q || sync_ack_request || wait_q || sync_ack_result;
+  assign issue = tap_cdc_access.valid && !in_flight && sync_core_up;
+  assign issue_in_reset = tap_cdc_access.valid && !in_flight && !sync_core_up;
+
+  // Request side, reset by the core reset only
+  // Address and data follow the TAP's access fields while no request is up, so the
+  // edge that raises the request never changes them.
+  logic tck_write_q;
+  logic [REG_ADDR_WIDTH-1:0] tck_addr_q;
+  logic [REG_DATA_WIDTH-1:0] tck_data_q;
+
+  always_ff @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      tck_req_q <= 1'b0;
+    end else if (issue) begin
+      tck_req_q <= 1'b1;
+    end else if (sync_ack_request) begin
+      tck_req_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      tck_write_q <= 1'b0;
+      tck_addr_q  <= '0;
+      tck_data_q  <= '0;
+    end else if (!tck_req_q) begin
+      tck_write_q <= tap_cdc_access.write;
+      tck_addr_q  <= tap_cdc_access.addr;
+      tck_data_q  <= tap_cdc_access.data;
+    end
+  end
+
+  // Acknowledge seen while the TAP is in reset
+  // A trst_n held low across the whole acknowledge keeps the result side in reset, so
+  // the request side remembers the orphan until the result side has taken it.
+  logic orphan_ack_q;
+  logic orphan_taken_q;
+
+  always_ff @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      orphan_ack_q <= 1'b0;
+    end else if (tck_req_q && sync_ack_request && tap_cdc_reset) begin
+      orphan_ack_q <= 1'b1;
+    end else if (orphan_taken_q) begin
+      orphan_ack_q <= 1'b0;
+    end
+  end
+
+  // Result side, reset by the TAP reset only
+  logic core_error_q;
+  logic [REG_DATA_WIDTH-1:0] core_rdata_q;
+  logic tap_reset_q;
+  logic tap_reset_entry;
+  logic done_q;
+  logic complete;
+  logic orphan;
+  logic kill;
+  tap_status_e status_q;
+  logic [REG_DATA_WIDTH-1:0] rdata_q;
+
+  // A TAP reset orphans the access in flight, and an orphan's acknowledge sets
+  // DISCARDED. An acknowledge that only arrives once the core reset is seen belongs to
+  // an access that the reset has undone, so it is ignored and the kill reports it.
+  assign tap_reset_entry = tap_cdc_reset && !tap_reset_q;
+  assign complete = sync_ack_result && !done_q && sync_core_up;
+  assign orphan = !wait_q || tap_cdc_reset;
+  assign kill = wait_q && !sync_core_up;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      tap_reset_q <= 1'b1;
+    end else begin
+      tap_reset_q <= tap_cdc_reset;
+    end
+  end
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      wait_q <= 1'b0;
+    end else if (tap_cdc_reset || kill || complete) begin
+      wait_q <= 1'b0;
+    end else if (issue) begin
+      wait_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      orphan_taken_q <= 1'b0;
+    end else begin
+      orphan_taken_q <= orphan_ack_q;
+    end
+  end
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      done_q <= 1'b0;
+    end else if (complete) begin
+      done_q <= 1'b1;
+    end else if (!sync_ack_result) begin
+      done_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      status_q <= TAP_STATUS_NONE;
+      rdata_q  <= '0;
+    end else if (kill) begin
+      status_q <= TAP_STATUS_CORE_RESET;
+      rdata_q  <= '0;
+    end else if (complete) begin
+      if (orphan) begin
+        status_q <= TAP_STATUS_DISCARDED;
+        rdata_q  <= '0;
+      end else if (core_error_q) begin
+        status_q <= TAP_STATUS_ERROR;
+        rdata_q  <= '0;
+      end else begin
+        status_q <= TAP_STATUS_OK;
+        rdata_q  <= core_rdata_q;
+      end
+    end else if (orphan_ack_q && !orphan_taken_q) begin
+      status_q <= TAP_STATUS_DISCARDED;
+      rdata_q  <= '0;
+    end else if (tap_reset_entry) begin
+      status_q <= TAP_STATUS_NONE;
+      rdata_q  <= '0;
+    end else if (issue_in_reset) begin
+      status_q <= TAP_STATUS_CORE_RESET;
+      rdata_q  <= '0;
+    end
+  end
+
+  // The pending view reads request-side flops that a core reset clears at any time. A
+  // capture on that edge may take either status, and the next poll reads it settled.
+  assign cdc_tap_result.status = in_flight ? TAP_STATUS_PENDING : status_q;
+  assign cdc_tap_result.rdata  = in_flight ? '0 : rdata_q;
+
+  // Core side
+  logic sync_req;
+  logic armed_q;
+  logic accept;
+  logic served;
+  logic core_valid_q;
+  logic core_write_q;
+  logic [REG_ADDR_WIDTH-1:0] core_addr_q;
+  logic [REG_DATA_WIDTH-1:0] core_data_q;
+
+  wkl_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_sync_req (
+      .clk     (clk_core),
+      .rst_n   (rst_n),
+      .async_in(tck_req_q),
+      .sync_out(sync_req)
+  );
+
+  // After a core reset a request is only taken once it has been seen low
+  always_ff @(posedge clk_core or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= 1'b0;
+    end else if (!sync_req) begin
+      armed_q <= 1'b1;
+    end
+  end
+
+  assign accept = armed_q && sync_req && !core_ack_q && !core_valid_q;
+  assign served = core_valid_q && regs_cdc_rsp.ready;
+
+  always_ff @(posedge clk_core or negedge rst_n) begin
+    if (!rst_n) begin
+      core_valid_q <= 1'b0;
+    end else if (accept) begin
+      core_valid_q <= 1'b1;
+    end else if (served) begin
+      core_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_core or negedge rst_n) begin
+    if (!rst_n) begin
+      core_write_q <= 1'b0;
+      core_addr_q  <= '0;
+      core_data_q  <= '0;
+    end else if (accept) begin
+      core_write_q <= tck_write_q;
+      core_addr_q  <= tck_addr_q;
+      core_data_q  <= tck_data_q;
+    end
+  end
+
+  always_ff @(posedge clk_core or negedge rst_n) begin
+    if (!rst_n) begin
+      core_ack_q <= 1'b0;
+    end else if (served) begin
+      core_ack_q <= 1'b1;
+    end else if (!sync_req) begin
+      core_ack_q <= 1'b0;
+    end
+  end
+
+  // The response has no reset. It stays valid after a core reset for an acknowledge
+  // that is still on its way to tck.
+  always_ff @(posedge clk_core) begin
+    if (served) begin
+      core_rdata_q <= core_write_q ? '0 : regs_cdc_rsp.rdata;
+      core_error_q <= regs_cdc_rsp.error;
+    end
+  end
+
+  assign cdc_regs_req.valid = core_valid_q;
+  assign cdc_regs_req.write = core_write_q;
+  assign cdc_regs_req.addr  = core_addr_q;
+  assign cdc_regs_req.wdata = core_data_q;
+  assign cdc_regs_req.wstrb = '1;
+
+  // Status snapshot
+  // tck toggles its request whenever the last one has come back, and the core copies
+  // its status and returns the toggle. The copy is still while tck reads it, because
+  // the core only changes it after the next toggle.
+  logic snap_req_q;
+  logic sync_snap_req;
+  logic core_snap_ack_q;
+  logic sync_snap_ack;
+  logic snap_load;
+  tap_core_status_t core_snap_q;
+  tap_core_status_t snap_q;
+
+  wkl_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_sync_snap_req (
+      .clk     (clk_core),
+      .rst_n   (rst_n),
+      .async_in(snap_req_q),
+      .sync_out(sync_snap_req)
+  );
+
+  always_ff @(posedge clk_core or negedge rst_n) begin
+    if (!rst_n) begin
+      core_snap_ack_q <= 1'b0;
+      core_snap_q     <= '0;
+    end else if (sync_snap_req != core_snap_ack_q) begin
+      core_snap_ack_q <= sync_snap_req;
+      core_snap_q     <= regs_cdc_status;
+    end
+  end
+
+  wkl_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_sync_snap_ack (
+      .clk     (tck),
+      .rst_n   (tck_rst_n),
+      .async_in(core_snap_ack_q),
+      .sync_out(sync_snap_ack)
+  );
+
+  assign snap_load = sync_snap_ack == snap_req_q;
+
+  always_ff @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      snap_req_q <= 1'b0;
+      snap_q     <= '0;
+    end else if (snap_load) begin
+      snap_req_q <= !snap_req_q;
+      snap_q     <= core_snap_q;
+    end
+  end
+
+  assign cdc_tap_status.zero           = '0;
+  assign cdc_tap_status.access_pending = in_flight;
+  assign cdc_tap_status.core_reset     = !sync_core_up;
+  assign cdc_tap_status.core           = sync_core_up ? snap_q : '0;
+
+endmodule
