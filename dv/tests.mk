@@ -3,6 +3,11 @@
 # Every WKL_TEST(name) in dv/tests/*.cpp becomes a target test-NAME and an entry of
 # TOP_TESTS. make tb-tests runs all of them in one go, two at a time, with the
 # known-issues list applied. TB_TRACE=1 builds a separate binary that takes +trace.
+#
+# The hybrid build has its own binary from the same harness sources, built with
+# WKL_HYBRID. A test file holds either WKL_TEST or WKL_HYBRID_TEST tests, and the files
+# with hybrid tests go into the hybrid binary only. Their tests form HYBRID_TESTS, and
+# make tbh-tests runs them.
 
 TB_DIR := $(BUILD_DIR)/tb
 TB_SEED ?= 1
@@ -17,29 +22,60 @@ TB_OBJ := $(TB_DIR)/obj
 TB_TRACE_FLAGS :=
 endif
 TB_BIN := $(TB_OBJ)/wkl_tb
+TBH_OBJ := $(TB_OBJ)_hybrid
+TBH_BIN := $(TBH_OBJ)/wkl_tb_hybrid
 
 # Checkers come with their bind lines, picked for this build as in lint
 TB_FILELISTS := rtl/wkl_insys.f
 TB_CHECKERS := $(call build_checkers,rtl/wkl_insys.f)
 TB_RTL := $(shell sed -e 's/\/\/.*//' -e 's/\#.*//' $(TB_FILELISTS) 2>/dev/null | grep -v '^[[:space:]]*[-+]')
-TB_SOURCES := $(sort $(wildcard dv/tb/*.cpp dv/model/*.cpp dv/tests/*.cpp))
+HYBRID_TEST_SOURCES := $(shell grep -l '^WKL_HYBRID_TEST' $(wildcard dv/tests/*.cpp) /dev/null)
+TB_COMMON_SOURCES := $(wildcard dv/tb/*.cpp dv/model/*.cpp)
+TB_SOURCES := $(sort $(TB_COMMON_SOURCES) $(filter-out $(HYBRID_TEST_SOURCES),$(wildcard dv/tests/*.cpp)))
+TBH_SOURCES := $(sort $(TB_COMMON_SOURCES) $(HYBRID_TEST_SOURCES))
 TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h dv/tests/*.h sw/*.h)
 TB_INCLUDES := $(abspath dv/tb dv/model sw)
 
 TOP_TESTS := $(shell sed -n 's/^WKL_TEST(\([A-Za-z0-9_]*\)).*/\1/p' $(wildcard dv/tests/*.cpp))
+HYBRID_TESTS := $(shell sed -n 's/^WKL_HYBRID_TEST(\([A-Za-z0-9_]*\)).*/\1/p' $(HYBRID_TEST_SOURCES))
+
+TBH_FILELISTS := rtl/wkl_hybrid.f
+TBH_CHECKERS := $(call build_checkers,rtl/wkl_hybrid.f)
+TBH_RTL := $(shell sed -e 's/\/\/.*//' -e 's/\#.*//' $(TBH_FILELISTS) 2>/dev/null | grep -v '^[[:space:]]*[-+]')
+
+# make test builds both binaries before any test starts and passes TB_PREBUILT=1, so
+# that a failed build fails each of its tests at once instead of being retried by every
+# test in parallel. A failed build leaves no binary behind.
+ifeq ($(TB_PREBUILT),1)
+TB_TEST_DEPS :=
+TBH_TEST_DEPS :=
+else
+TB_TEST_DEPS := $(TB_BIN)
+TBH_TEST_DEPS := $(TBH_BIN)
+endif
 
 # The harness is single-threaded so that two tests can share the two cores.
 $(TB_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_SOURCES) $(TB_HEADERS) dv/tests.mk
 	@mkdir -p $(TB_OBJ)
+	@rm -f $@
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -O2 -Wno-fatal \
 	  --top-module wkl_lbist_insys --Mdir $(TB_OBJ) -o wkl_tb $(TB_TRACE_FLAGS) \
 	  -CFLAGS "-std=c++17 -O2 $(addprefix -I,$(TB_INCLUDES))" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
 	  $(addprefix -f ,$(TB_FILELISTS)) $(TB_CHECKERS) $(abspath $(TB_SOURCES))
 
-.PHONY: tb-build tb-tests tb-list
+$(TBH_BIN): $(TBH_FILELISTS) $(TBH_RTL) $(TBH_CHECKERS) $(TBH_SOURCES) $(TB_HEADERS) dv/tests.mk
+	@mkdir -p $(TBH_OBJ)
+	@rm -f $@
+	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -O2 -Wno-fatal \
+	  --top-module wkl_lbist_hybrid --Mdir $(TBH_OBJ) -o wkl_tb_hybrid $(TB_TRACE_FLAGS) \
+	  -CFLAGS "-std=c++17 -O2 -DWKL_HYBRID $(addprefix -I,$(TB_INCLUDES))" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  $(addprefix -f ,$(TBH_FILELISTS)) $(TBH_CHECKERS) $(abspath $(TBH_SOURCES))
 
-tb-build: $(TB_BIN)
+.PHONY: tb-build tb-tests tb-list tbh-build tbh-tests tbh-list
+
+tb-build: $(TB_BIN) $(TBH_BIN)
 
 tb-list: $(TB_BIN)
 	@$(TB_BIN) --list
@@ -47,13 +83,23 @@ tb-list: $(TB_BIN)
 tb-tests: $(TB_BIN)
 	$(TB_BIN) +seed=$(TB_SEED) +jobs=$(TB_JOBS) $(VERILATOR_RUN_FLAGS)
 
-# $(1) test name
+tbh-build: $(TBH_BIN)
+
+tbh-list: $(TBH_BIN)
+	@$(TBH_BIN) --list
+
+tbh-tests: $(TBH_BIN)
+	$(TBH_BIN) +seed=$(TB_SEED) +jobs=$(TB_JOBS) $(VERILATOR_RUN_FLAGS)
+
+# $(1) test name, $(2) binary, $(3) its prerequisite
 define tb_test
 .PHONY: test-$(1)
-test-$(1): $(TB_BIN)
-	$(TB_BIN) +test=$(1) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS)
+test-$(1): $(3)
+	@test -x $(2) || { echo "FAIL $(1): $(2) was not built"; exit 1; }
+	$(2) +test=$(1) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS)
 endef
-$(foreach name,$(TOP_TESTS),$(eval $(call tb_test,$(name))))
+$(foreach name,$(TOP_TESTS),$(eval $(call tb_test,$(name),$(TB_BIN),$(TB_TEST_DEPS))))
+$(foreach name,$(HYBRID_TESTS),$(eval $(call tb_test,$(name),$(TBH_BIN),$(TBH_TEST_DEPS))))
 
 # The port-level checker on its own: every illegal case must trip its assertion and
 # every legal one must run to the end.

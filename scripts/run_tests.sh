@@ -7,6 +7,7 @@ results_dir=${RESULTS_DIR:-build/results}
 test_timeout=${TEST_TIMEOUT:-900}
 test_jobs=${TEST_JOBS:-2}
 known_issues_file=${KNOWN_ISSUES:-dv/known_issues.txt}
+read -r -a make_args <<<"${TEST_MAKE_ARGS:-}"
 
 mkdir -p "$results_dir"
 
@@ -25,7 +26,7 @@ run_one() {
   local log="$results_dir/$name.log"
   local verdict="$results_dir/$name.verdict"
   local start=$SECONDS
-  timeout "$test_timeout" "$make_command" --no-print-directory "test-$name" >"$log" 2>&1 </dev/null
+  timeout "$test_timeout" "$make_command" --no-print-directory "${make_args[@]}" "test-$name" >"$log" 2>&1 </dev/null
   local status=$?
   local elapsed=$((SECONDS - start))
 

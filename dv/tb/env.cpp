@@ -144,6 +144,7 @@ std::vector<Cell> isolation_cells(const ChainSetup& setup, int partition) {
 
 void capture(const ChainSetup& setup, int partition, bool isolation, PartitionState& state,
              XSource* x, const PartitionState* all) {
+  if (setup.capture_override && setup.capture_override(partition, state)) return;
   if (!isolation && all == nullptr) throw std::invalid_argument("capture with isolation off needs every partition");
   const PartitionState old = state;
   const int chains = chain_count(partition);
@@ -187,8 +188,15 @@ void capture(const ChainSetup& setup, int partition, bool isolation, PartitionSt
       }
       const PartitionState& source = all[source_partition];
       const Cell& cell = cells[index];
-      const bool known = source.known[source_chain][source_cell];
-      state.value[cell.chain][cell.cell] = known && source.value[source_chain][source_cell];
+      bool known = source.known[source_chain][source_cell];
+      bool bit = known && source.value[source_chain][source_cell];
+      for (const WireFault& wire : setup.wire_faults) {
+        if (wire.partition == partition && wire.index == index) {
+          known = true;
+          bit = wire.value != 0;
+        }
+      }
+      state.value[cell.chain][cell.cell] = bit;
       state.known[cell.chain][cell.cell] = known;
     }
   }

@@ -4,6 +4,7 @@
 #include <array>
 #include <bitset>
 #include <cstdint>
+#include <functional>
 #include <vector>
 
 namespace wkl::env {
@@ -37,6 +38,16 @@ struct Fault {
   int value = 0;
 };
 
+// Stuck-at on the wire into isolation cell `index` of one partition. It reaches the
+// cell only while the partition's isolation is off.
+struct WireFault {
+  int partition = 0;
+  int index = 0;
+  int value = 0;
+};
+
+struct PartitionState;
+
 // Scan structure of the accelerator. Every cluster has the same lengths and X cells.
 struct ChainSetup {
   std::array<int, kClusterChains> cluster_length{};
@@ -45,6 +56,10 @@ struct ChainSetup {
   std::vector<Cell> shared_x;
   uint64_t capture_key = 1;
   std::vector<Fault> faults;
+  std::vector<WireFault> wire_faults;
+  // Replaces the capture function of a partition whenever it returns true, for
+  // responses recorded elsewhere and replayed
+  std::function<bool(int partition, PartitionState& state)> capture_override;
 };
 
 // Cell values of one partition. Cell 0 is at the scan-out end. Bits at or above a

@@ -1,4 +1,4 @@
-// Verilator harness around wkl_lbist_insys
+// Verilator harness around either build's top
 #include "harness.h"
 
 #include <algorithm>
@@ -6,7 +6,11 @@
 #include <cstring>
 #include <sstream>
 
+#ifdef WKL_HYBRID
+#include "Vwkl_lbist_hybrid.h"
+#else
 #include "Vwkl_lbist_insys.h"
+#endif
 #include "verilated.h"
 #ifdef WKL_TRACE
 #include "verilated_fst_c.h"
@@ -20,6 +24,10 @@ constexpr uint32_t kAllPartitions = (1u << env::kPartitions) - 1;
 constexpr int kResetHoldCycles = 8;
 constexpr int kResetStaggerCycles = 4;
 constexpr int kMaxMessages = 64;
+
+// 480 MHz, in femtoseconds
+constexpr uint64_t kCorePeriodFs = 2083333;
+constexpr uint64_t kCoreHalfPeriodFs = kCorePeriodFs / 2;
 
 std::string hex(uint64_t value) {
   std::ostringstream text;
@@ -112,7 +120,7 @@ void AcceleratorModel::observe(const PortSnapshot& ports) {
     if (shift) ++shift_pulses_[partition];
     if (capture) ++capture_pulses_[partition];
     if (shift || capture) {
-      if (!(ports.part_iso_before & bit))
+      if (!(ports.part_iso_before & bit) && !config_.isolation_off_allowed)
         error(cycle, "isolation off at a test pulse of partition " + std::to_string(partition));
       if (!(ports.part_wblock_before & bit))
         error(cycle, "macro write block off at a test pulse of partition " + std::to_string(partition));
@@ -195,7 +203,7 @@ void AcceleratorModel::observe(const PortSnapshot& ports) {
     }
   } else {
     ack_countdown_ = -1;
-    if (ack_) {
+    if (ack_ && !config_.ack_stuck) {
       if (release_countdown_ < 0) {
         std::uniform_int_distribution<int> hold(0, std::max(0, config_.ack_hold_max));
         release_countdown_ = hold(random_);
@@ -218,6 +226,7 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
       seed_(options.seed != 0 ? options.seed : test.seed()),
       random_(seed_),
       cycle_limit_(options.cycle_limit),
+      tck_random_(seed_ ^ 0x7C4ull),
       setup_(setup),
       x_source_(seed_ ^ 0x58ull),
       accel_(options.accel, seed_),
@@ -230,7 +239,7 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
   for (const std::string& arg : test.args()) argv.push_back(arg.c_str());
   context_->commandArgs(static_cast<int>(argv.size()), argv.data());
   context_->fatalOnError(false);
-  dut_ = std::make_unique<Vwkl_lbist_insys>(context_.get(), "top");
+  dut_ = std::make_unique<WklTop>(context_.get(), "top");
 
   for (auto& state : chains_) state.reset();
   in_test_.fill(false);
@@ -239,7 +248,7 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
   if (options.trace || test.has_arg("+trace")) start_trace(test.name());
 
   // Pins before the first edge
-  Vwkl_lbist_insys& top = *dut_;
+  WklTop& top = *dut_;
   top.clk_core = 1;
   top.rst_core_n = 1;
   top.pll_lock = 1;
@@ -255,11 +264,21 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
   top.acc_wrap_out = static_cast<uint32_t>(random_());
   top.soc_wrap_in = static_cast<uint32_t>(random_());
   for (int partition = 0; partition < env::kPartitions; ++partition) drive_scan_out(partition);
+#ifdef WKL_HYBRID
+  top.tck = 0;
+  top.trst_n = 1;
+  top.tms = 1;
+  top.tdi = 0;
+  top.tester_lbist_chan = 0;
+#endif
   top.eval();
 
   // Power-on reset, not counted in cycle(). Before the first clock the gate latches hold
-  // random values even under reset, as they would in silicon.
+  // random values even under reset, as they would in silicon. TRST is pulsed with it.
   top.rst_core_n = 0;
+#ifdef WKL_HYBRID
+  top.trst_n = 0;
+#endif
   top.eval();
   for (int count = 0; count < 2; ++count) {
     top.clk_core = 0;
@@ -268,7 +287,15 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
     top.eval();
   }
   top.rst_core_n = 1;
+#ifdef WKL_HYBRID
+  top.trst_n = 1;
+#endif
   top.eval();
+
+  // The first rising core edge comes one period from now, and TCK starts at a phase
+  // drawn from the seed unless the test fixes it
+  core_edge_fs_ = 0;
+  set_tck(options.tck);
 }
 
 Harness::~Harness() {
@@ -280,6 +307,8 @@ Harness::~Harness() {
 
 void Harness::start_trace(const std::string& name) {
 #ifdef WKL_TRACE
+  context_->timeunit(-12);
+  context_->timeprecision(-12);
   context_->traceEverOn(true);
   trace_ = std::make_shared<VerilatedFstC>();
   dut_->trace(trace_.get(), 99);
@@ -407,25 +436,33 @@ void Harness::drive_scan_out(int partition) {
   }
 }
 
+void Harness::dump_trace() {
+#ifdef WKL_TRACE
+  if (trace_) trace_->dump(time_fs_ / 1000);
+#endif
+}
+
 void Harness::edge() {
-  Vwkl_lbist_insys& top = *dut_;
+  WklTop& top = *dut_;
   if (cycle_ >= cycle_limit_)
     test_.fail("cycle watchdog: " + std::to_string(cycle_limit_) + " core cycles without the test ending");
+  const uint64_t fall_fs = core_edge_fs_ + kCoreHalfPeriodFs;
+  const uint64_t rise_fs = core_edge_fs_ + kCorePeriodFs;
 
   // Inputs for this edge, clock low
+  run_tck_until(fall_fs);
+  time_fs_ = fall_fs;
   top.pll_lock = pll_lock_;
   top.soc_lbist_abort = abort_pin_;
   top.rst_core_n = reset_asserted_ ? 0 : 1;
   top.acc_lbist_quiesce_ack = accel_.ack();
+#ifdef WKL_HYBRID
+  top.tester_lbist_chan = tester_in_;
+#endif
   apb_before_edge();
   top.clk_core = 0;
   top.eval();
-  if (trace_) {
-#ifdef WKL_TRACE
-    trace_->dump(time_);
-#endif
-  }
-  time_ += 1;
+  dump_trace();
 
   // Values before the edge
   PortSnapshot now;
@@ -439,8 +476,16 @@ void Harness::edge() {
   const bool apb_error = top.apb_pslverr;
   std::array<uint32_t, env::kChains / 32> scan_in;
   for (int word = 0; word < env::kChains / 32; ++word) scan_in[word] = top.lbist_chain_scan_in[word];
+#ifdef WKL_HYBRID
+  now.tester_in = top.tester_lbist_chan;
+#endif
+
+  // TCK edges while clk_core is low do not touch the core domain
+  run_tck_until(rise_fs);
 
   // Rising edge
+  time_fs_ = rise_fs;
+  core_edge_fs_ = rise_fs;
   top.clk_core = 1;
   top.eval();
   ++cycle_;
@@ -468,6 +513,10 @@ void Harness::edge() {
   now.wrap_soc_out = top.wrap_soc_out;
   now.soc_wrap_in = top.soc_wrap_in;
   now.wrap_acc_in = top.wrap_acc_in;
+#ifdef WKL_HYBRID
+  now.tester_chan = top.lbist_tester_chan;
+  now.tester_strobe = top.lbist_tester_strobe;
+#endif
 
   // Chains: reset, shift or capture
   std::unique_ptr<std::array<env::PartitionState, env::kPartitions>> before;
@@ -523,13 +572,7 @@ void Harness::edge() {
   top.acc_wrap_out = acc_out_next;
   top.soc_wrap_in = soc_in_next;
   last_ = now;
-
-  if (trace_) {
-#ifdef WKL_TRACE
-    trace_->dump(time_);
-#endif
-  }
-  time_ += 1;
+  dump_trace();
 
   // Test hooks
   in_callback_ = true;
@@ -544,6 +587,146 @@ void Harness::edge() {
   callbacks_.erase(std::remove_if(callbacks_.begin(), callbacks_.end(),
                                   [](const auto& entry) { return !entry.second; }),
                    callbacks_.end());
+}
+
+// PLL model: TCK and the TAP pins
+
+void Harness::require_hybrid(const char* what) const {
+  if (!kHybrid) test_.fail(std::string(what) + " needs the hybrid build");
+}
+
+void Harness::set_tck(const TckConfig& config) {
+  tck_config_ = config;
+  if (!kHybrid) return;
+  if (tck_config_.period_ps < 2) test_.fail("TCK period too short");
+  tck_drift_ppm_ = 0;
+  const uint64_t half_fs = tck_config_.period_ps * 500;
+  uint64_t offset_fs = tck_config_.first_edge_ps * 1000;
+  if (offset_fs == 0) offset_fs = 1 + tck_random_() % (2 * half_fs);
+  next_tck_fs_ = time_fs_ + offset_fs;
+}
+
+void Harness::run_tck_until(uint64_t time_fs) {
+  if (!kHybrid || !tck_config_.running) return;
+  while (next_tck_fs_ < time_fs) tck_edge();
+}
+
+void Harness::tck_edge() {
+#ifdef WKL_HYBRID
+  WklTop& top = *dut_;
+  time_fs_ = next_tck_fs_;
+  tck_level_ = !tck_level_;
+  top.trst_n = trst_asserted_ ? 0 : 1;
+  top.tck = tck_level_;
+  top.eval();
+  dump_trace();
+  if (context_->gotError()) test_.fail("assertion failed at a TCK edge near cycle " + std::to_string(cycle_));
+  if (tck_level_) ++tck_rises_;
+
+  // Next half period, with a drift that walks by a few hundred ppm per edge
+  const int64_t limit = tck_config_.drift_ppm;
+  if (limit > 0) {
+    const int64_t step = static_cast<int64_t>(tck_random_() % 801) - 400;
+    tck_drift_ppm_ = std::clamp<int64_t>(tck_drift_ppm_ + step, -limit, limit);
+  }
+  const int64_t half_fs = static_cast<int64_t>(tck_config_.period_ps) * 500;
+  next_tck_fs_ += static_cast<uint64_t>(half_fs + half_fs * tck_drift_ppm_ / 1000000);
+
+  in_callback_ = true;
+  try {
+    for (size_t index = 0; index < tck_callbacks_.size(); ++index)
+      if (tck_callbacks_[index].second) tck_callbacks_[index].second(*this, tck_level_);
+  } catch (...) {
+    in_callback_ = false;
+    throw;
+  }
+  in_callback_ = false;
+  tck_callbacks_.erase(std::remove_if(tck_callbacks_.begin(), tck_callbacks_.end(),
+                                      [](const auto& entry) { return !entry.second; }),
+                       tck_callbacks_.end());
+#endif
+}
+
+int Harness::add_tck_callback(std::function<void(Harness&, bool)> callback) {
+  require_hybrid("a TCK callback");
+  tck_callbacks_.emplace_back(next_callback_id_, std::move(callback));
+  return next_callback_id_++;
+}
+
+void Harness::remove_tck_callback(int id) {
+  for (auto it = tck_callbacks_.begin(); it != tck_callbacks_.end(); ++it) {
+    if (it->first == id) {
+      if (in_callback_)
+        it->second = nullptr;
+      else
+        tck_callbacks_.erase(it);
+      return;
+    }
+  }
+}
+
+void Harness::step_tck(bool rising, int edges) {
+  require_hybrid("step_tck");
+  if (!tck_config_.running) test_.fail("step_tck with TCK stopped");
+  for (int count = 0; count < edges; ++count) {
+    bool seen = false;
+    const int id = add_tck_callback([&seen, rising](Harness&, bool level) {
+      if (level == rising) seen = true;
+    });
+    while (!seen) step();
+    remove_tck_callback(id);
+  }
+}
+
+void Harness::set_tms(bool level) {
+  require_hybrid("set_tms");
+#ifdef WKL_HYBRID
+  dut_->tms = level;
+#else
+  (void)level;
+#endif
+}
+
+void Harness::set_tdi(bool level) {
+  require_hybrid("set_tdi");
+#ifdef WKL_HYBRID
+  dut_->tdi = level;
+#else
+  (void)level;
+#endif
+}
+
+void Harness::set_trst(bool asserted) {
+  require_hybrid("set_trst");
+  trst_asserted_ = asserted;
+#ifdef WKL_HYBRID
+  dut_->trst_n = asserted ? 0 : 1;
+  dut_->eval();
+  if (context_->gotError()) test_.fail("assertion failed at TRST, see the log");
+#endif
+}
+
+bool Harness::tdo() const {
+  require_hybrid("tdo");
+#ifdef WKL_HYBRID
+  return dut_->tdo;
+#else
+  return false;
+#endif
+}
+
+bool Harness::tdo_en() const {
+  require_hybrid("tdo_en");
+#ifdef WKL_HYBRID
+  return dut_->tdo_en;
+#else
+  return false;
+#endif
+}
+
+void Harness::set_tester_channels(uint16_t word) {
+  require_hybrid("set_tester_channels");
+  tester_in_ = word;
 }
 
 // APB4 master
@@ -586,7 +769,7 @@ uint32_t Harness::read(uint32_t addr, bool* error) {
 }
 
 void Harness::apb_before_edge() {
-  Vwkl_lbist_insys& top = *dut_;
+  WklTop& top = *dut_;
   const uint64_t next_edge = cycle_ + 1;
 
   // Setup phase sampled at the last edge, now the access phase

@@ -1,4 +1,12 @@
-// Verilator harness around wkl_lbist_insys: clocks, APB, accelerator and chains
+// Verilator harness around wkl_lbist_insys, or wkl_lbist_hybrid when built with WKL_HYBRID
+//
+// Time runs on a PLL model: clk_core at 480 MHz and, in the hybrid build, TCK near
+// 50 MHz with a slowly drifting period, asynchronous to the core. step() runs core
+// cycles and every TCK edge that falls between them. TAP pins: set_tms(), set_tdi(),
+// set_trst(), tdo(), tdo_en(). A TCK callback (add_tck_callback) runs right after each
+// TCK edge and may change the TAP pins for the next one, and step_tck() runs until a
+// TCK edge has passed. Tester channels: set_tester_channels() drives the input pins for
+// the next core edge, and ports() shows the output channels and strobe.
 #pragma once
 
 #include <array>
@@ -15,7 +23,13 @@
 
 class VerilatedContext;
 class VerilatedFstC;
+#ifdef WKL_HYBRID
+class Vwkl_lbist_hybrid;
+using WklTop = Vwkl_lbist_hybrid;
+#else
 class Vwkl_lbist_insys;
+using WklTop = Vwkl_lbist_insys;
+#endif
 
 namespace wkl {
 
@@ -29,6 +43,22 @@ struct AccelConfig {
   // Cycles the acknowledge stays high after the request falls, drawn from 0..ack_hold_max.
   // The integration rule allows at most 15.
   int ack_hold_max = 15;
+  // The acknowledge stays high after the request falls until this is cleared, which
+  // breaks the integration rule
+  bool ack_stuck = false;
+  // Test pulses with isolation off are legal (compressed sessions with ISO_OFF)
+  bool isolation_off_allowed = false;
+};
+
+// TCK of the PLL model, hybrid build only
+struct TckConfig {
+  bool running = true;
+  // Nominal period, and the largest drift of each half period from it in parts per
+  // million. The drift walks slowly, so the phase against clk_core keeps moving.
+  uint64_t period_ps = 20000;
+  int drift_ppm = 20000;
+  // First rising edge, 0 draws it from the seed
+  uint64_t first_edge_ps = 0;
 };
 
 struct HarnessOptions {
@@ -38,6 +68,7 @@ struct HarnessOptions {
   // Idle cycles between APB transfers, drawn from 0..apb_max_gap
   int apb_max_gap = 2;
   AccelConfig accel;
+  TckConfig tck;
   // Waveform, needs a build with TB_TRACE=1; +trace on the command line also sets it
   bool trace = false;
 };
@@ -75,6 +106,10 @@ struct PortSnapshot {
   uint32_t wrap_soc_out = 0;
   uint32_t soc_wrap_in = 0;
   uint32_t wrap_acc_in = 0;
+  // Hybrid build: channel input pins before the edge, outputs after it
+  uint16_t tester_in = 0;
+  uint16_t tester_chan = 0;
+  bool tester_strobe = false;
 };
 
 // One APB4 transfer. start_cycle 0 starts after a random idle gap, otherwise the setup
@@ -166,8 +201,16 @@ class Harness {
   Harness& operator=(const Harness&) = delete;
 
   // Design and time
-  Vwkl_lbist_insys& dut() { return *dut_; }
+  static constexpr bool kHybrid =
+#ifdef WKL_HYBRID
+      true;
+#else
+      false;
+#endif
+  WklTop& dut() { return *dut_; }
   uint64_t cycle() const { return cycle_; }
+  // Simulated time in picoseconds
+  uint64_t time_ps() const { return time_fs_ / 1000; }
   uint64_t seed() const { return seed_; }
   void set_cycle_limit(uint64_t limit) { cycle_limit_ = limit; }
 
@@ -205,6 +248,28 @@ class Harness {
   // Ports at the last edge
   const PortSnapshot& ports() const { return last_; }
 
+  // TAP pins and TCK, hybrid build only (the calls fail the test in the in-system build).
+  // set_trst(true) drives trst_n low at once, asynchronously to both clocks.
+  void set_tms(bool level);
+  void set_tdi(bool level);
+  void set_trst(bool asserted);
+  bool tdo() const;
+  bool tdo_en() const;
+  bool tck() const { return tck_level_; }
+  // Rising TCK edges since the harness started
+  uint64_t tck_rises() const { return tck_rises_; }
+  void set_tck(const TckConfig& config);
+  // Called right after every TCK edge with the new level. It may change the TAP pins
+  // but must not step.
+  int add_tck_callback(std::function<void(Harness&, bool rising)> callback);
+  void remove_tck_callback(int id);
+  // Runs core cycles until a TCK edge of the given polarity has passed. It returns at
+  // the first core edge after it, well inside the TCK half period.
+  void step_tck(bool rising = true, int edges = 1);
+
+  // Tester channel input pins from the next core edge on, hybrid build only
+  void set_tester_channels(uint16_t word);
+
   // Accelerator and chains
   AcceleratorModel& accel() { return accel_; }
   const env::ChainSetup& setup() const { return setup_; }
@@ -230,16 +295,32 @@ class Harness {
   void apb_before_edge();
   void apb_after_edge(bool ready, uint32_t rdata, bool error);
   void start_trace(const std::string& name);
+  void require_hybrid(const char* what) const;
+  void run_tck_until(uint64_t time_fs);
+  void tck_edge();
+  void dump_trace();
 
   const TestContext& test_;
   uint64_t seed_;
   std::mt19937_64 random_;
   std::unique_ptr<VerilatedContext> context_;
-  std::unique_ptr<Vwkl_lbist_insys> dut_;
+  std::unique_ptr<WklTop> dut_;
   std::shared_ptr<VerilatedFstC> trace_;
   uint64_t cycle_ = 0;
   uint64_t cycle_limit_;
-  uint64_t time_ = 0;
+
+  // PLL model, times in femtoseconds
+  uint64_t time_fs_ = 0;
+  uint64_t core_edge_fs_ = 0;
+  TckConfig tck_config_;
+  std::mt19937_64 tck_random_;
+  bool tck_level_ = false;
+  uint64_t next_tck_fs_ = 0;
+  int64_t tck_drift_ppm_ = 0;
+  uint64_t tck_rises_ = 0;
+  std::vector<std::pair<int, std::function<void(Harness&, bool)>>> tck_callbacks_;
+  bool trst_asserted_ = false;
+  uint16_t tester_in_ = 0;
 
   bool pll_lock_ = true;
   bool abort_pin_ = false;

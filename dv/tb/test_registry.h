@@ -72,3 +72,7 @@ struct TestRegistrar {
   static void wkl_test_##name(::wkl::TestContext& test);                               \
   static ::wkl::TestRegistrar wkl_test_registrar_##name(#name, wkl_test_##name);       \
   static void wkl_test_##name([[maybe_unused]] ::wkl::TestContext& test)
+
+// Registers a test of the hybrid build. A file with these tests is built into the hybrid
+// testbench only.
+#define WKL_HYBRID_TEST(name) WKL_TEST(name)

@@ -71,6 +71,11 @@ WKL_TEST(start_refused) {
   expect_refused(test, harness, WKL_CTRL_START_MASK, "standing parity error");
   write_ok(test, harness, WKL_REG_SEED_LO(5), uint32_t(config.seeds[5]));
 
+  // The injected error raised the parity class while idle
+  test.check_eq(read_ok(test, harness, WKL_REG_ERROR), uint32_t(WKL_ERROR_PARITY_MASK),
+                "ERROR after a parity error while idle");
+  write_ok(test, harness, WKL_REG_ERROR, WKL_ERROR_PARITY_MASK);
+
   expect_refused(test, harness, WKL_CTRL_START_MASK | WKL_CTRL_ABORT_MASK, "start and abort in one write");
 
   // Abort while idle does nothing
