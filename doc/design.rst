@@ -26,6 +26,8 @@ Block diagram
    chain_lbist_scan_out --> wkl_compactor x17 --> wkl_misr x17 --> signatures, snapshots
                                  ^    |
                           wkl_xctl    +--> wkl_cmp (16 cluster words) --> fail FIFO, first fail, vote
+                                      |
+                                      +--> wkl_tester_io (hybrid) --> lbist_tester_chan
 
 Shift period timing
 -------------------
@@ -33,10 +35,12 @@ Shift period timing
 The clock controller owns the timing of every shift period and capture window. Let a
 shift pulse reach the partitions on core edge P.
 
-* ``occ_prpg_advance`` is high for one cycle per shift cycle, in the cycle that ends on
+* ``occ_shifter_hold`` is high for one cycle per shift cycle, in the cycle that ends on
   edge P - 3. In that cycle the phase shifter's hold bits take the phase shifter output
-  of the current PRPG state (when the toggle enable allows), and at its end the PRPG
-  advances.
+  of the current PRPG state (when the toggle enable allows). In an LBIST session
+  ``occ_prpg_advance`` is the same signal, so the PRPG advances at the end of that
+  cycle. A compressed session advances the PRPG elsewhere in the period (section
+  "Compressed sessions").
 * In the next cycle the replicated output registers take the hold bits, so
   ``lbist_chain_scan_in`` changes on edge P - 2.
 * ``occ_sample`` is valid for one cycle, the one that ends on edge P - 1, with the shift
@@ -78,6 +82,31 @@ shared partition's ``misr_tag`` shows ``interval_end``, and hands the 16 cluster
 signatures to the comparator when ``cmp_seq_busy`` is low. Only the last interval of a
 session can follow the previous one closely, so one pending snapshot is enough.
 
+X-control compares the tag's shift cycle with the 16 window entries and, in a
+compressed session, with the mask-stream entries on ``decomp_xctl_stream`` in cycle T,
+and registers the hits together with each stream entry's class and chain. The decode
+onto the chains runs in T + 1 from those registers, so a frame that replaces the entries
+right after the last tag of a pass cannot reach that tag's masks. Outside compressed
+sessions ``decomp_xctl_stream`` has no valid entry (the X-control checker asserts it),
+and X-control ignores the stream when ``COMP_CFG.COMPRESSED`` is clear.
+
+In a compressed session the sequencer sets ``observe`` and clears ``compare`` in every
+tag of passes 1 to N. The MISRs and the comparator read only ``compare``, so they never
+step, push, record a first fail or vote, and the sequencer takes no snapshot. The
+tester channels (``wkl_tester_io``, hybrid build only) read ``observe`` and
+``COMP_CFG.COMPRESSED`` and run their own pipeline from the compactor words. Let the
+tag's shift pulse fall on edge P, so T ends on P - 1.
+
+=============  =========================================================================
+cycle ending   what happens in ``wkl_tester_io``
+=============  =========================================================================
+P + 2          each group of four clusters XORs the words of its enabled clusters
+P + 3          the four group words and the shared word are joined
+P + 4          retiming stage towards the pins
+P + 5          the pin register takes the word, and holds it for four cycles
+P + 9          the pin register takes the next word or returns to 0
+=============  =========================================================================
+
 Sequencer and clock controller
 ------------------------------
 
@@ -96,6 +125,99 @@ a pulse and then runs every partition clock functionally, and shows ``functional
 
 A reseed is loaded by ``seq_prpg_load`` in the cycle after the ``pass_end`` that
 precedes the reseeded pass. A load and an advance never meet.
+
+In a compressed session SEED still clears the response path but raises no
+``seq_prpg_load``, and the sequencer goes on to SYNC with ``test_mode`` high and ``run``
+low. The decompressor pulses ``decomp_synced`` in the cycle that ends on edge Z + 2, and
+the sequencer enters SHIFT and raises ``run`` on that edge. The clock controller takes
+``decomp_synced`` itself to place its grid, so it does not depend on when ``run``
+rises. Passes are counted as in LBIST and ``last_pass`` keeps its meaning. The tag
+carries ``observe`` from pass 1 on, and ``compare`` only in an LBIST session, so the
+MISRs, the comparator and the snapshots stay idle. CHECK goes straight to its end
+without waiting for a vote or running the golden check, and the failed-cluster mask of
+the session event is 0.
+
+RELEASE normally ends on ``released``. The sequencer also counts the cycles in which the
+quiesce unit shows ``ack_stale`` there, and when the count reaches ``QUIESCE_TIMEOUT``
+it ends the session as aborted with a watchdog error. The same counter times QUIESCE,
+and it restarts on entry to RELEASE. ``ack_stale`` also holds ``start_allowed`` low.
+
+Compressed sessions
+-------------------
+
+In a compressed session the clock controller and the decompressor control
+(``wkl_decomp``, hybrid build only) work on one grid of four core cycles that starts at
+the tester's start word. Edges are counted from Z, the edge on which the channel input
+register takes the start word in SYNC. The decompressor registers the match and shows
+``decomp_synced`` in the cycle that ends on edge Z + 2. The clock controller leaves READY
+on that edge with its period phase at 0, and the phase never restarts after that, so
+phase 0 is always the cycle that ends on an edge Z + 4m - 1.
+
+The clock controller does all frame timing. It stays in its shift state from the start
+word to the end of pass N, and a segment register walks each frame through its
+capture, mask, init and shift periods while ``shift_q`` counts the periods of the
+segment. The capture segment has C = (S + 1) / 2 periods, rounded down, which equals
+ceil((2S - 1) / 4). The window event counter runs the capture window exactly as in an
+LBIST session from the last shift pulse on, and the rest of the C periods is idle. The
+controller counts frames against ``PATTERNS``, so at the end of pass N - 1 it knows that
+the next frame has no init periods and takes no shift words. A checker compares this
+count with the sequencer's ``last_pass`` at every pass end.
+
+Every period m runs the same pipeline. A cycle is named by the edge that ends it.
+
+==============  ========================================================================
+cycle ending    what happens in period m
+==============  ========================================================================
+Z + 4m - 1      phase 0, the controller decides the take, the frame start and, in a shift
+                period, the hold strobe
+Z + 4m          ``occ_decomp.take`` with the word kind and mask word index,
+                ``occ_decomp.frame_start`` in the first period of a frame, and
+                ``occ_shifter_hold`` in a shift period (P - 3). The channel input
+                register takes word m on this edge.
+Z + 4m + 1      ``lbist_tester_strobe``. The word register and the mask-stream entries
+                take word m on this edge. ``decomp_prpg_clear`` follows a frame start, and
+                the ring clears on this edge. The stimulus registers change (P - 2).
+Z + 4m + 2      ``occ_sample`` valid in a shift period (P - 1)
+Z + 4m + 3      ``decomp_occ.step`` and ``occ_prpg_advance`` for an init or shift word,
+                with the word on ``decomp_prpg_inject``. The ring advances and the shift
+                pulse P falls on this edge.
+==============  ========================================================================
+
+So the word of period m is in the ring from edge Z + 4m + 3, one edge before the hold
+bits sample the ring for the next shift cycle. In an LBIST session the hold bits and the
+ring step in the same cycle and the hold bits see the state before the advance, which is
+why the phase shifter takes its strobe from ``occ_shifter_hold`` and not from the ring's
+advance. In a compressed session the controller passes ``decomp_occ.step`` on as
+``occ_prpg_advance``, so the ring never steps without a freshly taken word.
+
+The ring is cleared on edge Z + 5 for pass 0, and on edge Z + 4m + 1 of the first
+capture period m of every later frame. That edge falls after the previous pattern's last
+shift word went in (Z + 4m - 1) and long before the frame's first init word. Pass N
+takes no word, so its ring stays at 0 and its stimulus is 0.
+
+The first mask word of a frame clears every mask-stream entry. Word 2e is held as the low
+half, and word 2e + 1 completes entry e on the edge that takes it. An entry at or above
+``MASK_ENTRIES`` shows invalid. The entries then hold until the next frame's first mask
+word, or until the session leaves SYNC, SHIFT and CAPTURE.
+
+The decompressor acts only in a compressed session in SYNC, SHIFT or CAPTURE. After an
+abort the strobe of a take decided before it can still be high in the first cycle of
+RESTORE, but no ring advance or clear follows, and the entries clear on the edge after
+the phase changes. ``decomp_synced`` is also gated by SYNC, so an abort in the cycle of
+the match leaves it low.
+
+================================  ========================================================
+signal                            meaning
+================================  ========================================================
+``occ_decomp.take``               take the word of this period, high in the cycle ending
+                                  on Z + 4m
+``occ_decomp.kind``               with take, mask, init or shift word
+``occ_decomp.mask_word``          with take of a mask word, its index 0 to 2E - 1
+``occ_decomp.frame_start``        first period of a frame, clear the ring
+``decomp_occ.step``               advance the ring with the word register injected, in
+                                  the cycle ending on Z + 4m + 3
+``occ_shifter_hold``              hold strobe of the phase shifter, P - 3
+================================  ========================================================
 
 Quiesce unit
 ------------
@@ -119,6 +241,13 @@ The quiesce unit follows ``seq_phase``:
 
 An abort in QUIESCE or HOLD sends the sequencer straight to RELEASE.
 
+Isolation has its own flop beside the wrapper hold. It is set with the wrappers at HOLD
+entry unless the session is compressed with ``ISO_OFF``, and cleared with them, so the
+locked configuration decides it once per session. ``ack_stale`` is the acknowledge high
+while the request is low, registered. The request is low whenever the wrappers are
+transparent, so a session that leaves RELEASE on ``ack_stale`` has already released the
+wrappers, isolation and request.
+
 Register access
 ---------------
 
@@ -133,3 +262,87 @@ access cycle and refuses a start when ``seq_regs_status.start_allowed`` is low o
 same write sets ``ABORT``. The scheduler's start is qualified in the reporting unit in
 the same way (allowed, and no APB or TAP start or abort in that cycle), and the register
 file locks configuration writes in that cycle too.
+
+The TAP request (``tap_regs_req``, held valid until ``ready``) goes through the same
+decode, lock and response as an APB request. Only the fail-entry and history registers
+depend on the master served. Each master has a holding register with the PATTERN of the
+entry its LO read saw, a valid flag, and a stale flag that any pop or the SEED cycle
+sets. The history RAM in ``wkl_seq_history`` has one read port, and ``regs_seq_hist_master``
+goes along with each read so that the data lands in that master's register
+(``hist_data`` or ``hist_data_tap``). In the in-system build there is one master, and
+these copies reduce to the single-master behaviour.
+
+The register file compares ``PARITY_STATUS`` with its value one cycle earlier and pulses
+``regs_report_parity_rise`` when a bit rises. The reporting unit ORs it into
+``ERROR.PARITY`` beside the session result. ``regs_cdc_status`` is a register of the
+STATUS TDR's core fields, so the crossing samples a flop and not the read mux.
+
+TAP and its crossing
+--------------------
+
+``wkl_tap`` is a plain IEEE 1149.1 controller on ``tck``. All data registers share one
+46-bit shift register, which takes TDI at the top bit of the selected register and
+shifts out of bit 0. The Update-DR of a REG_ACCESS read or write copies operation,
+address and data into an update register and raises ``tap_cdc_access.valid`` for the
+next TCK cycle. The update register has no reset on purpose. A TRST that lands in that
+cycle clears ``valid`` and may leave the crossing unsure whether it took the access,
+but the fields it copies are the same either way.
+
+``wkl_tap_cdc`` keeps two groups of TCK flops with different resets, and most of its
+rules follow from that split:
+
+=============  ===============================  =================================================
+group          reset                            contents
+=============  ===============================  =================================================
+request side   core reset, through a            request, address, data, write, its copy of the
+               ``wkl_reset_sync`` on ``tck``    synchronized acknowledge, the snapshot toggle
+result side    ``trst_n``                       status, read data, wait flag, its own copy of the
+                                                acknowledge, the core-alive flag
+=============  ===============================  =================================================
+
+The request side follows the TAP's access fields while no request is up, so the edge
+that raises the request never changes them, and they stay still until the acknowledge
+has been seen. A TAP reset cannot touch them. A core reset clears them at once, so the
+request drops with the core.
+
+The result side decides the status from synchronizer outputs only. It sees the
+acknowledge through its own ``wkl_sync``, and the core reset through a ``wkl_sync`` of
+the TCK reset synchronizer's output (``sync_core_up``). The wait flag marks an access
+that was issued and has no outcome yet. The status changes as follows, first match wins:
+
+=======================================  ==========================================
+event on a TCK edge                      status
+=======================================  ==========================================
+wait flag set and the core is in reset   CORE_RESET (the kill)
+acknowledge seen, wait flag set          OK or ERROR, with the read data
+acknowledge seen, no wait flag           DISCARDED (an orphan of a TAP reset)
+first edge of a TAP reset                NONE, and the wait flag clears
+access while the core is in reset        CORE_RESET, nothing is issued
+=======================================  ==========================================
+
+An acknowledge counts only while the core is up. An acknowledge cut short by a core
+reset can still come out of the synchronizer after the kill, and it must not turn the
+CORE_RESET into DISCARDED. The access stays PENDING, and a new Update-DR is ignored,
+until request and acknowledge are both low in both groups and the wait flag is clear.
+
+The core side accepts a request once its synchronized copy is high, it has seen the
+request low since reset (``armed_q``) and the last acknowledge has fallen. It copies
+address and data into core flops and presents ``cdc_regs_req`` until ``ready``, so the
+register file's read mux starts from core registers. The response flops have no reset.
+They stay valid through a core reset for an acknowledge that is still crossing, and
+the next request is the only thing that changes them.
+
+The STATUS TDR reads a snapshot refreshed by a toggle handshake. The TCK side toggles
+its request when the last one has come back, and the core copies ``regs_cdc_status``
+and returns the toggle. One round takes about three TCK periods, so the snapshot is at
+most about six TCK periods old at Capture-DR.
+
+Timing exceptions
+~~~~~~~~~~~~~~~~~
+
+``syn/constraints.sdc`` declares TCK at 50 MHz in its own asynchronous clock group. The
+group uses ``-allow_paths`` so that a maximum delay of one core period still applies to
+every path between the domains. Each of those paths ends in a ``wkl_sync`` first stage
+or in a flop that loads a word held still under a synchronized handshake, and the limit
+keeps the skew between the bits of a word well below the synchronizer latency. Hold is
+not checked across the domains.

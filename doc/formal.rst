@@ -23,7 +23,8 @@ Every proof below is unbounded. The ``abc pdr`` proofs find their own inductive
 invariant, and the ``smtbmc yices`` proofs close by k-induction at the stated depth,
 helped by invariants on the pointers and the storage that the harness asserts as well.
 The times are from one ``make formal`` run on a machine shared with other jobs, which
-took 1 minute and 35 seconds in all and ended with ``6 passed, 0 failed``.
+took 1 minute and 35 seconds in all and ended with ``6 passed, 0 failed``. The occ time is from a
+later ``make formal-occ`` run, after compressed sessions joined the harness.
 
 ==========  =========================================  ====================  =======  ======
 proof       unit and size                              engine                result   time
@@ -32,7 +33,8 @@ fifo4       ``wkl_fifo``, DEPTH 4, WIDTH 4             abc pdr               PAS
 fifo5       ``wkl_fifo``, DEPTH 5, WIDTH 3             smtbmc yices, k = 2   PASS     under 1 s
 fifo64      ``wkl_fifo``, DEPTH 64, WIDTH 45           smtbmc yices, k = 2   PASS     1 s
 quiesce     ``wkl_quiesce``, one wrapper bit each way  abc pdr               PASS     under 1 s
-occ         ``wkl_occ``, settle 1 to 3, L up to 3      abc pdr               PASS     76 s
+occ         ``wkl_occ``, settle 1 to 3, L up to 3,     abc pdr               PASS     36 s
+            LBIST and compressed sessions
 cmp_push    ``wkl_cmp`` without the interval vote      abc pdr               PASS     8 s
 ==========  =========================================  ====================  =======  ======
 
@@ -84,7 +86,9 @@ Quiesce and restore
 The sequencer phase is a free input that may take every transition the sequencer can
 make, including every abort. QUIESCE goes to HOLD only once ``acked`` is high, HOLD to
 SWITCH once ``held`` is high, RESTORE to RELEASE once ``restored`` is high and RELEASE
-to IDLE once ``released`` is high. ``occ_functional`` is high outside SWITCH to RESTORE
+to IDLE once ``released`` or ``ack_stale`` is high (the sequencer's release timeout).
+The compressed and ISO_OFF settings are free inputs that hold while the phase is not
+IDLE, as the register lock makes them. ``occ_functional`` is high outside SWITCH to RESTORE
 and stays high once it has risen in RESTORE. The acknowledge follows the integration
 rule of the interface specification: it rises only while the request is high and is low
 16 cycles after the request fell. The accelerator model is not reset with the block, so
@@ -95,7 +99,8 @@ property                                                                    chec
 ==========================================================================  ============================
 the request never rises in a cycle after the acknowledge was high           ``request_rise_ack_low_a``
 ``released`` implies request, acknowledge and wrapper hold low              ``released_quiet_a``
-isolation equals the wrapper hold on every partition                        ``iso_with_wrappers_a``
+isolation equals the wrapper hold, unless compressed with ISO_OFF          ``iso_with_wrappers_a``
+``ack_stale`` is the acknowledge high beside a low request, a cycle late    ``ack_stale_follows_a``
 the macro write block is on only while the wrappers hold                    ``wblock_inside_hold_a``
 in IDLE the wrappers are transparent, resets released, write block off      ``idle_functional_a``
 a partition reset is asserted only in RESTORE                               ``resets_only_in_restore_a``
@@ -113,9 +118,12 @@ of a pass or a capture window. The only assumption on them is that test mode doe
 rise again before ``functional`` has been shown, as the sequencer waits for it in
 RESTORE. The clocking fields of the configuration are free but constant, with the
 settle time S from 1 to 3, the pass length L from 1 to 3 shift cycles, and any capture
-enable, macro bound, single-pulse and PE force setting. The properties are checked at
-the gate enables and scan enables as they leave the last output stage, for all 17
-partitions.
+enable, macro bound, single-pulse and PE force setting. The compressed setting is free
+and constant too. In a compressed session the start word's pulse and the decompressor's
+ring advance are free inputs, with up to two patterns, up to one mask entry and four
+init periods, so the padded capture window is proved to keep the settle time before the
+next pass's first shift pulse. The properties are checked at the gate enables and scan
+enables as they leave the last output stage, for all 17 partitions.
 
 ===============================================================================  =================
 property                                                                         checker assertion

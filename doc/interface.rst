@@ -117,19 +117,19 @@ wkl_lbist_hybrid
 
 The hybrid build has every port of the in-system build and these in addition.
 
-==================  =====  ======  ===========  ===========================================
-port                dir    width   reset value  meaning
-==================  =====  ======  ===========  ===========================================
-tck                 in     1                    TAP clock, 50 MHz
-trst_n              in     1                    TAP reset, asynchronous, active low
-tms                 in     1                    TAP, sampled on rising tck
-tdi                 in     1                    TAP, sampled on rising tck
-tdo                 out    1       0            TAP, changes on falling tck
-tdo_en              out    1       0            high in Shift-IR and Shift-DR
-tester_lbist_chan   in     16                   tester input channels
-lbist_tester_chan   out    16      0            tester output channels
-lbist_tester_strobe out    1       0            marks the core cycle that samples the inputs
-==================  =====  ======  ===========  ===========================================
+====================  =====  ======  ===========  ===========================================
+port                  dir    width   reset value  meaning
+====================  =====  ======  ===========  ===========================================
+tck                   in     1                    TAP clock, 50 MHz
+trst_n                in     1                    TAP reset, asynchronous, active low
+tms                   in     1                    TAP, sampled on rising tck
+tdi                   in     1                    TAP, sampled on rising tck
+tdo                   out    1       0            TAP, changes on falling tck
+tdo_en                out    1       0            high in Shift-IR and Shift-DR
+tester_lbist_chan     in     16                   tester input channels
+lbist_tester_chan     out    16      0            tester output channels
+lbist_tester_strobe   out    1       0            marks the core cycle that samples the inputs
+====================  =====  ======  ===========  ===========================================
 
 The hybrid top has the parameters of the in-system top and ``TAP_IDCODE``. Its
 behaviour beyond the in-system build is specified in section "Hybrid build".
@@ -298,6 +298,12 @@ a push by the comparator always takes effect, and so does the push, also when th
 is full (the push takes the slot that the pop frees). When the FIFO is empty, the push
 takes effect and the read returns 0 without a pop.
 
+A ``FAIL_ENTRY_LO`` read also keeps a copy of the head entry for the ``FAIL_ENTRY_HI``
+read that follows, so that the two halves always belong to one entry. When SEED clears
+the FIFO between the two reads (also in the cycle of the LO read), the HI read returns
+the PATTERN of the entry that LO showed with VALID clear and pops nothing. The full rule,
+which also covers a second master, is in section "Register access from the TAP".
+
 Mask window entry
 ~~~~~~~~~~~~~~~~~
 
@@ -337,6 +343,11 @@ A write to ``ERR_INJECT`` with ``FLIP`` set inverts the stored parity bit of wor
 session, so that the parity error mechanism can be tested. Rewriting the word recomputes
 its parity and clears the error.
 
+A parity error that appears sets ``ERROR.PARITY`` in every phase, IDLE included, so a
+seed that goes bad between sessions raises the alarm and not only ``COUNT_SKIP``
+(section "Errors, interrupt and alarms"). A standing error also refuses every start and
+aborts a session (section "Abort").
+
 Locking
 ~~~~~~~
 
@@ -359,8 +370,13 @@ by a TAP register write. A start is accepted only when all of these hold, and
 * the phase is IDLE,
 * the synchronized abort pin is low and the synchronized ``pll_lock`` is high,
 * there is no standing parity error,
+* ``acc_lbist_quiesce_ack`` was low in the cycle before,
 * ``CHECK_CFG.GOLDEN_ENABLE`` is set or at least three clusters are set in
   ``COMPARE_ENABLE`` (LBIST sessions only).
+
+The acknowledge condition only matters when the accelerator holds its acknowledge high
+outside the handshake, for example after a release timeout (section "Phases"). A
+scheduler attempt refused for it counts as skipped.
 
 A ``CTRL`` write with ``START`` set that is not accepted fails with ``apb_pslverr``. This
 includes a write with both ``START`` and ``ABORT`` set, because an abort wins over a start
@@ -403,6 +419,18 @@ RESTORE brings every partition back to functional operation:
 RELEASE releases the wrappers, clears ``lbist_part_iso`` and drops the quiesce request,
 then waits until the acknowledge is low. The result is then posted, ``BUSY`` falls, and
 ``IRQ_STATUS.DONE`` is set.
+
+``QUIESCE_TIMEOUT`` (T) also bounds the wait in RELEASE. Let the request fall on edge R.
+If the acknowledge is still high in each of the T + 1 cycles after R, that is, it has
+not fallen by edge R + T, the session leaves RELEASE at edge R + T + 2 with the
+acknowledge still high and ends there (``BUSY`` falls and ``IRQ_STATUS.DONE`` is set as
+after any RELEASE). Such a session has result aborted and sets ``ERROR.WATCHDOG`` and
+``ERROR.ABORT``, and it increments ``COUNT_ABORT`` and not ``COUNT_FAIL``, also when a
+cluster had failed. Cluster failures seen before are fenced, as in an aborted session.
+An accelerator that keeps the 16-cycle rule never reaches this timeout when T is at
+least 16. A session that was already aborted keeps its classes and adds
+``ERROR.WATCHDOG``. Starts stay refused while the acknowledge is high (section
+"Starting a session").
 
 Shift period
 ~~~~~~~~~~~~
@@ -552,7 +580,9 @@ watchdog, or by a standing parity error. The pin, a low ``pll_lock`` and a stand
 parity error are levels: while one is present a start is refused and a session in any
 phase aborts. The watchdog counts core cycles since the last phase change or completed
 shift pass and aborts when the count reaches a nonzero ``WATCHDOG_LIMIT``. It does not
-act in QUIESCE, whose wait is bounded by ``QUIESCE_TIMEOUT`` alone.
+act in QUIESCE, whose wait is bounded by ``QUIESCE_TIMEOUT`` alone, nor in RESTORE and
+RELEASE. RESTORE has a fixed length, and RELEASE is bounded by the release timeout of
+section "Phases".
 
 An abort is accepted in every phase from QUIESCE to CHECK. In QUIESCE and HOLD the
 steps are undone in reverse order: the wrappers are released and the request is
@@ -575,13 +605,27 @@ edge that ends the ``ERR_INJECT`` write or the cycle in which the parity error a
 The bound assumes the accelerator's 16-cycle acknowledge rule. Its worst case is an
 abort in SHIFT at the maximum settle: 3 cycles to reach the ports, 20 settle, 8 reset
 hold, 68 cycles of staggered release, a few cycles for the wrappers and request, 16 for
-the acknowledge, and the synchronizer's 2 cycles.
+the acknowledge, and the synchronizer's 2 cycles. An accelerator that breaks the rule
+and keeps its acknowledge high gets every other output of the functional-safe state
+within the bound, and the session ends through the release timeout.
 
 Errors, interrupt and alarms
 ----------------------------
 
-``ERROR`` bits are sticky and cleared by writing 1. ``lbist_soc_alarm[i]`` equals
-``ERROR[i]``. ``IRQ_STATUS.DONE`` is set when a session ends in any result.
+``ERROR`` bits are sticky and cleared by writing 1. When a bit is set and cleared by a
+write in the same cycle, it stays set. ``lbist_soc_alarm[i]`` equals ``ERROR[i]``.
+``IRQ_STATUS.DONE`` is set when a session ends in any result.
+
+The classes are set by the result of a session (sections "Result" and "Abort") and, for
+``ERROR.PARITY``, also whenever a bit of ``PARITY_STATUS`` rises. ``ERROR.PARITY`` is
+set on the core edge that ends the first cycle in which ``PARITY_STATUS`` shows a bit
+that was clear in the cycle before, in any phase. For an ``ERR_INJECT`` write whose
+access ends at edge E, ``PARITY_STATUS`` shows the bit from E on, and
+``lbist_soc_alarm[1]`` rises at E + 1. An error that stands after software has cleared
+``ERROR.PARITY`` does not set it again. It is set again when another bit of
+``PARITY_STATUS`` rises, or when the error goes away (``PARITY_STATUS`` bit clear) and
+comes back. A session aborted by a parity error also reports ``ERROR.PARITY`` with its
+result, as any aborted session reports its classes.
 ``lbist_soc_irq`` is high while any bit of ``ERROR`` or ``IRQ_STATUS`` is set whose
 ``IRQ_ENABLE`` bit is set. Fail-FIFO overflow, no majority and an unrecorded interval are
 status, not errors.
@@ -648,8 +692,10 @@ for the start word 0xC3A5 on ``tester_lbist_chan``. From the start word on, ever
 the block does at the channels is on one grid of four core cycles that the tester
 controls, so neither the TCK crossing nor the quiesce acknowledge moves it. The
 watchdog runs in SYNC, so a start word that never comes ends the session through the
-watchdog. After the last pass the session goes through CHECK, RESTORE and RELEASE as an
-LBIST session does, and ends with result pass and no error class. It sets no bit of
+watchdog (with ``WATCHDOG_LIMIT`` 0 the session waits for an abort). An abort in SYNC
+goes through RESTORE, as from SEED. After the last pass the session goes through CHECK,
+RESTORE and RELEASE as an LBIST session does, and ends with result pass and no error
+class. It sets no bit of
 ``ERROR.SIGNATURE``, ``FENCE`` or ``COUNT_FAIL``, and ``SIGNATURE``, ``FIRST_FAIL``,
 ``VOTE_FAIL``, ``HIST_STATUS`` and the fail FIFO stay as SEED cleared them.
 
@@ -657,7 +703,8 @@ The tester must drive a word other than the start word until ``STATUS.PHASE`` sh
 SYNC (it can poll the status TDR), and then change its channel words every four core
 cycles, with word 0 the start word. Let Z be the first core edge in SYNC at which the
 block's channel input register holds the start word, that is, the start word was on the
-pins before edge Z. The block takes channel word m (m = 1, 2, ...) from its input
+pins before edge Z. An edge counts as in SYNC when ``STATUS.PHASE`` shows SYNC in the cycle
+that follows it. The block takes channel word m (m = 1, 2, ...) from its input
 register at edge Z + 4m + 1, and ``lbist_tester_strobe`` is high in the core cycle that
 ends at that edge, for every word that the block uses. Period m is the four core cycles
 ending at edge Z + 4m + 4.
@@ -676,7 +723,9 @@ N          C capture periods, 2E mask periods, L shift periods (no word taken)
 A word is taken in every mask and init period and in the shift periods of passes 0 to
 N - 1. No word is taken in capture periods or in the shift periods of pass N, and the
 strobe stays low there. The frame of pass N is the mask-only frame that carries the
-masks of the final unload.
+masks of the final unload. An abort ends the schedule. The strobe is low from the second
+cycle in which ``STATUS.PHASE`` shows RESTORE, and no word taken after the phase changed
+reaches the ring generator or the mask stream.
 
 In shift period m, the shift pulse falls on edge P = Z + 4m + 3, and the shift period
 timing of section "Shift period" holds (``lbist_chain_scan_in`` changes at P - 2 and
@@ -729,7 +778,9 @@ the shared partition and of every cluster set in ``CHAN_CLUSTER_ENABLE``, with t
 compactor words formed as in section "Response path" (masked chains contribute 0). The
 word of the shift cycle whose pulse falls on edge P is on ``lbist_tester_chan`` from
 edge P + 5 to edge P + 9. At every other time, including pass 0, capture, mask and init
-periods and the whole of an LBIST session, ``lbist_tester_chan`` is 0.
+periods and the whole of an LBIST session, ``lbist_tester_chan`` is 0. An abort does not
+cut a word short: the word of every shift pulse that fell before the abort took effect
+is on the channels for its full four cycles, and no later word follows.
 
 Fault-free clusters cancel in pairs, so a channel carries the shared partition's
 response plus any difference between the enabled clusters, which is what the tester's
@@ -777,17 +828,18 @@ issues nothing and is the way to poll. Capture-DR loads the outcome of the last 
 =========  =======  =============================================================
 bits       field    meaning
 =========  =======  =============================================================
-[31:0]     RDATA    read data of a completed read, 0 otherwise
+[31:0]     RDATA    read data of a read that completed with OK, 0 otherwise
 [34:32]    STATUS   0 NONE, 1 OK, 2 ERROR, 3 PENDING, 4 CORE_RESET, 5 DISCARDED
 [45:35]             0
 =========  =======  =============================================================
 
 NONE means no access since the TAP was reset. OK and ERROR mean that the access
 completed, ERROR where APB would have seen ``apb_pslverr`` (a write then changes
-nothing). PENDING means the access is outstanding. CORE_RESET means the access was
-issued while the core was in reset, or the core was reset while it was outstanding, and
-all its effects were removed by that reset. DISCARDED means the TAP was reset while the
-access was outstanding: the access took effect exactly once and its response was
+nothing). PENDING means the access is outstanding, which lasts from the TCK edge after
+Update-DR until request and acknowledge are both low again. CORE_RESET means the access
+was issued while the core was in reset, or the core was reset while it was outstanding,
+and all its effects were removed by that reset. DISCARDED means the TAP was reset while
+the access was outstanding: the access took effect exactly once and its response was
 dropped.
 
 The STATUS register captures:
@@ -833,8 +885,16 @@ from APB and the TAP can interleave:
   that copy, pops the head only if no pop has happened since the master's LO read, and
   invalidates the copy. ``FAIL_ENTRY_HI.VALID`` is set when the read popped. A read of
   ``FAIL_ENTRY_HI`` without a valid copy reads and pops the head as in section "Fail
-  entry".
-* Each master has its own ``HIST_INDEX``, ``HIST_DATA_LO`` and ``HIST_DATA_HI``.
+  entry". The clear of the FIFO in SEED counts as a pop, also in the cycle of the LO
+  read, and so does a pop by the other master.
+* Each master has its own ``HIST_INDEX``, ``HIST_DATA_LO`` and ``HIST_DATA_HI``. A write
+  to a master's ``HIST_INDEX`` fills only that master's data registers, with the timing
+  of section "Intervals and history".
+
+For example, APB reads ``FAIL_ENTRY_LO`` of entry E1, the TAP reads ``FAIL_ENTRY_LO`` of
+E1, APB reads ``FAIL_ENTRY_HI`` (E1 with VALID set, E1 popped), and the TAP reads
+``FAIL_ENTRY_HI``, which returns the PATTERN of E1 with VALID clear and pops nothing. The
+head is then E2, which neither master has lost.
 
 Every other register is shared by the two masters.
 
@@ -842,18 +902,29 @@ Resets in the hybrid build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``trst_n`` and the Test-Logic-Reset state reset the TAP controller, the instruction
-register and the data registers, and set the REG_ACCESS status to NONE. They never
-clear an outstanding request or its address and data. The TCK side holds them until the
-acknowledge arrives, then drops the request, discards the response and sets the status
-to DISCARDED. A TAP reset never changes a core register or a running session.
+register and the data registers, and set the REG_ACCESS status to NONE when the reset
+begins. They never clear an outstanding request or its address and data. The TCK side
+holds them until the acknowledge arrives, then drops the request, discards the response
+and sets the status to DISCARDED. This also holds when the acknowledge had already
+arrived but had not yet fallen, and when ``trst_n`` is still low as the acknowledge
+arrives, in which case the status reads DISCARDED from the first rising edge of ``tck``
+after ``trst_n`` rises. A TAP reset never changes a core register or a running session.
+The access of an Update-DR is issued on the first rising edge of ``tck`` after the edge
+on which the controller enters Update-DR. When ``trst_n`` falls before that issuing edge,
+the access is not issued.
 
-A core reset alone is seen by the TCK side within two TCK edges through a reset
-synchronizer that asserts asynchronously. An access outstanding at that moment is
-completed with status CORE_RESET and its request is dropped. After a core reset the
-core ignores a request until it has seen the request low, so no access is executed
-twice or invented. The core reset also sets every hybrid-only register, the channel
-input and output registers and ``lbist_tester_strobe`` to their reset values, while the
-TAP controller and its registers keep their state.
+A core reset alone is seen by the TCK side through a reset synchronizer that asserts
+asynchronously, so the request drops at once. An access outstanding at that moment is
+completed with status CORE_RESET within four rising edges of ``tck``. The TCK side
+counts the core as in reset until the fourth rising edge of ``tck`` after ``rst_core_n``
+rises (the fifth when the release meets a rising edge), and an access whose issuing edge
+falls in that time completes at once with CORE_RESET and is not executed. After a core reset the core
+ignores a request until it has seen the request low, so no access is executed twice or
+invented. When a TAP reset and a core reset both meet one outstanding access, the status
+reads DISCARDED if the acknowledge arrived before the core reset, and NONE otherwise.
+The core reset also sets every hybrid-only register, the channel input and output
+registers and ``lbist_tester_strobe`` to their reset values, while the TAP controller
+and its registers keep their state.
 
 Channel pins
 ~~~~~~~~~~~~

@@ -245,6 +245,25 @@ ordered reset, isolation and macro write block at every test pulse).
        aborts in every cycle after the acknowledge reach the functional-safe state
        within 192 cycles.
      - Abort
+   * - review2_parity_error_class
+     - A parity error that appears while idle sets ERROR.PARITY, its alarm and the
+       interrupt on the edge after the ERR_INJECT write, for seed and golden words. A
+       standing error cleared by software stays clear, and another word, or the same
+       word going away and coming back, sets it again. Scheduler attempts meeting the
+       error are skipped. In mid-session the error also aborts, and in RESTORE it only
+       sets the class.
+     - Protected words and parity, Errors, interrupt and alarms
+   * - review2_ack_stuck
+     - An acknowledge that falls in the last cycle of the release wait ends the
+       session normally, and one cycle later the session ends QUIESCE_TIMEOUT + 2
+       edges after the request fell, aborted with the watchdog class. With the
+       acknowledge held, starts from APB and the scheduler are refused, a failing
+       cluster is fenced without a fail count, and a start works once it falls.
+     - Phases, Starting a session
+   * - review2_ack_stuck_abort
+     - An abort in SHIFT with the acknowledge held: every other output is functional
+       within 192 cycles, and the session ends through the release timeout.
+     - Abort, Phases
 
 Cover points
 ------------
@@ -329,25 +348,218 @@ must be hit by the top-level tests for sign-off.
        first and then clusters 0 to 15 in turn, with no release out of order.
      - Phases
 
+Compressed sessions
+-------------------
+
+The hybrid build has its own testbench binary, built from the same harness sources with
+``WKL_HYBRID`` defined, and its tests are registered with ``WKL_HYBRID_TEST``. The PLL
+model runs TCK near 50 MHz with a slowly drifting period, so its phase against
+``clk_core`` keeps moving.
+
+The compressed-session model runs every partition's chains on their own, because with
+``ISO_OFF`` the clusters capture different values from the shared partition. For each
+pattern it clears the ring generator, applies the init and shift words, loads the
+phase shifter outputs, captures through the harness's capture function (three-valued,
+with isolation as configured), and predicts every channel word of passes 1 to N with
+the bits that an unmasked unknown value reaches. ``comp_model_reference`` checks it
+against a plain cycle-by-cycle simulation that walks the frames by their counts and
+shares only the capture function with the model.
+
+The tester bus-functional model polls ``STATUS`` until the phase is SYNC, drives the
+start word and then one word every four core cycles, and takes Z from its own
+schedule. At every core edge it checks ``lbist_tester_strobe``, the output channels
+(the model's word from P + 5 to P + 9 and 0 at every other time), and from Z to the
+last shift pulse every partition pulse and scan enable against the frame table. A
+session that ran to its end must have compared every channel word and seen exactly
+2E (N + 1) + (I + L) N strobes. After an abort, a channel word must follow every shift
+pulse that still falls and no other, and after a core reset every output is 0. Every
+compressed session that runs to its end must leave result pass, no new error class,
+FENCE and COUNT_FAIL unchanged, COUNT_RUN one higher, and every SIGNATURE, FIRST_FAIL,
+VOTE_FAIL, HIST_STATUS and FAIL_STATUS at 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it shows
+     - specification section
+   * - comp_model_reference
+     - The model agrees with the cycle-by-cycle simulation over 24 random
+       configurations with X cells, faults, stuck isolation wires, masks and every
+       compressed field past its saturation, and the frame example of the
+       specification gives 70 periods and 46 words.
+     - Compressed session, Decompressor, Mask stream, Output channels
+   * - comp_config_regs
+     - Reset values, saturation of MASK_ENTRIES and INIT_CYCLES, and both registers
+       locked in SYNC.
+     - Compressed configuration
+   * - comp_patterns
+     - Random words through five small configurations (E from 0 to 4, I up to 15,
+       single pulse, partial CAPTURE_ENABLE, several CHAN_CLUSTER_ENABLE values).
+     - Compressed session, Output channels
+   * - comp_full_length
+     - One session at L = 256.
+     - Compressed session
+   * - comp_unequal_lengths
+     - Random chain lengths with L set to the longest.
+     - Shift period, Output channels
+   * - comp_settle
+     - The grid holds at settle 1, 8 and 20 in both capture modes, with the start word
+       delayed by 0 to 3 cycles and TCK at different phases.
+     - Compressed session
+   * - comp_lbist_mix
+     - LBIST, compressed and LBIST sessions in a row with result, errors, counters
+       and FENCE after each, also after a failing LBIST session that fenced a cluster.
+     - Compressed configuration, Result
+   * - comp_x_mask_stream
+     - X cells of both classes masked by stream entries (with junk in bits 31 to 24)
+       leave no unknown channel bit.
+     - Mask stream
+   * - comp_x_unmasked_fault
+     - An unmasked cluster-class X beside a stuck-at in another chain of one cluster.
+       The fault shows on the channels, and SIGNATURE, FIRST_FAIL and FENCE read 0
+       during and after the session.
+     - Output channels, Compressed configuration
+   * - comp_all_masked
+     - A cycle with every chain masked, and a session with every chain masked, give
+       channel words of 0.
+     - Mask stream
+   * - comp_final_unload
+     - X cells in the last pattern's response are masked by the mask-only frame of
+       pass N, and pass N loads 0 into every chain.
+     - Compressed session, Decompressor
+   * - comp_odd_clusters
+     - A defect in the same cell of all 16 clusters cancels with 16 or 8 clusters in
+       CHAN_CLUSTER_ENABLE and shows with 15, 3 or 1.
+     - Output channels
+   * - comp_iso_off_wire
+     - A stuck wire into one cluster's isolation cell shows with ISO_OFF, which keeps
+       ``lbist_part_iso`` low through the session, and not with isolation on.
+     - Compressed configuration, Integration rules
+   * - comp_cube_cases
+     - The encoded cubes in ``dv/tests/cases`` (L = 16, L = 32 over 24-cell chains with
+       six init words, and L = 256 with 1,500 cells) are driven through the channels.
+       After each load every specified cell holds its value in every cluster or in the
+       shared partition, and the model loads the same values.
+     - Decompressor
+   * - comp_abort_register, comp_abort_pins
+     - CTRL.ABORT, an ERR_INJECT parity error, the abort pin and a lock loss at grid
+       points in SYNC, in mask, init and shift periods, at the launch edge, in the
+       capture padding, in the mask-only frame and at the last shift pulse. Each ends
+       aborted within 192 cycles with the predicted error classes, a committed launch
+       gets its capture pulse, and an abort in RESTORE changes nothing.
+     - Abort, Compressed session
+   * - comp_reset_phases
+     - A core reset at the same grid points, with the outputs at their reset values,
+       channels and strobe at 0, and an access in the first cycle after reset.
+     - Resets, Resets in the hybrid build
+   * - comp_abort_before_sync
+     - CTRL.ABORT and a core reset at every cycle from the start write to SYNC.
+     - Abort, Resets
+   * - comp_sync_watchdog
+     - A start word that never comes ends the session through the watchdog, not
+       before the limit.
+     - Compressed session, Abort
+
+TAP and the two masters
+-----------------------
+
+The TAP bus-functional model drives ``tms`` and ``tdi`` right after each falling edge
+of ``tck`` and takes ``tdo`` as it stood at the rising edge. It follows the TAP state
+on every rising edge, also while a test runs core cycles, checks ``tdo_en`` against
+that state in every low phase, checks that ``tdo`` never changes at a rising edge, and
+checks every Capture-IR value and the zero bits of every REG_ACCESS capture. Register
+accesses from the TAP poll with OP 0 until the status is no longer PENDING. The
+expected values come from the register map, the reference model and the rules of
+section "Register access from the TAP", never from the design.
+
+Tests that race a reset or an APB access against a TAP access place the event at a
+core edge counted from the rising ``tck`` edge that entered Update-DR, and they sweep
+that offset across the window in which the outcome changes. The specification's
+"Update-DR edge" can be read as the edge that enters Update-DR or the one that leaves
+it, so the sweeps take either outcome in the tck cycle between those two edges, and
+require the defined one before and after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it shows
+     - specification section
+   * - tap_idcode_bypass
+     - IDCODE after ``trst_n`` and after five TMS-high cycles from each of the 16
+       states, with a 32-bit register. Every code other than IDCODE, REG_ACCESS and
+       STATUS selects a one-bit BYPASS that captures 0. The STATUS TDR after reset
+       and the 46-bit REG_ACCESS length.
+     - TAP
+   * - tap_reg_access
+     - Reads and writes of ID, BUILD, the hybrid-only registers, seeds and goldens
+       with clean parity, field widths and saturation, ERROR for read-only and
+       unmapped offsets, OP 0 and 3, a locked write and a refused start during a
+       session. A full scan right after a write issues its own access, and an update
+       one shift cycle after the capture that follows a write is ignored while that
+       write is outstanding (and would otherwise fail on ID).
+     - TAP, Register access from the TAP, Locking
+   * - tap_session
+     - A passing session and one with a fault in cluster 5, configured, started,
+       polled (STATUS TDR and STATUS) and read out through the TAP alone: signatures,
+       first fail, vote, history, fail FIFO, RESULT, ERROR, FENCE and the counters
+       against the model.
+     - TAP, Register access from the TAP, Session
+   * - tap_openocd
+     - OpenOCD 0.12 over ``remote_bitbang`` (configuration in ``dv/tests/cases``) finds
+       IDCODE 0x1574B001 in its chain scan, reads it again after ``trst``, and writes
+       and reads GOLDEN_SHARED through REG_ACCESS. A missing ``openocd`` fails the test.
+     - TAP
+   * - tap_trst_mid_traffic
+     - ``trst_n`` in the middle of a STATUS TDR shift and up to 40 core edges after the
+       update of a TAP write, during a session and beside APB reads. The session
+       passes as predicted, no APB access fails, and each write took effect once or
+       not at all, as the status says.
+     - Resets in the hybrid build
+   * - tap_trst_after_update, tap_trst_long_after_update
+     - H-02: ``trst_n`` at every core edge from 1 to 24 after the update of a write of
+       0x89ABCDEF to GOLDEN_CLUSTER, from two old values, held for 1 to 4 cycles and
+       for 200 to 400. GOLDEN_CLUSTER is exactly the old or the new value,
+       PARITY_STATUS stays clean, and the status is NONE for a cancelled write and
+       DISCARDED for one still outstanding at the reset.
+     - Resets in the hybrid build
+   * - tap_core_reset_mid_access
+     - R2-3: core resets of 1, 2 and 5 cycles at every core edge from 1 to 40 after the
+       update of a TAP write of GOLDEN_CLUSTER or CTRL.START. The access completes with
+       CORE_RESET or OK and is never executed after the reset. A TAP reset and a core
+       reset on one write end NONE or DISCARDED. The STATUS TDR during a reset, an
+       access issued during a reset, and an IDCODE shift paused across two core
+       resets.
+     - Resets in the hybrid build
+   * - tap_access_after_reset
+     - A TAP access on the first ``tck`` edge after ``trst_n``, and an ERR_INJECT flip
+       through the TAP whose update sweeps from 125 core edges before to 45 after the
+       end of a core reset, beside an APB write in the first cycle after it. The flip
+       happens exactly once when the status is OK and not at all with CORE_RESET.
+     - Resets, Resets in the hybrid build
+   * - tap_config_race
+     - A TAP write of GOLDEN_CLUSTER swept across a session start from APB and from
+       the scheduler. An OK write is used by the session, and an ERROR write changes
+       nothing and the session uses the old value.
+     - Register access from the TAP, Locking
+   * - tap_fifo_two_masters
+     - H-03: the case of the review and 200 random LO and HI reads by the two masters
+       in turn against the two-master rules, then 160 pairs of reads that meet (the
+       results must fit one of the two orders), and history reads through each
+       master's own HIST_INDEX, also beside a HIST_INDEX write by the other master.
+     - Register access from the TAP
+
 Cases for the hybrid build
 --------------------------
 
 These cases come from the review of the plan and wait for the hybrid build. Each will
 become a top-level test when the TAP and the tester channels are built.
 
-* A compressed pattern with one unmasked cluster-class X and a fault in another chain
-  shows the fault on the output channels, and no MISR, comparator entry or fence bit
-  changes.
-* A compressed run whose last pattern needs a mask gets it from the mask-only frame
-  before the final unload.
 * A cube with clashing values in two clusters' copies of one cluster-class cell is
   reported as unencodable.
-* A defect common to every cluster, applied with an odd number of clusters in the
-  channel cluster-enable register, shows on the channels.
-* A core reset of a few cycles while a TAP register access waits for its acknowledge
-  completes that access once with a reset status and never executes it a second time.
-* With the compressed-mode isolation-off setting, a stuck wire from the shared
-  partition into one cluster shows on the channels.
 
 Measured session length
 -----------------------

@@ -9,12 +9,14 @@ import sys
 from pathlib import Path
 
 # Top wiring and packages carry no logic of their own
-EXCLUDED = {"wkl_pkg.sv", "wkl_tables_pkg.sv", "wkl_lbist.sv", "wkl_lbist_insys.sv"}
+EXCLUDED = {"wkl_pkg.sv", "wkl_tables_pkg.sv", "wkl_lbist.sv", "wkl_lbist_insys.sv",
+            "wkl_lbist_hybrid.sv"}
 
-# Unit test that runs each unit's RTL
+# Test that runs each unit's RTL, a unit test wherever one builds the unit
 UNIT_TEST = {
     "wkl_apb.sv": "unit_regs",
     "wkl_regs.sv": "unit_regs",
+    "wkl_regs_copies.sv": "unit_regs",
     "wkl_report.sv": "unit_regs",
     "wkl_reset_sync.sv": "unit_sync",
     "wkl_seq.sv": "unit_seq",
@@ -32,6 +34,10 @@ UNIT_TEST = {
     "wkl_xctl.sv": "unit_datapath",
     "wkl_compactor.sv": "unit_datapath",
     "wkl_misr.sv": "unit_datapath",
+    "wkl_decomp.sv": "unit_decomp",
+    "wkl_tap.sv": "unit_tap_cdc",
+    "wkl_tap_cdc.sv": "unit_tap_cdc",
+    "wkl_tester_io.sv": "comp_patterns",
 }
 
 # A line is control logic when one of its identifiers has one of these words as an
@@ -93,10 +99,10 @@ def operator_sites(code):
     return sites
 
 
-def candidate_lines(rtl_dir):
+def candidate_lines(rtl_dir, files=None):
     """Yield (file, line number, text) for every line that takes at least one operator."""
     for path in sorted(Path(rtl_dir).glob("*.sv")):
-        if path.name in EXCLUDED:
+        if path.name in EXCLUDED or (files and path.name not in files):
             continue
         lines = path.read_text().splitlines()
         in_header = False
@@ -155,10 +161,12 @@ def main():
     parser.add_argument("--first-id", type=int, default=1)
     parser.add_argument("--per-file", type=int, default=2)
     parser.add_argument("--table", help="existing table, whose lines are not drawn again")
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="draw only from these files of the RTL folder")
     args = parser.parse_args()
 
     candidates = {"control": [], "datapath": []}
-    for name, number, text in candidate_lines(args.rtl):
+    for name, number, text in candidate_lines(args.rtl, args.files):
         candidates[classify(text)].append(f"{name}:{number}")
     print(f"# candidates: {len(candidates['control'])} control, "
           f"{len(candidates['datapath'])} datapath", file=sys.stderr)
