@@ -19,8 +19,9 @@ PYTHON := $(VENV)/bin/python
 RESULTS_DIR := $(BUILD_DIR)/results
 
 # Shipped builds and their file lists
-BUILDS := wkl_lbist_insys
+BUILDS := wkl_lbist_insys wkl_lbist_hybrid
 FILELIST_wkl_lbist_insys := rtl/wkl_insys.f
+FILELIST_wkl_lbist_hybrid := rtl/wkl_hybrid.f
 
 LINT_WAIVERS := rtl/lint/verilator_waivers.vlt
 CHECKER_FILES := $(sort $(wildcard rtl/checkers/*.sv))
@@ -40,8 +41,9 @@ TEST_TIMEOUT := 900
 
 # Generated constant tables
 TABLES_GENERATOR := scripts/gen_tables.py
+CUBE_ENCODER := scripts/encode_cubes.py
 
-.PHONY: ci lint elab test tables venv synth mutants coverage formal clean
+.PHONY: ci lint elab test tables encode venv synth mutants coverage formal clean
 
 ci:
 	$(MAKE) --no-print-directory -k lint elab test
@@ -76,11 +78,19 @@ $(VENV)/.installed: scripts/requirements.txt
 	$(VENV)/bin/pip install --quiet --disable-pip-version-check -r scripts/requirements.txt
 	touch $@
 
-# Constant tables for the RTL, the model and the specification, regenerated in
-# place
+# Constant tables for the RTL, the model and the specification, and the encoded
+# cube cases that depend on them, regenerated in place
 tables: venv
 	@test -f $(TABLES_GENERATOR) || { echo "FAIL tables: $(TABLES_GENERATOR) is missing"; exit 1; }
 	$(PYTHON) $(TABLES_GENERATOR)
+	$(PYTHON) $(CUBE_ENCODER) --write-cases
+
+# Encoding of random test cubes through the decompressor, outside CI because it
+# takes about three minutes. It fails when fewer cubes encode than the target.
+encode: venv
+	@test -f $(CUBE_ENCODER) || { echo "FAIL encode: $(CUBE_ENCODER) is missing"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/encode
+	$(PYTHON) $(CUBE_ENCODER) --fail-list $(BUILD_DIR)/encode/failing_cubes.txt
 
 # Tests
 # Every test is a target test-NAME that exits non-zero on failure and prints a
@@ -140,6 +150,12 @@ $(eval $(call icarus_unit_test,unit_regfile_128x64_macro_icarus,wkl_regfile_tb,-
 # dv/unit/*/unit.mk, and can use the two macros above.
 include $(sort $(wildcard dv/unit/*/unit.mk))
 
+# Reference PE cluster, its netlist and fault grading
+include dv/ref_cluster/ref_cluster.mk
+
+# Fault attribution on the reference cluster netlist
+include dv/attrib/attrib.mk
+
 # Top-level tests
 # dv/tests.mk sets TOP_TESTS to the test names and gives a rule test-NAME for
 # each one, built with VERILATOR_SIM_FLAGS and run with VERILATOR_RUN_FLAGS.
@@ -170,61 +186,64 @@ test-coverage: coverage
 
 # The longest runs start first
 LONG_TESTS := $(MUTANT_TESTS) $(COVERAGE_TESTS) $(filter session_full_%,$(TOP_TESTS)) $(FORMAL_TESTS)
-ALL_TESTS := $(LONG_TESTS) $(GF2_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(UNIT_TESTS)
+ALL_TESTS := $(LONG_TESTS) $(GF2_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(HYBRID_TESTS) $(UNIT_TESTS)
 
-# The top-level tests share one harness binary, so it is built before the
-# tests start in parallel, up to four at a time and no more than the cores.
+# The top-level tests share one harness binary per build, so both are built before
+# the tests start in parallel, up to four at a time and no more than the cores.
 TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 
 test:
 	@mkdir -p $(BUILD_DIR)
 	@if [ -n "$(filter-out top_level_tests,$(TOP_TESTS))" ]; then \
-	  $(MAKE) --no-print-directory tb-build >$(BUILD_DIR)/tb-build.log 2>&1 \
+	  $(MAKE) --no-print-directory -k tb-build >$(BUILD_DIR)/tb-build.log 2>&1 \
 	    || { tail -n 30 $(BUILD_DIR)/tb-build.log; echo "FAIL tb-build"; }; fi
-	@MAKE="$(MAKE)" RESULTS_DIR=$(RESULTS_DIR) TEST_TIMEOUT=$(TEST_TIMEOUT) TEST_JOBS=$(TEST_JOBS) \
+	@MAKE="$(MAKE)" TEST_MAKE_ARGS="TB_PREBUILT=1" RESULTS_DIR=$(RESULTS_DIR) TEST_TIMEOUT=$(TEST_TIMEOUT) TEST_JOBS=$(TEST_JOBS) \
 	  scripts/run_tests.sh $(ALL_TESTS)
 
-# Synthesis of the in-system build on ASAP7 and its pre-placement timing
+# Synthesis of both builds on ASAP7 and their pre-placement timing
 # The flow runs from a clean synthesis stage every time, so that a change to
 # the configuration or the SDC is never missed. Negative slack is printed, and
-# only a failed run or a missing report section fails the target.
+# a failed run, a missing report section or a merged stimulus register copy
+# fails the target.
 SYN_DIR := $(BUILD_DIR)/syn
-SYN_TOP := wkl_lbist_insys
-SYN_RESULTS := $(SYN_DIR)/results/asap7/$(SYN_TOP)/base
-SYN_REPORT := $(SYN_DIR)/report.txt
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR))
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR)/$*) WKL_TOP=$*
 SYN_SECTIONS := "Cell count:" "Area:" "Worst setup slack (WC):" \
   "Worst hold slack (BC):" "Ten worst setup paths (WC):" \
-  "Ten worst setup paths between flops (WC):"
+  "Ten worst setup paths between flops (WC):" "Stimulus register copies:"
+SYN_STIMULUS_COPIES := 17
 
-synth:
+synth: $(addprefix synth-,$(BUILDS))
+
+synth-%:
 	@test -n "$${FLOW_HOME:-}" && test -f "$${FLOW_HOME}/Makefile" \
 	  || { echo "FAIL synth: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
 	@command -v sta > /dev/null || { echo "FAIL synth: sta is not on PATH"; exit 1; }
-	@mkdir -p $(SYN_DIR)
-	@rm -f $(SYN_REPORT)
+	@mkdir -p $(SYN_DIR)/$*
+	@rm -f $(SYN_DIR)/$*/report.txt
 	$(SYN_FLOW) clean_synth > /dev/null
-	TMPDIR=/tmp $(SYN_FLOW) NUM_CORES=4 synth > $(SYN_DIR)/flow.log 2>&1 \
-	  || { tail -n 30 $(SYN_DIR)/flow.log; echo "FAIL synth: flow, log in $(SYN_DIR)/flow.log"; exit 1; }
+	TMPDIR=/tmp $(SYN_FLOW) NUM_CORES=4 synth > $(SYN_DIR)/$*/flow.log 2>&1 \
+	  || { tail -n 30 $(SYN_DIR)/$*/flow.log; echo "FAIL synth $*: flow, log in $(SYN_DIR)/$*/flow.log"; exit 1; }
 	WC_LIB_FILES="$$($(SYN_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	BC_LIB_FILES="$$($(SYN_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
-	SYN_NETLIST=$(SYN_RESULTS)/1_2_yosys.v SYN_SDC=syn/constraints.sdc \
-	SYN_REPORT=$(SYN_REPORT) SYN_TOP=$(SYN_TOP) \
-	  sta -no_init -exit syn/report.tcl > $(SYN_DIR)/sta.log 2>&1 \
-	  || { tail -n 30 $(SYN_DIR)/sta.log; echo "FAIL synth: timing run, log in $(SYN_DIR)/sta.log"; exit 1; }
+	SYN_NETLIST=$(SYN_DIR)/$*/results/asap7/$*/base/1_2_yosys.v SYN_SDC=syn/constraints.sdc \
+	SYN_REPORT=$(SYN_DIR)/$*/report.txt SYN_TOP=$* \
+	  sta -no_init -exit syn/report.tcl > $(SYN_DIR)/$*/sta.log 2>&1 \
+	  || { tail -n 30 $(SYN_DIR)/$*/sta.log; echo "FAIL synth $*: timing run, log in $(SYN_DIR)/$*/sta.log"; exit 1; }
 	@# Library warnings are expected, any other warning or error is a failure
-	@if grep -E '^(Warning|Error)' $(SYN_DIR)/sta.log | grep -vE '^Warning (1111|1212)\b'; then \
-	  echo "FAIL synth: timing run reported the problems above"; exit 1; fi
+	@if grep -E '^(Warning|Error)' $(SYN_DIR)/$*/sta.log | grep -vE '^Warning (1111|1212)\b'; then \
+	  echo "FAIL synth $*: timing run reported the problems above"; exit 1; fi
 	@for section in $(SYN_SECTIONS); do \
-	  grep -qF "$$section" $(SYN_REPORT) \
-	    || { echo "FAIL synth: section '$$section' missing from $(SYN_REPORT)"; exit 1; }; done
-	@grep -qE '^ +-?[0-9.]+  \S+ -> \S+$$' $(SYN_REPORT) \
-	  || { echo "FAIL synth: no timed setup path in $(SYN_REPORT)"; exit 1; }
-	@sed -n '1,5p' $(SYN_REPORT)
+	  grep -qF "$$section" $(SYN_DIR)/$*/report.txt \
+	    || { echo "FAIL synth $*: section '$$section' missing from $(SYN_DIR)/$*/report.txt"; exit 1; }; done
+	@grep -qE '^ +-?[0-9.]+  \S+ -> \S+$$' $(SYN_DIR)/$*/report.txt \
+	  || { echo "FAIL synth $*: no timed setup path in $(SYN_DIR)/$*/report.txt"; exit 1; }
+	@sed -n '1,5p;/^Stimulus register copies:/p' $(SYN_DIR)/$*/report.txt
+	@grep -qx "Stimulus register copies: $(SYN_STIMULUS_COPIES) of $(SYN_STIMULUS_COPIES) intact" $(SYN_DIR)/$*/report.txt \
+	  || { echo "FAIL synth $*: stimulus register copies were merged"; exit 1; }
 	@awk '/^Worst (setup|hold) slack/ && $$(NF-1) < 0 \
-	  { print "NEGATIVE SLACK: " $$0 }' $(SYN_REPORT)
-	@echo "DONE synth, report in $(SYN_REPORT)"
+	  { print "NEGATIVE SLACK: " $$0 }' $(SYN_DIR)/$*/report.txt
+	@echo "DONE synth $*, report in $(SYN_DIR)/$*/report.txt"
 
 # Mutants
 # Every row of dv/mutants.tsv is a deliberate one-line RTL bug. The runner applies each

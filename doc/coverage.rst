@@ -2,42 +2,56 @@ Code coverage
 =============
 
 We measure line and branch coverage of the RTL in ``rtl/`` with Verilator's own
-counters and merge the runs with ``verilator_coverage``. The checkers in
-``rtl/checkers/`` and everything in ``dv/`` are left out of the figures. The target is
-90% of the lines and 90% of the branches, as the customer requirements set it under
-"Verification and sign-off".
+counters, over both builds, and merge the runs with ``verilator_coverage``. The
+checkers in ``rtl/checkers/`` and everything in ``dv/`` are left out of the figures.
+The target is 90% of the lines and 90% of the branches, as the customer requirements
+set it under "Verification and sign-off".
 
 How it is measured
 ------------------
 
-``make coverage`` builds the top-level harness a second time in ``build/coverage/``
-with ``--coverage-line --coverage-user`` and the same assertion and random-reset
-options as ``make test``. Verilator places a line point on every procedural block and
-a branch point on each arm of every ``if`` and ``?:``, including the ``?:`` of
-continuous assignments. A line is a source line inside a block that has a point, and
+``make coverage`` builds both top-level harnesses a second time in
+``build/coverage/``, ``wkl_tb`` around ``wkl_lbist_insys`` and ``wkl_tb_hybrid``
+around ``wkl_lbist_hybrid``, with ``--coverage-line --coverage-user`` and the same
+assertion and random-reset options as ``make test``. Verilator places a line point on
+every procedural block and a branch point on each arm of every ``if`` and ``?:``,
+including the ``?:`` of continuous assignments. A line is a source line inside a block that has a point, and
 it is hit when its block ran at least once. A file with only instances and plain
-assignments has no points at all (``wkl_lbist.sv``, ``wkl_lbist_insys.sv`` and the
-two packages), and the report lists it as such. Functions declared in a package carry
+assignments has no points at all (``wkl_lbist.sv``, the two tops and the two
+packages), and the report lists it as such. Functions declared in a package carry
 no points either, so the lines of ``popcount16`` are not counted.
 
 The harness has no coverage dump of its own, so the coverage build adds a small
-module, bound into ``wkl_lbist_insys``, whose ``final`` block calls a DPI-C function
-that writes the counters of its model. The harness calls ``final()`` before it
-destroys the model, and a test that builds several harnesses in turn writes one file
-for each.
+module, bound into the top of each build (``WKL_COVERAGE_HYBRID`` picks the hybrid
+one), whose ``final`` block calls a DPI-C function that writes the counters of its
+model. The harness calls ``final()`` before it destroys the model, and a test that
+builds several harnesses in turn writes one file for each.
 
-Every top-level test runs with seed 1 and writes its own ``coverage.dat``. The
-Verilator unit tests are rebuilt in ``build/coverage/unit/`` through their own make
-rules with the coverage options added, and write theirs too. Up to three runs go at
-once. The runs are then merged, and a source point counts as hit if any run hit it in
-any parameterized copy of its module. This matters for ``wkl_regs``, whose TAP path
-exists only with ``HYBRID`` set and so is reached by ``unit_regs_hybrid`` alone.
+Every top-level test of either build runs with seed 1 and writes its own data file.
+The Verilator unit tests, among them ``unit_decomp`` and ``unit_tap_cdc`` for the
+hybrid-only units, are rebuilt in ``build/coverage/unit/`` through their own make rules
+with the coverage options added, and write theirs too. The two harnesses are built at
+the same time (``COV_BUILD_JOBS``, 2), and then up to four runs go at once
+(``COV_JOBS``), unit runs first because their builds are the longest. The runs are
+then merged, and a source point counts as hit if any run hit it in any parameterized
+copy of its module. So the hybrid-only units count with the rest, and a unit such as
+``wkl_regs``, which has more code with ``HYBRID`` set, is counted once over both
+builds.
 
-The target prints a table of every RTL file and the total, then ``PASS coverage``
-when both totals reach 90% and ``FAIL coverage`` with both figures otherwise. It then
-prints the cover points and passes or fails them on their own line. A run
-that fails or times out (900 s), a run that writes no data, or a file with always
-blocks and no data also fails the target. It is not part of ``make test``.
+A test in ``dv/known_issues.txt`` still runs. Its failure does not fail the target,
+and the report lists it under its verdict. Its data is merged when the run ended by
+itself with its result line, because the lines it ran before the failure did run. A
+listed test that times out or crashes has its data dropped, because such a run writes
+none or only part of it. Any other failed run fails the target.
+
+The target prints a table of every RTL file and the total, the missed lines and the
+lines of the missed branches of every file, then ``PASS coverage`` when both totals
+reach 90% and ``FAIL coverage`` with both figures otherwise. It then prints the cover
+points and passes or fails them on their own line. A run that fails or times out
+(900 s) and is not a known issue, a passing run that writes no data, a file of either
+build with always blocks and no data, or a waiver whose line has moved (see
+`Exclusions`_) also fails the target. ``make test`` runs it as the test
+``coverage``.
 
 The following runs are left out, each for the reason given.
 
@@ -52,15 +66,21 @@ The following runs are left out, each for the reason given.
        at a larger size, so they add no line or branch.
    * - ``lbist_checker``
      - It simulates the port-level checker on its own, without the RTL.
-   * - ``model_cycle_reference``, ``chain_model``
-     - They check the reference model and the harness chains and build no RTL.
+   * - ``model_cycle_reference``, ``chain_model``, ``comp_model_reference``
+     - They check the reference models and the harness chains and build no RTL.
+   * - ``ref_cluster_netlist``, ``ref_cluster_function``
+     - They build only the reference PE cluster in ``dv/ref_cluster/``.
+   * - ``attrib_sample``
+     - It runs short sessions around the reference cluster netlist in a harness of
+       its own, which has no coverage writer, and the session tests run the same RTL.
    * - the Icarus unit tests
      - Icarus has no coverage counters. The same testbenches run under Verilator.
 
 Results
 -------
 
-Measured by ``make coverage`` on the RTL as committed with this page.
+Measured by ``make coverage`` over 49 in-system and 29 hybrid top-level runs and 23
+unit runs. Every run passed, and no test was on the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -108,6 +128,13 @@ Measured by ``make coverage`` on the RTL as committed with this page.
      - 8
      - 8
      - 100.0
+   * - ``wkl_decomp.sv``
+     - 62
+     - 62
+     - 100.0
+     - 24
+     - 24
+     - 100.0
    * - ``wkl_fifo.sv``
      - 18
      - 18
@@ -123,12 +150,12 @@ Measured by ``make coverage`` on the RTL as committed with this page.
      - 6
      - 100.0
    * - ``wkl_occ.sv``
-     - 147
-     - 147
-     - 100.0
-     - 74
-     - 74
-     - 100.0
+     - 217
+     - 216
+     - 99.5
+     - 104
+     - 103
+     - 99.0
    * - ``wkl_phase_shifter.sv``
      - 33
      - 33
@@ -144,11 +171,11 @@ Measured by ``make coverage`` on the RTL as committed with this page.
      - 6
      - 100.0
    * - ``wkl_quiesce.sv``
-     - 52
-     - 52
+     - 63
+     - 63
      - 100.0
-     - 28
-     - 28
+     - 32
+     - 32
      - 100.0
    * - ``wkl_regfile_1r1w.sv``
      - 6
@@ -158,18 +185,25 @@ Measured by ``make coverage`` on the RTL as committed with this page.
      - 4
      - 100.0
    * - ``wkl_regs.sv``
-     - 133
-     - 133
+     - 170
+     - 170
      - 100.0
-     - 36
-     - 36
+     - 52
+     - 52
+     - 100.0
+   * - ``wkl_regs_copies.sv``
+     - 31
+     - 31
+     - 100.0
+     - 10
+     - 10
      - 100.0
    * - ``wkl_report.sv``
-     - 59
-     - 59
+     - 62
+     - 62
      - 100.0
-     - 24
-     - 24
+     - 26
+     - 26
      - 100.0
    * - ``wkl_reset_sync.sv``
      - 5
@@ -179,18 +213,18 @@ Measured by ``make coverage`` on the RTL as committed with this page.
      - 2
      - 100.0
    * - ``wkl_seq.sv``
-     - 237
-     - 237
+     - 252
+     - 252
      - 100.0
-     - 76
-     - 75
-     - 98.7
+     - 82
+     - 81
+     - 98.8
    * - ``wkl_seq_history.sv``
-     - 63
-     - 63
+     - 71
+     - 71
      - 100.0
-     - 30
-     - 30
+     - 32
+     - 32
      - 100.0
    * - ``wkl_sync.sv``
      - 5
@@ -199,23 +233,44 @@ Measured by ``make coverage`` on the RTL as committed with this page.
      - 2
      - 2
      - 100.0
-   * - ``wkl_xctl.sv``
-     - 33
-     - 33
+   * - ``wkl_tap.sv``
+     - 78
+     - 78
      - 100.0
-     - 10
-     - 10
+     - 46
+     - 45
+     - 97.8
+   * - ``wkl_tap_cdc.sv``
+     - 122
+     - 122
+     - 100.0
+     - 38
+     - 38
+     - 100.0
+   * - ``wkl_tester_io.sv``
+     - 53
+     - 53
+     - 100.0
+     - 16
+     - 16
+     - 100.0
+   * - ``wkl_xctl.sv``
+     - 52
+     - 52
+     - 100.0
+     - 14
+     - 14
      - 100.0
    * - total
-     - 1,019
-     - 1,019
-     - 100.0
-     - 436
-     - 435
-     - 99.8
+     - 1,528
+     - 1,527
+     - 99.9
+     - 634
+     - 631
+     - 99.5
 
-The top-level tests alone reach 1,015 of the 1,019 lines (99.6%) and 430 of the 436
-branches (98.6%). The report keeps that figure next to the merged one in
+The top-level tests of both builds alone reach 1,527 of the 1,528 lines (99.9%) and
+627 of the 634 branches (98.9%). The report keeps that figure next to the merged one in
 ``build/coverage/report_top_only.txt``.
 
 Cover points
@@ -240,37 +295,37 @@ summed over the runs, so they show only that a point was reached.
      - hits
      - status
    * - ``abort_capture_c``
-     - 78
+     - 103
      - hit
    * - ``abort_check_c``
      - 76
      - hit
    * - ``abort_hold_c``
-     - 10
+     - 13
      - hit
    * - ``abort_quiesce_c``
-     - 31
+     - 38
      - hit
    * - ``abort_shift_c``
-     - 146
+     - 160
      - hit
    * - ``abort_switch_c``
-     - 29
+     - 36
      - hit
    * - ``apb_error_c``
-     - 969
+     - 1,207
      - hit
    * - ``capture_disabled_partition_c``
-     - 200
+     - 206
      - hit
    * - ``core_reset_in_session_c``
-     - 300
+     - 349
      - hit
    * - ``launch_capture_pair_c``
-     - 13,319
+     - 15,277
      - hit
    * - ``macro_hold_c``
-     - 90,841
+     - 110,384
      - hit
    * - ``pe_force_in_window_c``
      - 941
@@ -279,25 +334,25 @@ summed over the runs, so they show only that a point was reached.
      - 1
      - hit
    * - ``reset_release_order_c``
-     - 395,242
+     - 1,272,703
      - hit
    * - ``scheduler_start_c``
-     - 15
+     - 101
      - hit
    * - ``shift_length_max_c``
-     - 13
+     - 19
      - hit
    * - ``shift_length_min_c``
      - 8,321
      - hit
    * - ``single_pulse_capture_c``
-     - 1,297
+     - 1,319
      - hit
    * - ``window_settle_max_c``
-     - 448
+     - 454
      - hit
    * - ``window_settle_min_c``
-     - 8,441
+     - 8,447
      - hit
 
 ``quiesce_timeout_c`` is hit only once over all runs, so it is the point most easily
@@ -309,6 +364,8 @@ Exclusions
 
 The waivers are ``coverage_off`` lines in ``dv/coverage/coverage_waivers.vlt``, passed
 to every coverage build. They name line ranges, so an edit above a range must move it.
+To catch a range that was not moved, a comment ``// at N:`` above each waiver holds the
+text of line N, and the report fails the target when the source line differs.
 
 .. list-table::
    :header-rows: 1
@@ -316,25 +373,46 @@ to every coverage build. They name line ranges, so an edit above a range must mo
 
    * - lines
      - reason
-   * - ``wkl_regs.sv`` 42 to 44
+   * - ``wkl_regs.sv`` 47 to 49
      - ``word_at`` is a constant function that turns the byte offsets of the register
        map into word addresses. It runs only at elaboration.
-   * - ``wkl_seq.sv`` 376
-     - The ``default`` arm of the phase case. ``phase_q`` only ever takes the ten
-       named phases, and the arm covers the six unused codes of its 4-bit field.
+   * - ``wkl_seq.sv`` 428
+     - The ``default`` arm of the phase case. ``phase_q`` only ever takes the eleven
+       named phases, and the arm covers the five unused codes of its 4-bit field.
+   * - ``wkl_tap.sv`` 64
+     - The ``default`` arm of the TAP state case. The sixteen states of IEEE 1149.1
+       fill the 4-bit state code, so no value is left for it.
 
 Gaps
 ----
 
-One branch is never reached. In ``wkl_seq.sv`` (line 228) the watchdog counter holds
-at all ones instead of counting. That needs 1,048,575 cycles in one phase with no
-phase change or pass end between them and the watchdog limit at 0 (off). In QUIESCE
-the quiesce timeout, whose largest value is about the same count, ends the wait first,
-and the other phases of every test are far shorter. The branch may be unreachable, but
-we have not shown that, so it stays a gap rather than a waiver.
+The report lists every missed line and branch. One line and three branches are missed
+by every run.
 
-The table lists every point that the top-level tests miss, with the unit test that
-reaches it and a top-level test that would.
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - point
+     - why it is missed
+     - test that would reach it
+   * - ``wkl_occ.sv`` 89 and 90, ``MASK_ENTRIES`` above its maximum of 4
+     - ``comp_config_regs`` reads the saturated value back, and
+       ``comp_model_reference`` runs such settings in the model only, so no
+       compressed session runs with a saturated field.
+     - a compressed session with ``MASK_ENTRIES`` written above 4
+   * - ``wkl_seq.sv`` 267, the watchdog counter held at all ones
+     - It needs 1,048,575 cycles in one phase with the watchdog limit at 0 (off). In
+       QUIESCE the quiesce timeout, whose largest value is about the same count, ends
+       the wait first, and the other phases of every test are far shorter.
+     - none known. The branch may be unreachable, but we have not shown that, so it
+       stays a gap rather than a waiver.
+   * - ``wkl_tap.sv`` 62, Exit2-IR with TMS low
+     - No test pauses an IR scan and then resumes shifting, so Exit2-IR never goes
+       back to Shift-IR.
+     - an IR scan paused in Pause-IR and resumed, in ``tap_idcode_bypass``
+
+Four more branches are reached by unit tests alone.
 
 .. list-table::
    :header-rows: 1
@@ -343,24 +421,18 @@ reaches it and a top-level test that would.
    * - point
      - reached by
      - top-level test that would reach it
-   * - ``wkl_regs.sv`` 159 to 163, the TAP request path
-     - ``unit_regs_hybrid``
-     - none until the hybrid build exists
-   * - ``wkl_prpg.sv`` 47, the decompressor clear
-     - ``unit_datapath``
-     - none until the hybrid build exists
-   * - ``wkl_cmp.sv`` 237, the dropped-entry count held at its maximum
+   * - ``wkl_cmp.sv`` 240, the dropped-entry count held at its maximum
      - ``unit_cmp``
      - a faulty session that drops more than 65,535 fail entries
-   * - ``wkl_occ.sv`` 63, a settle field of 0
+   * - ``wkl_occ.sv`` 85, a settle field of 0
      - ``unit_occ``
      - none, because the register stores 0 as the minimum settle
-   * - ``wkl_seq.sv`` 541, the load pattern shown at its maximum
+   * - ``wkl_regs.sv`` 700, ``CHAN_CLUSTER_ENABLE`` read as 0 in the in-system build
+     - ``unit_regs``
+     - a read of the hybrid-only offsets in ``regs_map``
+   * - ``wkl_seq.sv`` 604, the load pattern shown at its maximum
      - ``unit_seq``
      - a session at the largest pattern count, with short chains to keep it quick
-   * - ``wkl_seq.sv`` 228, the watchdog counter held
-     - none
-     - none known, as described above
 
 Line and branch figures say nothing about expressions, toggles or state transitions.
 Verilator's expression, toggle and FSM coverage were not run.
@@ -372,8 +444,12 @@ Running
 
    make coverage
 
-From a clean build folder the run takes about seven minutes on three cores, and
-about four once the harness and unit builds are current. The merged data is ``build/coverage/merged.dat``, the lcov file
-``build/coverage/coverage.info``, the table ``build/coverage/report.txt``, and
-``build/coverage/annotated/`` holds every source with its counts. Each run's log is in
-``build/coverage/logs/``.
+The merged data is ``build/coverage/merged.dat``, the lcov file
+``build/coverage/coverage.info``, the table ``build/coverage/report.txt``, the missed
+points ``build/coverage/missed.txt``, and ``build/coverage/annotated/`` holds every
+source with its counts. Each run's log and verdict are in ``build/coverage/logs/``.
+
+From a clean build folder the run took 7 min 8 s of wall time with three runs at once
+and one harness build at a time (``COV_JOBS=3 COV_BUILD_JOBS=1``), on an eight-core
+machine shared with other work. Most of it goes into the unit test builds, and the
+top-level runs of both builds take under a minute together.

@@ -257,6 +257,12 @@ cycle, and the write takes effect at the end of it. A TAP request waits while an
 request is served and sees ``ready`` when it is taken. The register read mux has the
 whole access cycle from registered address bits.
 
+``valid`` is itself a flop, loaded from the setup phase, because APB always follows a
+setup phase with its access phase. The choice between the APB and the TAP request and
+the read mux therefore start from flops, and ``apb_psel`` and ``apb_penable``, which
+arrive late in the cycle at the pins, only gate ``apb_prdata`` and ``apb_pslverr``.
+The bound checker asserts that ``valid`` equals the access phase.
+
 The register file forwards an accepted ``CTRL.START`` as ``regs_seq_start`` in that
 access cycle and refuses a start when ``seq_regs_status.start_allowed`` is low or the
 same write sets ``ABORT``. The scheduler's start is qualified in the reporting unit in

@@ -3,9 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through it and reported the faults they could show. A second
-reading of the plan added cases R2-1 to R2-5. Each row gives the failing case, its
-severity, the fix now in the specification, and the test or run that covers it. Test
-names refer to the top-level tests (``make test``).
+reading of the plan added cases R2-1 to R2-5, and a review of the hybrid build added the
+H cases. Each row gives the failing case, its severity, the fix now in the
+specification, and the test or run that covers it. Test names refer to the top-level
+tests (``make test``).
 
 .. list-table::
    :header-rows: 1
@@ -32,8 +33,8 @@ names refer to the top-level tests (``make test``).
      - Channel j is the XOR of compactor bit j over the partitions, with disjoint
        weight-3 columns for the cluster class and the shared partition. Compressed
        mode holds the MISRs, comparator, vote and fence off.
-     - Hybrid build, not yet built. The column property is checked by
-       ``check_gf2.py`` in ``make test``.
+     - ``comp_x_unmasked_fault``. The column property is checked by ``check_gf2.py``
+       in ``make test``.
    * - DR-03
      - Sampling scan-out after the pulse never observes cell 0, and mask windows are
        one cycle off.
@@ -73,7 +74,7 @@ names refer to the top-level tests (``make test``).
        unload has no mask cycles.
      - high
      - As DR-02, plus a mask-only frame before the final unload.
-     - Hybrid build, not yet built.
+     - ``comp_x_unmasked_fault``, ``comp_final_unload``
    * - DR-09
      - Without a majority, the vote and the golden check compare nothing, and a faulty
        cluster among two is never fenced.
@@ -94,18 +95,28 @@ names refer to the top-level tests (``make test``).
        never encode.
      - high
      - Cubes are defined over the 31,744 distinct stimulus cells.
-     - Hybrid build, not yet built.
+     - ``make encode`` reports a port-chain cube whose clusters 0 and 5 ask one cell
+       for opposite values as unencodable, and counts the random port-chain cubes
+       that clash (1,000 of 1,000).
    * - DR-12
      - Behavioural good clusters beside one netlist cluster disagree at pattern 0.
      - high
      - Record the fault-free netlist captures and replay them for the good clusters.
-     - Reference cluster, not yet built.
+     - ``make fault-coverage`` grades the reference cluster netlist and writes each
+       detected fault's first detecting pattern, and ``ref_cluster_netlist`` checks
+       the RTL captures against the netlist. ``attrib_sample`` and ``make
+       attribution`` put the netlist in one cluster slot beside 15 clusters that
+       replay kyupy's fault-free captures. The fault-free control shows no fail entry,
+       first fail or vote fail, over four intervals in ``attrib_sample`` and over the
+       whole 4,096-pattern session in ``make attribution``.
    * - DR-13
      - Full-length fault sessions do not fit in CI.
      - medium
      - Fault runs stop after the vote of the first failing interval, and CI runs a
        fixed-seed sample.
-     - Reference cluster, not yet built.
+     - ``attrib_sample`` runs 12 faults, three first detected in each of intervals 0
+       to 3, in about 40 s after a two-minute build. ``make attribution`` runs 2,000
+       of the detected faults in two processes in about 35 minutes.
    * - DR-14
      - At settle 22 a 4,096-pattern session exceeds 4,400,000 cycles.
      - medium
@@ -129,14 +140,14 @@ names refer to the top-level tests (``make test``).
      - high
      - A channel cluster-enable register, and patterns applied with an odd number of
        clusters enabled.
-     - Hybrid build, not yet built. The rule is in the specification.
+     - ``comp_odd_clusters``
    * - R2-3
      - A short core reset during a TAP access clears the acknowledge before TCK sees
        it, and the core executes the still-high request a second time.
      - high
      - After a core reset the core ignores a TAP request until it has been seen low,
        and the TCK side completes the pending access with a reset status.
-     - Hybrid build, not yet built. The rule is in the specification.
+     - ``tap_core_reset_mid_access``, ``tap_access_after_reset``
    * - R2-4
      - An abort while waiting for a slow acknowledge cannot withdraw the request, so
        the 512-cycle abort bound fails.
@@ -150,4 +161,46 @@ names refer to the top-level tests (``make test``).
      - medium
      - A compressed-mode setting turns cluster input isolation off for interconnect
        patterns.
-     - Hybrid build, not yet built. The rule is in the specification.
+     - ``comp_iso_off_wire``
+   * - H-01
+     - The gap between passes is odd for every settle value, so the channel strobe
+       drifts against a tester that supplies a word every four core cycles, and the
+       start moves with the TCK crossing and the quiesce acknowledge.
+     - high
+     - The capture window of a compressed session is padded to whole shift periods,
+       and the session waits in SYNC for a start word that fixes the grid.
+     - ``comp_settle``, ``comp_patterns``
+   * - H-02
+     - ``trst_n`` 6 ns after the Update-DR of a write to GOLDEN_CLUSTER clears the
+       request and data flops while the core's synchronized request is still high,
+       so a half-cleared word lands with fresh parity.
+     - high
+     - TRST and Test-Logic-Reset leave an outstanding request and its data alone. The
+       TCK side drops it once acknowledged, discards the response and reports
+       DISCARDED.
+     - ``tap_trst_after_update``, ``tap_trst_long_after_update``, ``tap_trst_mid_traffic``
+   * - H-03
+     - APB and the TAP interleave FAIL_ENTRY_LO and FAIL_ENTRY_HI reads, so one master
+       gets another entry's HI half and pops an entry nobody read. A HIST_INDEX
+       written by one master redirects the other's history reads.
+     - medium
+     - Each master reads through its own holding register and pops only if no pop
+       came since its LO read, and each master has its own history index.
+     - ``tap_fifo_two_masters``
+   * - H-04
+     - After an LBIST session, a compressed session fails its golden check on MISRs
+       that compressed mode holds at 0, counts a fail and fences every cluster.
+     - medium
+     - A compressed session skips the golden check and ends with result pass and no
+       error class, and the start rule on ``COMPARE_ENABLE`` does not apply.
+     - ``comp_lbist_mix``
+   * - H-05
+     - Cluster chain 1 at shift cycle k + 2 always equals chain 9 XOR chain 19 at
+       shift cycle k, so LBIST never loads some values into those cells and about one
+       random cube in a hundred cannot be encoded.
+     - medium
+     - The table generator rejects every linear dependency of four or fewer
+       phase-shifter outputs within 32 shift cycles of the free-running ring, which
+       also rules them out in compressed mode.
+     - ``check_gf2.py`` in ``make test`` checks both modes, and ``make encode``
+       encodes 1,000 of 1,000 random cubes (986 with the earlier tables).

@@ -1,8 +1,9 @@
 Mutants
 =======
 
-A mutant is a deliberate one-line bug in the RTL. We keep 30 of them to check that the
-unit tests catch real faults. They are test bugs and nothing more: each one is applied
+A mutant is a deliberate one-line bug in the RTL. We keep 30 of them over the units of
+the in-system build, and 8 more over the units that only the hybrid build has, to
+check that the unit tests catch real faults. They are test bugs and nothing more: each one is applied
 only to a copy of the repository in the build folder, and the RTL has no switch for
 them. ``dv/mutants.tsv`` holds every row with its file and line, the old and new text,
 its class, the operator and the test that must catch it.
@@ -11,8 +12,8 @@ Drawing
 -------
 
 ``scripts/draw_mutants.py`` picks the lines from every file in ``rtl/`` except the two
-packages and the two tops (``wkl_lbist`` and ``wkl_lbist_insys``), so the wrappers are
-included. A line is a candidate when at least one operator below applies to it. Module
+packages and the three tops (``wkl_lbist``, ``wkl_lbist_insys`` and
+``wkl_lbist_hybrid``), so the wrappers are included. A line is a candidate when at least one operator below applies to it. Module
 headers, declarations, loop headers, case labels, generate conditions and elaboration
 checks are never candidates, and neither is the ASAP7 branch of a wrapper, because no
 simulation compiles it. A line whose text appears twice in its file is skipped too,
@@ -54,8 +55,25 @@ share and only appends. M31 was drawn that way::
    scripts/draw_mutants.py --table dv/mutants.tsv --seed wakatipu-2 --first-id 31 \
      --control 0 --datapath 1 >> dv/mutants.tsv
 
-Every unit that was drawn has a unit test, so every row names one and no row needs a
-top-level test.
+The hybrid build added four units, and rows M32 to M39 were drawn from them alone with
+``--files``, which restricts the candidates to the named files of ``rtl/``::
+
+   scripts/draw_mutants.py --table dv/mutants.tsv --seed wakatipu-3 --first-id 32 \
+     --control 4 --datapath 4 \
+     --files wkl_decomp.sv wkl_tester_io.sv wkl_tap.sv wkl_tap_cdc.sv >> dv/mutants.tsv
+
+The four files held 54 control and 56 datapath candidates, 110 of the 734 in ``rtl/``
+at the time. Their share of 30 rows would be about five, so we drew the minimum of
+eight, half of each class. The draw took four lines of ``wkl_decomp``, three of
+``wkl_tap_cdc``, one of ``wkl_tap`` and none of ``wkl_tester_io``.
+
+Every unit that was drawn has a unit test, so every row names one. ``wkl_decomp`` is
+tested by ``unit_decomp``, and ``wkl_tap`` and ``wkl_tap_cdc`` by ``unit_tap_cdc``.
+``wkl_tester_io`` has no unit test of its own, so the script names the hybrid top-level
+test ``comp_patterns`` for it, which compares every channel word of five
+configurations. The runner would run it the same way as a unit test, through
+``make test-NAME``, which builds the hybrid harness first. No row names it yet, so that
+path has not been run.
 
 Running
 -------
@@ -63,7 +81,9 @@ Running
 ``scripts/run_mutants.py`` copies the tracked files of the repository into a folder of
 its own for each mutant, replaces the one line whose text equals the row's old text,
 and runs ``make test-NAME`` in the copy with the copy's own build folder and a
-wall-clock limit of 300 s. Before the mutants it runs every named test once on an
+wall-clock limit of 300 s. The copy takes the working-tree contents of tracked files
+only, so a new file that the Makefile includes or a test builds must be committed
+first, or every run of the copy fails to build. Before the mutants it runs every named test once on an
 unmutated copy, because a kill only means something when that test passes. Two runs go
 at a time.
 
@@ -91,46 +111,59 @@ because no equivalence checker has been run on it.
 Results
 -------
 
-All 15 control mutants are killed. Of the datapath rows, 14 are killed, M22 survives
-and is waived as equivalent, and M17 left the table because it does not build.
+Of the 30 rows of the in-system units, all 15 control rows are killed. Of the datapath
+rows, 14 are killed, M22 survives and is waived as equivalent, and M17 left the table
+because it does not build. Of the rows of the hybrid units, M33, M34, M36, M37, M38 and
+M39 are killed, M35 survives, M32 left the table because it does not build, and M40,
+drawn in its place, has not been run yet. The line column gives each row's line in the
+RTL of the last run, where the runner found it by its text.
 
-====  ========================  ========  ========================  ========================  ==============
+====  ========================  ========  ========================  ========================  ===============
 id    line                      class     operator                  test                      result
-====  ========================  ========  ========================  ========================  ==============
-M01   wkl_regs.sv:428           control   swap && and ||            unit_regs                 killed
-M02   wkl_occ.sv:159            control   swap != and ==            unit_occ                  killed
-M03   wkl_seq.sv:400            control   swap == and !=            unit_seq                  killed
+====  ========================  ========  ========================  ========================  ===============
+M01   wkl_regs.sv:511           control   swap && and ||            unit_regs                 killed
+M02   wkl_occ.sv:212            control   swap != and ==            unit_occ                  killed
+M03   wkl_seq.sv:453            control   swap == and !=            unit_seq                  killed
 M04   wkl_fifo.sv:48            control   invert if condition       unit_fifo_64x8            killed
-M05   wkl_cmp_vote.sv:162       control   replace 1'b0 with 1'b1    unit_cmp                  killed
-M06   wkl_occ.sv:355            control   swap == and !=            unit_occ                  killed
-M07   wkl_cmp_vote.sv:146       control   replace 1'b1 with 1'b0    unit_cmp                  killed
-M08   wkl_cmp.sv:195            control   invert if condition       unit_cmp                  killed
-M09   wkl_quiesce.sv:179        control   swap == and !=            unit_quiesce              killed
-M10   wkl_cmp.sv:117            control   swap == and !=            unit_cmp                  killed
+M05   wkl_cmp_vote.sv:146       control   replace 1'b0 with 1'b1    unit_cmp                  killed
+M06   wkl_occ.sv:528            control   swap == and !=            unit_occ                  killed
+M07   wkl_cmp_vote.sv:130       control   replace 1'b1 with 1'b0    unit_cmp                  killed
+M08   wkl_cmp.sv:182            control   invert if condition       unit_cmp                  killed
+M09   wkl_quiesce.sv:199        control   swap == and !=            unit_quiesce              killed
+M10   wkl_cmp.sv:104            control   swap == and !=            unit_cmp                  killed
 M11   wkl_fifo.sv:43            control   swap && and ||            unit_fifo_64x8            killed
-M12   wkl_regs.sv:430           control   swap == and !=            unit_regs                 killed
-M13   wkl_seq_history.sv:133    control   swap + and -              unit_seq                  killed
-M14   wkl_report.sv:141         control   remove !                  unit_regs                 killed
-M15   wkl_seq_history.sv:86     control   swap && and ||            unit_seq                  killed
-M16   wkl_regs.sv:526           datapath  swap - and +              unit_regs                 killed
+M12   wkl_regs.sv:513           control   swap == and !=            unit_regs                 killed
+M13   wkl_seq_history.sv:134    control   swap + and -              unit_seq                  killed
+M14   wkl_report.sv:148         control   remove !                  unit_regs                 killed
+M15   wkl_seq_history.sv:87     control   swap && and ||            unit_seq                  killed
+M16   wkl_regs.sv:636           datapath  swap - and +              unit_regs                 killed
 M17   wkl_regs.sv:352           datapath  index + 1                 unit_regs                 does not build
-M18   wkl_quiesce.sv:175        datapath  replace 1'b0 with 1'b1    unit_quiesce              killed
+M18   wkl_quiesce.sv:195        datapath  replace 1'b0 with 1'b1    unit_quiesce              killed
 M19   wkl_apb.sv:84             datapath  swap && and ||            unit_regs                 killed
-M20   wkl_cmp.sv:120            datapath  swap || and &&            unit_cmp                  killed
-M21   wkl_pkg.sv:289            datapath  index + 1                 unit_cmp_directed_icarus  killed
-M22   wkl_cmp_vote.sv:171       datapath  replace 1'b0 with 1'b1    unit_cmp                  equivalent
-M23   wkl_report.sv:118         datapath  swap != and ==            unit_regs                 killed
-M24   wkl_report.sv:119         datapath  swap == and !=            unit_regs                 killed
-M25   wkl_pkg.sv:292            datapath  swap + and -              unit_cmp                  killed
+M20   wkl_cmp.sv:107            datapath  swap || and &&            unit_cmp                  killed
+M21   wkl_pkg.sv:414            datapath  index + 1                 unit_cmp_directed_icarus  killed
+M22   wkl_cmp_vote.sv:155       datapath  replace 1'b0 with 1'b1    unit_cmp                  equivalent
+M23   wkl_report.sv:125         datapath  swap != and ==            unit_regs                 killed
+M24   wkl_report.sv:126         datapath  swap == and !=            unit_regs                 killed
+M25   wkl_pkg.sv:417            datapath  swap + and -              unit_cmp                  killed
 M26   wkl_reset_sync.sv:17      datapath  invert if condition       unit_sync                 killed
-M27   wkl_seq.sv:203            datapath  index + 1                 unit_seq                  killed
-M28   wkl_quiesce.sv:85         datapath  replace 1'b0 with 1'b1    unit_quiesce              killed
-M29   wkl_seq.sv:311            datapath  replace 1'b1 with 1'b0    unit_seq                  killed
+M27   wkl_seq.sv:228            datapath  index + 1                 unit_seq                  killed
+M28   wkl_quiesce.sv:88         datapath  replace 1'b0 with 1'b1    unit_quiesce              killed
+M29   wkl_seq.sv:353            datapath  replace 1'b1 with 1'b0    unit_seq                  killed
 M30   wkl_compactor.sv:43       datapath  index + 1                 unit_datapath             killed
-M31   wkl_regs.sv:395           datapath  index + 1                 unit_regs                 killed
-====  ========================  ========  ========================  ========================  ==============
+M31   wkl_regs.sv:473           datapath  index + 1                 unit_regs                 killed
+M32   wkl_decomp.sv:169         control   index + 1                 unit_decomp               does not build
+M33   wkl_tap_cdc.sv:101        control   replace 1'b1 with 1'b0    unit_tap_cdc              killed
+M34   wkl_decomp.sv:183         control   swap && and ||            unit_decomp               killed
+M35   wkl_tap_cdc.sv:129        control   replace 1'b1 with 1'b0    unit_tap_cdc              survived
+M36   wkl_decomp.sv:121         datapath  swap && and ||            unit_decomp               killed
+M37   wkl_decomp.sv:111         datapath  invert if condition       unit_decomp               killed
+M38   wkl_tap_cdc.sv:195        datapath  invert if condition       unit_tap_cdc              killed
+M39   wkl_tap.sv:123            datapath  invert if condition       unit_tap_cdc              killed
+M40   wkl_decomp.sv:62          control   swap && and ||            unit_decomp               not run yet
+====  ========================  ========  ========================  ========================  ===============
 
-The results come from these runs on the committed table::
+The results of the in-system rows come from these runs on the committed table::
 
    scripts/run_mutants.py --work build/mutants/full
    scripts/run_mutants.py M21 M22 M31 --work build/mutants/full
@@ -139,8 +172,25 @@ The results come from these runs on the committed table::
 The first run covered M01 to M30 as first drawn and ended with ``27 passed, 3 failed``
 in 458 s: M17 did not build, and M21 and M22 survived. The second ran M21 on its new
 test, M22 again and the new M31 (``2 passed, 1 failed``, M22 surviving). The last is the
-CI run of every row but M22, on a tree in which two lines of ``wkl_seq`` had moved down
-by one (M03 and M29 were found by their text).
+CI run of every row but M22.
+
+After the hybrid build changed most of the units, every one of these rows still found
+its old text exactly once, so none left the table, and a run of the 30 live rows from
+M01 to M31 on the RTL of the hybrid build ended with ``29 passed, 1 failed`` in 238 s, M22 surviving as
+before.
+
+The hybrid rows were run on a clone of the commit that added them::
+
+   scripts/run_mutants.py M32 M33 M34 M35 M36 M37 M38 M39 --work build/mutants/new
+   scripts/run_mutants.py M33 M35 --work build/mutants/rerun
+
+The first run ended with ``5 passed, 3 failed`` in 313 s. M32 did not build, M35
+survived, and M33 hit the wall-clock limit, which is no kill. The testbench of
+``unit_tap_cdc`` checks every access and fails at its end, and its watchdog stopped a
+hung run only at 100 ms of simulated time, which the unoptimized copy does not reach
+in 300 s. A passing run ends by 6 ms, so the watchdog now stops at 20 ms. In the
+second run, with that change, M33 is killed in 76 s by the testbench's failed checks
+and its watchdog, and M35 survives again (``1 passed, 1 failed``).
 
 Retired rows and survivors
 --------------------------
@@ -176,10 +226,33 @@ the vote. So no reader looks at the field between reset and its first write, and
 that both designs hold the same value in every cycle. This is a written argument, and
 we ran neither eqy nor mcy on it.
 
+M32 changed ``entry_q[entry]`` to ``entry_q[entry + 1]`` in the mask-entry loop of
+``wkl_decomp`` (line 169). Verilator stops on SELRANGE because the last entry's index
+leaves the four-entry array, so the row never built. It stays behind a ``#`` like M17,
+and M40 was drawn in its place::
+
+   scripts/draw_mutants.py --table dv/mutants.tsv --seed wakatipu-4 --first-id 40 \
+     --control 1 --datapath 0 \
+     --files wkl_decomp.sv wkl_tester_io.sv wkl_tap.sv wkl_tap_cdc.sv >> dv/mutants.tsv
+
+M35 changes ``orphan_ack_q <= 1'b1`` to ``orphan_ack_q <= 1'b0`` in ``wkl_tap_cdc``
+(line 129) and survives ``unit_tap_cdc``. The mutated run reports the same 13
+DISCARDED outcomes as the clean one, so none of the cases the testbench drives depends
+on that line. The design notes give DISCARDED to an acknowledge that outlives a TAP
+reset, and the testbench never places ``trst_n`` on the TCK edge on which the
+acknowledge is seen, which is the likely case for this flag. We read only the mutated
+line, so that is not shown. M35 is neither waived nor shown equivalent, and it needs a
+unit case in ``unit_tap_cdc``.
+
 CI
 --
 
-The test ``mutants`` in ``make test`` runs 29 rows and the nine unmutated baselines,
-two at a time. It ended with ``29 passed, 0 failed`` in 506 s of wall time on a shared
-eight-core machine, which is over the four minutes we aim for. The time goes into the C++ builds, about 10 s for a
+The test ``mutants`` in ``make test`` runs every live row but M22. Before the hybrid
+rows it ran 29 rows and the nine unmutated baselines, two at a time, and ended with
+``29 passed, 0 failed`` in 506 s of wall time on a shared eight-core machine, which is
+over the four minutes we aim for. The time goes into the C++ builds, about 10 s for a
 small unit and 25 s to 45 s for the register file, sequencer, comparator and datapath.
+The hybrid rows add two baselines and eight live rows. Their runs above took 10 s to
+31 s each, and 76 s for M33, whose mutant runs until the watchdog, so they add about
+two minutes at two at a time. With M35 surviving, the test ``mutants`` fails until a
+unit case kills it.

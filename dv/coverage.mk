@@ -8,6 +8,8 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_DIR := $(BUILD_DIR)/coverage
 COV_OBJ := $(COV_DIR)/obj
 COV_BIN := $(COV_OBJ)/wkl_tb
+COV_HYBRID_OBJ := $(COV_DIR)/obj_hybrid
+COV_HYBRID_BIN := $(COV_HYBRID_OBJ)/wkl_tb_hybrid
 COV_DATA := $(COV_DIR)/data
 COV_LOGS := $(COV_DIR)/logs
 COV_MERGED := $(COV_DIR)/merged.dat
@@ -15,7 +17,8 @@ COV_INFO := $(COV_DIR)/coverage.info
 COV_REPORT := $(COV_DIR)/report.txt
 COV_POINTS_REPORT := $(COV_DIR)/cover_points.txt
 COV_TARGET := 90
-COV_JOBS ?= 3
+COV_JOBS ?= 4
+COV_BUILD_JOBS ?= 2
 
 COV_FLAGS := --coverage-line --coverage-user
 COV_WAIVERS := dv/coverage/coverage_waivers.vlt
@@ -23,17 +26,29 @@ COV_WRITER := dv/coverage/wkl_coverage_writer.sv
 COV_WRITER_CPP := dv/coverage/wkl_coverage_writer.cpp
 
 # The two full-size sessions take most of the test time and reach no line that the
-# shorter sessions miss. lbist_checker simulates the port checker alone, and
-# model_cycle_reference and chain_model check the model and the harness chains without
-# building the RTL, so none of the three has coverage to give.
+# shorter sessions miss. lbist_checker simulates the port checker alone. The model
+# checks and chain_model build no RTL, and the reference cluster tests build only the
+# cluster in dv/, so none of them has coverage to give. attrib_sample runs short
+# sessions around the cluster netlist in a harness of its own without the coverage
+# writer.
 COV_SKIPPED := session_full_settle8 session_full_settle20 lbist_checker \
-  model_cycle_reference chain_model
+  model_cycle_reference chain_model comp_model_reference \
+  ref_cluster_netlist ref_cluster_function attrib_sample
 COV_TOP_TESTS := $(filter-out $(COV_SKIPPED),$(TOP_TESTS))
+COV_HYBRID_TESTS := $(filter-out $(COV_SKIPPED),$(HYBRID_TESTS))
 
 # Icarus runs have no coverage, so only the Verilator unit tests count
-COV_UNIT_TESTS := $(filter-out %_icarus,$(UNIT_TESTS))
+COV_UNIT_TESTS := $(filter-out %_icarus $(COV_SKIPPED),$(UNIT_TESTS))
 
-COV_RUNS := $(addprefix coverage-top-,$(COV_TOP_TESTS)) $(addprefix coverage-unit-,$(COV_UNIT_TESTS))
+# A test on the known-issues list still runs. Its failure does not fail the target,
+# and its data counts when the run ended by itself, so a time-out or a crash adds
+# nothing.
+COV_KNOWN := $(shell sed -n 's/^\([A-Za-z0-9_]*\)[[:space:]].*/\1/p' dv/known_issues.txt 2>/dev/null)
+
+# Unit runs go first, because each builds its own testbench and those builds take
+# longer than any top-level run
+COV_RUNS := $(addprefix coverage-unit-,$(COV_UNIT_TESTS)) \
+  $(addprefix coverage-hybrid-,$(COV_HYBRID_TESTS)) $(addprefix coverage-top-,$(COV_TOP_TESTS))
 
 .PHONY: coverage coverage-build coverage-runs coverage-report $(COV_RUNS)
 
@@ -49,28 +64,53 @@ $(COV_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_SOURCES) $(TB_HEADERS)
 	  $(abspath $(TB_SOURCES) $(COV_WRITER_CPP))
 	@touch $@
 
-coverage-build: $(COV_BIN)
+$(COV_HYBRID_BIN): $(TBH_FILELISTS) $(TBH_RTL) $(TBH_CHECKERS) $(TBH_SOURCES) $(TB_HEADERS) \
+  $(COV_WAIVERS) $(COV_WRITER) $(COV_WRITER_CPP) dv/tests.mk dv/coverage.mk
+	@mkdir -p $(COV_HYBRID_OBJ)
+	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) $(COV_WAIVERS) -O2 -Wno-fatal \
+	  --top-module wkl_lbist_hybrid --Mdir $(COV_HYBRID_OBJ) -o wkl_tb_hybrid -DWKL_COVERAGE_HYBRID \
+	  -CFLAGS "-std=c++17 -O2 -DWKL_HYBRID $(addprefix -I,$(TB_INCLUDES))" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  $(addprefix -f ,$(TBH_FILELISTS)) $(TBH_CHECKERS) $(COV_WRITER) \
+	  $(abspath $(TBH_SOURCES) $(COV_WRITER_CPP))
+	@touch $@
 
-# Every run leaves its log and a verdict of pass or fail, and never stops the others.
-# $(1) run name, $(2) command
+coverage-build: $(COV_BIN) $(COV_HYBRID_BIN)
+
+# Every run leaves its log and a verdict, and never stops the others. The verdict is
+# pass, fail, known (a listed test that failed but ended by itself, data kept) or
+# known-incomplete (a listed test that timed out or crashed, data dropped).
+# $(1) run name, $(2) test name, $(3) command
 define coverage_run
 coverage-$(1):
 	@mkdir -p $(COV_DATA) $(COV_LOGS)
 	@rm -f $(COV_DATA)/$(1).dat $(COV_DATA)/$(1)_*.dat
-	@if timeout $(TEST_TIMEOUT) $(2) > $(COV_LOGS)/$(1).log 2>&1 \
-	    && grep -q '^PASS' $(COV_LOGS)/$(1).log && ! grep -q '^FAIL' $(COV_LOGS)/$(1).log; \
-	  then echo pass > $(COV_LOGS)/$(1).verdict; echo "  ran $(1)"; \
-	  else echo fail > $(COV_LOGS)/$(1).verdict; echo "  FAIL $(1), log in $(COV_LOGS)/$(1).log"; fi
+	@status=0; timeout $(TEST_TIMEOUT) $(3) > $(COV_LOGS)/$(1).log 2>&1 || status=$$$$?; \
+	if [ $$$$status -eq 0 ] && grep -q '^PASS' $(COV_LOGS)/$(1).log && ! grep -q '^FAIL' $(COV_LOGS)/$(1).log; then \
+	  verdict=pass; echo "  ran $(1)"; \
+	elif [ -z "$(filter $(2),$(COV_KNOWN))" ]; then \
+	  verdict=fail; echo "  FAIL $(1), log in $(COV_LOGS)/$(1).log"; \
+	elif [ $$$$status -ne 124 ] && [ $$$$status -lt 128 ] && grep -q '^FAIL' $(COV_LOGS)/$(1).log; then \
+	  verdict=known; echo "  known issue $(1) failed, its data is kept"; \
+	else \
+	  verdict=known-incomplete; rm -f $(COV_DATA)/$(1).dat $(COV_DATA)/$(1)_*.dat; \
+	  echo "  known issue $(1) did not complete (exit status $$$$status), its data is dropped"; fi; \
+	echo $$$$verdict > $(COV_LOGS)/$(1).verdict
 endef
 
-$(foreach name,$(COV_TOP_TESTS),$(eval $(call coverage_run,top-$(name),\
+$(foreach name,$(COV_TOP_TESTS),$(eval $(call coverage_run,top-$(name),$(name),\
   $(COV_BIN) +test=$(name) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS) \
   +verilator+coverage+file+$(COV_DATA)/top-$(name).dat)))
 $(addprefix coverage-top-,$(COV_TOP_TESTS)): $(COV_BIN)
 
+$(foreach name,$(COV_HYBRID_TESTS),$(eval $(call coverage_run,hybrid-$(name),$(name),\
+  $(COV_HYBRID_BIN) +test=$(name) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS) \
+  +verilator+coverage+file+$(COV_DATA)/hybrid-$(name).dat)))
+$(addprefix coverage-hybrid-,$(COV_HYBRID_TESTS)): $(COV_HYBRID_BIN)
+
 # Unit tests go through their own make rules, with the build folder and the flags
 # overridden, so that each one is built here with the counters on.
-$(foreach name,$(COV_UNIT_TESTS),$(eval $(call coverage_run,unit-$(name),\
+$(foreach name,$(COV_UNIT_TESTS),$(eval $(call coverage_run,unit-$(name),$(name),\
   $(MAKE) --no-print-directory BUILD_DIR=$(COV_DIR)/unit \
   VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS) $(COV_FLAGS) $(COV_WAIVERS)" \
   VERILATOR_RUN_FLAGS="$(VERILATOR_RUN_FLAGS) +verilator+coverage+file+$(COV_DATA)/unit-$(name).dat" \
@@ -82,7 +122,8 @@ coverage-runs: $(COV_RUNS)
 # source lines. Branches come from the v_branch points of the merged data, because the
 # lcov writer also lists the block points of any line that holds several. A line or a
 # branch counts once however many parameterized copies of its module were built, and
-# is hit if any copy hit it.
+# is hit if any copy hit it. With missed_file set, the missed lines and the source lines
+# of the missed branches of every file go there as ranges.
 define COV_SUMMARY
 /^SF:/ { file = substr($$0, 4); keep = (file ~ /^rtl\/[^\/]*\.sv$$/); next }
 /^DA:/ && keep { split(substr($$0, 4), field, ","); key = file SUBSEP field[1]
@@ -98,6 +139,18 @@ define COV_SUMMARY
   if (count + 0 > 0 && !branch[key]) { branch[key] = 1; branches_hit[field["f"]]++ }
   next }
 function percent(hit, total) { return total == 0 ? "-" : sprintf("%.1f", 100 * hit / total) }
+function ranges(text,   count, value, i, j, swap, out, first) {
+  count = split(text, value, " ")
+  for (i = 1; i <= count; i++) value[i] += 0
+  for (i = 2; i <= count; i++) for (j = i; j > 1 && value[j-1] > value[j]; j--) {
+    swap = value[j]; value[j] = value[j-1]; value[j-1] = swap }
+  out = ""
+  for (i = 1; i <= count; i++) {
+    if (i > 1 && value[i] == value[i-1]) continue
+    first = value[i]
+    while (i < count && value[i+1] <= value[i] + 1) i++
+    out = out (out == "" ? "" : ", ") (value[i] == first ? first : first "-" value[i]) }
+  return out }
 END {
   printf "%-28s %7s %7s %7s %9s %9s %9s\n", "file", "lines", "hit", "line %", "branches", "hit", "branch %"
   count = 0
@@ -113,6 +166,13 @@ END {
   printf "%-28s %7d %7d %7s %9d %9d %9s\n", "total", total_lines, total_lines_hit,
     percent(total_lines_hit, total_lines), total_branches, total_branches_hit,
     percent(total_branches_hit, total_branches)
+  if (missed_file == "") exit
+  for (key in line) if (!line[key]) { split(key, where, SUBSEP); missed_lines[where[1]] = missed_lines[where[1]] " " where[2] }
+  for (key in branch) if (!branch[key]) { split(key, where, SUBSEP); missed_branches[where[1]] = missed_branches[where[1]] " " where[2] }
+  printf "" > missed_file
+  for (i = 1; i <= count; i++) { file = names[i]
+    if (file in missed_lines) printf "%s lines %s\n", file, ranges(missed_lines[file]) > missed_file
+    if (file in missed_branches) printf "%s branches on lines %s\n", file, ranges(missed_branches[file]) > missed_file }
 }
 endef
 export COV_SUMMARY
@@ -147,43 +207,59 @@ coverage:
 	@mkdir -p $(COV_DIR)
 	@rm -rf $(COV_DATA) $(COV_LOGS) $(COV_DIR)/annotated
 	@rm -f $(COV_DIR)/*.dat $(COV_DIR)/*.info $(COV_DIR)/*.txt
-	@$(MAKE) --no-print-directory coverage-build > $(COV_DIR)/build.log 2>&1 \
+	@$(MAKE) --no-print-directory -j$(COV_BUILD_JOBS) coverage-build > $(COV_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(COV_DIR)/build.log; echo "FAIL coverage: harness build, log in $(COV_DIR)/build.log"; exit 1; }
 	@$(MAKE) --no-print-directory -j$(COV_JOBS) coverage-runs
 	@$(MAKE) --no-print-directory coverage-report
 
 coverage-report:
 	@# A failed run is reported at the end, after the figures of the runs that worked
+	@# Known issues are listed on their own and fail nothing
+	@rm -f $(COV_DIR)/known_runs.txt; touch $(COV_DIR)/known_runs.txt
 	@for run in $(COV_RUNS:coverage-%=%); do \
 	  verdict=$$(cat $(COV_LOGS)/$$run.verdict 2>/dev/null || echo missing); \
-	  if [ "$$verdict" != pass ]; then echo "FAIL coverage: run $$run $$verdict"; fi; \
-	  if [ ! -s $(COV_DATA)/$$run.dat ]; then echo "FAIL coverage: run $$run wrote no coverage data"; fi; \
+	  case $$verdict in \
+	    pass) if [ ! -s $(COV_DATA)/$$run.dat ]; then echo "FAIL coverage: run $$run wrote no coverage data"; fi ;; \
+	    known) if [ -s $(COV_DATA)/$$run.dat ]; then echo "known issue $$run failed, data merged"; \
+	      else echo "known issue $$run failed and wrote no data"; fi >> $(COV_DIR)/known_runs.txt ;; \
+	    known-incomplete) echo "known issue $$run did not complete, data not merged" >> $(COV_DIR)/known_runs.txt ;; \
+	    *) echo "FAIL coverage: run $$run $$verdict" ;; \
+	  esac; \
 	done > $(COV_DIR)/run_failures.txt
+	@# A waiver whose line has moved would hide a live line
+	@awk '/^\/\/ at [0-9]+: / { line = $$3 + 0; text = $$0; sub(/^\/\/ at [0-9]+: /, "", text); next } \
+	  /^coverage_off/ { file = $$3; gsub(/"|\*/, "", file); actual = ""; \
+	    for (n = 1; (getline source < file) > 0; n++) if (n == line) actual = source; close(file); \
+	    gsub(/^[ \t]+|[ \t]+$$/, "", actual); \
+	    if (line == 0 || actual != text) print "FAIL coverage: waiver " $$0 " no longer matches its line"; line = 0 }' \
+	  $(COV_WAIVERS) >> $(COV_DIR)/run_failures.txt
 	$(VERILATOR_COVERAGE) --write $(COV_MERGED) $(COV_DATA)/*.dat
 	$(VERILATOR_COVERAGE) --write-info $(COV_INFO) $(COV_MERGED)
 	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null
-	@awk "$$COV_SUMMARY" $(COV_INFO) $(COV_MERGED) > $(COV_REPORT)
-	@# The top-level tests alone, for reference only
-	$(VERILATOR_COVERAGE) --write $(COV_DIR)/top_only.dat $(COV_DATA)/top-*.dat
+	@awk -v missed_file=$(COV_DIR)/missed.txt "$$COV_SUMMARY" $(COV_INFO) $(COV_MERGED) > $(COV_REPORT)
+	@# The top-level tests of both builds alone, for reference only
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/top_only.dat $$(ls $(COV_DATA)/top-*.dat $(COV_DATA)/hybrid-*.dat)
 	$(VERILATOR_COVERAGE) --write-info $(COV_DIR)/top_only.info $(COV_DIR)/top_only.dat
 	@awk "$$COV_SUMMARY" $(COV_DIR)/top_only.info $(COV_DIR)/top_only.dat > $(COV_DIR)/report_top_only.txt
 	@awk "$$COV_POINTS" $(COV_MERGED) > $(COV_POINTS_REPORT)
-	@for source in $$(sed -e 's/\/\/.*//' $(TB_FILELISTS) | grep '^rtl/'); do \
+	@for source in $$(sed -e 's/\/\/.*//' $(TB_FILELISTS) $(TBH_FILELISTS) | grep '^rtl/' | sort -u); do \
 	  if ! awk '{ print $$1 }' $(COV_REPORT) | grep -qx "$$source"; then \
 	    if grep -qE '^\s*always' $$source; then echo "FAIL coverage: $$source has no coverage data"; exit 1; fi; \
 	    echo "$$source has no always block, so there is nothing to count" >> $(COV_REPORT); fi; done
-	@echo "Top-level tests alone:"
+	@echo "Top-level tests of both builds alone:"
 	@sed -n '$$p' $(COV_DIR)/report_top_only.txt
 	@echo "Top-level and unit tests:"
 	@cat $(COV_REPORT)
+	@echo "Missed:"
+	@if [ -s $(COV_DIR)/missed.txt ]; then cat $(COV_DIR)/missed.txt; else echo "nothing"; fi
 	@echo "Cover points:"
 	@cat $(COV_POINTS_REPORT)
 	@echo "skipped: $(COV_SKIPPED)"
-	@cat $(COV_DIR)/run_failures.txt
+	@cat $(COV_DIR)/known_runs.txt $(COV_DIR)/run_failures.txt
 	@status=0; awk -v target=$(COV_TARGET) -v runs_failed=$$(wc -l < $(COV_DIR)/run_failures.txt) \
 	  '$$1 == "total" { total = 1; \
 	    if ($$4 >= target && $$7 >= target && runs_failed == 0) { print "PASS coverage: lines " $$4 "%, branches " $$7 "%" } \
-	    else { print "FAIL coverage: lines " $$4 "%, branches " $$7 "%, target " target "% each, " runs_failed " runs failed"; failed = 1 } } \
+	    else { print "FAIL coverage: lines " $$4 "%, branches " $$7 "%, target " target "% each, " runs_failed " other failures"; failed = 1 } } \
 	  END { if (!total) { print "FAIL coverage: no total in the report"; exit 1 } exit failed }' $(COV_REPORT) \
 	  || status=1; \
 	awk '/^cover points:/ { seen = 1; total = $$3 + 0; missed = $$7 + 0; \

@@ -1,12 +1,20 @@
 `verilator_config
 
 // Coverage waivers for code that no simulation can reach. Each range names its lines
-// in the current RTL, so an edit above it must move the range with it.
+// in the current RTL, and the comment line "at N:" above it gives the text of line N.
+// make coverage fails when that text has moved, so an edit above a range must move it.
 
 // word_at is a constant function for the register offsets and runs only at
 // elaboration.
-coverage_off -file "*rtl/wkl_regs.sv" -lines 42-44
+// at 47: function automatic word_addr_t word_at(logic [REG_ADDR_WIDTH-1:0] offset);
+coverage_off -file "*rtl/wkl_regs.sv" -lines 47-49
 
-// phase_q only ever takes the ten named phases, and the default arm covers the six
+// phase_q only ever takes the eleven named phases, and the default arm covers the five
 // unused codes of the 4-bit field.
-coverage_off -file "*rtl/wkl_seq.sv" -lines 376
+// at 428: default: phase_next = PHASE_IDLE;
+coverage_off -file "*rtl/wkl_seq.sv" -lines 428
+
+// The sixteen TAP states fill the 4-bit state code, so the default arm has no code
+// left to decode.
+// at 64: default:              state_d = TAP_TEST_LOGIC_RESET;
+coverage_off -file "*rtl/wkl_tap.sv" -lines 64

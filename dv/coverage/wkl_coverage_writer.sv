@@ -10,4 +10,9 @@ module wkl_coverage_writer;
 
 endmodule
 
+// Each build binds the writer into its own top
+`ifdef WKL_COVERAGE_HYBRID
+bind wkl_lbist_hybrid wkl_coverage_writer u_coverage_writer ();
+`else
 bind wkl_lbist_insys wkl_coverage_writer u_coverage_writer ();
+`endif

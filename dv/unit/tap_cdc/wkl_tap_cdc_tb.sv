@@ -715,8 +715,10 @@ module wkl_tap_cdc_tb
   end
 
   // Cycle watchdog
+  // A passing run ends by 6 ms. We stop at 20 ms so that a hung run fails well inside
+  // the mutant runner's wall-clock limit, where it runs without C++ optimization.
   initial begin
-    #(64'd100_000_000_000);
+    #(64'd20_000_000_000);
     $display("FAIL wkl_tap_cdc: watchdog");
     $fatal(1);
   end
