@@ -250,7 +250,7 @@ synth-%:
 # one to its own copy of the repository and runs the test the row names. make mutants
 # runs every row, and make test runs every row but the proven equivalent ones.
 MUTANT_RUNNER := $(PYTHON3) scripts/run_mutants.py --jobs 2 --timeout 300
-MUTANT_EQUIVALENT := M22
+MUTANT_EQUIVALENT := M22 M40
 MUTANT_CI_IDS := $(filter-out $(MUTANT_EQUIVALENT),$(shell sed -n 's/^\(M[0-9]*\)\t.*/\1/p' dv/mutants.tsv))
 
 mutants:

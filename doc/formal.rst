@@ -99,7 +99,7 @@ property                                                                    chec
 ==========================================================================  ============================
 the request never rises in a cycle after the acknowledge was high           ``request_rise_ack_low_a``
 ``released`` implies request, acknowledge and wrapper hold low              ``released_quiet_a``
-isolation equals the wrapper hold, unless compressed with ISO_OFF          ``iso_with_wrappers_a``
+isolation follows the wrapper hold, except in ISO_OFF sessions              ``iso_with_wrappers_a``
 ``ack_stale`` is the acknowledge high beside a low request, a cycle late    ``ack_stale_follows_a``
 the macro write block is on only while the wrappers hold                    ``wblock_inside_hold_a``
 in IDLE the wrappers are transparent, resets released, write block off      ``idle_functional_a``

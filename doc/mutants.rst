@@ -104,64 +104,64 @@ compiled without C++ optimization (``OPT_FAST``, ``OPT_SLOW`` and ``OPT_GLOBAL``
 simulations take seconds either way, and the tests and their options are unchanged.
 
 ``make mutants`` runs every row. ``make test`` runs the test ``mutants``, which takes
-every row except M22 (``MUTANT_EQUIVALENT`` in the Makefile). M22 survives and is waived
-as equivalent on the written argument below, which is one of the two waivers allowed,
-because no equivalence checker has been run on it.
+every row except M22 and M40 (``MUTANT_EQUIVALENT`` in the Makefile). Both survive and
+are waived as equivalent on the written arguments below, which are the two waivers
+allowed, because no equivalence checker has been run on them.
 
 Results
 -------
 
 Of the 30 rows of the in-system units, all 15 control rows are killed. Of the datapath
 rows, 14 are killed, M22 survives and is waived as equivalent, and M17 left the table
-because it does not build. Of the rows of the hybrid units, M33, M34, M36, M37, M38 and
-M39 are killed, M35 survives, M32 left the table because it does not build, and M40,
-drawn in its place, has not been run yet. The line column gives each row's line in the
+because it does not build. Of the rows of the hybrid units, M33 to M39 are killed, M32
+left the table because it does not build, and M40, drawn in its place, survives and is
+waived as equivalent. The line column gives each row's line in the
 RTL of the last run, where the runner found it by its text.
 
-====  ========================  ========  ========================  ========================  ===============
-id    line                      class     operator                  test                      result
-====  ========================  ========  ========================  ========================  ===============
-M01   wkl_regs.sv:511           control   swap && and ||            unit_regs                 killed
-M02   wkl_occ.sv:212            control   swap != and ==            unit_occ                  killed
-M03   wkl_seq.sv:453            control   swap == and !=            unit_seq                  killed
-M04   wkl_fifo.sv:48            control   invert if condition       unit_fifo_64x8            killed
-M05   wkl_cmp_vote.sv:146       control   replace 1'b0 with 1'b1    unit_cmp                  killed
-M06   wkl_occ.sv:528            control   swap == and !=            unit_occ                  killed
-M07   wkl_cmp_vote.sv:130       control   replace 1'b1 with 1'b0    unit_cmp                  killed
-M08   wkl_cmp.sv:182            control   invert if condition       unit_cmp                  killed
-M09   wkl_quiesce.sv:199        control   swap == and !=            unit_quiesce              killed
-M10   wkl_cmp.sv:104            control   swap == and !=            unit_cmp                  killed
-M11   wkl_fifo.sv:43            control   swap && and ||            unit_fifo_64x8            killed
-M12   wkl_regs.sv:513           control   swap == and !=            unit_regs                 killed
-M13   wkl_seq_history.sv:134    control   swap + and -              unit_seq                  killed
-M14   wkl_report.sv:148         control   remove !                  unit_regs                 killed
-M15   wkl_seq_history.sv:87     control   swap && and ||            unit_seq                  killed
-M16   wkl_regs.sv:636           datapath  swap - and +              unit_regs                 killed
-M17   wkl_regs.sv:352           datapath  index + 1                 unit_regs                 does not build
-M18   wkl_quiesce.sv:195        datapath  replace 1'b0 with 1'b1    unit_quiesce              killed
-M19   wkl_apb.sv:84             datapath  swap && and ||            unit_regs                 killed
-M20   wkl_cmp.sv:107            datapath  swap || and &&            unit_cmp                  killed
-M21   wkl_pkg.sv:414            datapath  index + 1                 unit_cmp_directed_icarus  killed
-M22   wkl_cmp_vote.sv:155       datapath  replace 1'b0 with 1'b1    unit_cmp                  equivalent
-M23   wkl_report.sv:125         datapath  swap != and ==            unit_regs                 killed
-M24   wkl_report.sv:126         datapath  swap == and !=            unit_regs                 killed
-M25   wkl_pkg.sv:417            datapath  swap + and -              unit_cmp                  killed
-M26   wkl_reset_sync.sv:17      datapath  invert if condition       unit_sync                 killed
-M27   wkl_seq.sv:228            datapath  index + 1                 unit_seq                  killed
-M28   wkl_quiesce.sv:88         datapath  replace 1'b0 with 1'b1    unit_quiesce              killed
-M29   wkl_seq.sv:353            datapath  replace 1'b1 with 1'b0    unit_seq                  killed
-M30   wkl_compactor.sv:43       datapath  index + 1                 unit_datapath             killed
-M31   wkl_regs.sv:473           datapath  index + 1                 unit_regs                 killed
-M32   wkl_decomp.sv:169         control   index + 1                 unit_decomp               does not build
-M33   wkl_tap_cdc.sv:101        control   replace 1'b1 with 1'b0    unit_tap_cdc              killed
-M34   wkl_decomp.sv:183         control   swap && and ||            unit_decomp               killed
-M35   wkl_tap_cdc.sv:129        control   replace 1'b1 with 1'b0    unit_tap_cdc              survived
-M36   wkl_decomp.sv:121         datapath  swap && and ||            unit_decomp               killed
-M37   wkl_decomp.sv:111         datapath  invert if condition       unit_decomp               killed
-M38   wkl_tap_cdc.sv:195        datapath  invert if condition       unit_tap_cdc              killed
-M39   wkl_tap.sv:123            datapath  invert if condition       unit_tap_cdc              killed
-M40   wkl_decomp.sv:62          control   swap && and ||            unit_decomp               not run yet
-====  ========================  ========  ========================  ========================  ===============
+====  ========================  ========  ========================  ============================  ===============
+id    line                      class     operator                  test                          result
+====  ========================  ========  ========================  ============================  ===============
+M01   wkl_regs.sv:511           control   swap && and ||            unit_regs                     killed
+M02   wkl_occ.sv:212            control   swap != and ==            unit_occ                      killed
+M03   wkl_seq.sv:453            control   swap == and !=            unit_seq                      killed
+M04   wkl_fifo.sv:48            control   invert if condition       unit_fifo_64x8                killed
+M05   wkl_cmp_vote.sv:146       control   replace 1'b0 with 1'b1    unit_cmp                      killed
+M06   wkl_occ.sv:528            control   swap == and !=            unit_occ                      killed
+M07   wkl_cmp_vote.sv:130       control   replace 1'b1 with 1'b0    unit_cmp                      killed
+M08   wkl_cmp.sv:182            control   invert if condition       unit_cmp                      killed
+M09   wkl_quiesce.sv:199        control   swap == and !=            unit_quiesce                  killed
+M10   wkl_cmp.sv:104            control   swap == and !=            unit_cmp                      killed
+M11   wkl_fifo.sv:43            control   swap && and ||            unit_fifo_64x8                killed
+M12   wkl_regs.sv:513           control   swap == and !=            unit_regs                     killed
+M13   wkl_seq_history.sv:134    control   swap + and -              unit_seq                      killed
+M14   wkl_report.sv:148         control   remove !                  unit_regs                     killed
+M15   wkl_seq_history.sv:87     control   swap && and ||            unit_seq                      killed
+M16   wkl_regs.sv:636           datapath  swap - and +              unit_regs                     killed
+M17   wkl_regs.sv:352           datapath  index + 1                 unit_regs                     does not build
+M18   wkl_quiesce.sv:195        datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
+M19   wkl_apb.sv:84             datapath  swap && and ||            unit_regs                     killed
+M20   wkl_cmp.sv:107            datapath  swap || and &&            unit_cmp                      killed
+M21   wkl_pkg.sv:414            datapath  index + 1                 unit_cmp_directed_icarus      killed
+M22   wkl_cmp_vote.sv:155       datapath  replace 1'b0 with 1'b1    unit_cmp                      equivalent
+M23   wkl_report.sv:125         datapath  swap != and ==            unit_regs                     killed
+M24   wkl_report.sv:126         datapath  swap == and !=            unit_regs                     killed
+M25   wkl_pkg.sv:417            datapath  swap + and -              unit_cmp                      killed
+M26   wkl_reset_sync.sv:17      datapath  invert if condition       unit_sync                     killed
+M27   wkl_seq.sv:228            datapath  index + 1                 unit_seq                      killed
+M28   wkl_quiesce.sv:88         datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
+M29   wkl_seq.sv:353            datapath  replace 1'b1 with 1'b0    unit_seq                      killed
+M30   wkl_compactor.sv:43       datapath  index + 1                 unit_datapath                 killed
+M31   wkl_regs.sv:473           datapath  index + 1                 unit_regs                     killed
+M32   wkl_decomp.sv:169         control   index + 1                 unit_decomp                   does not build
+M33   wkl_tap_cdc.sv:101        control   replace 1'b1 with 1'b0    unit_tap_cdc                  killed
+M34   wkl_decomp.sv:183         control   swap && and ||            unit_decomp                   killed
+M35   wkl_tap_cdc.sv:129        control   replace 1'b1 with 1'b0    tap_trst_long_after_update    killed
+M36   wkl_decomp.sv:121         datapath  swap && and ||            unit_decomp                   killed
+M37   wkl_decomp.sv:111         datapath  invert if condition       unit_decomp                   killed
+M38   wkl_tap_cdc.sv:195        datapath  invert if condition       unit_tap_cdc                  killed
+M39   wkl_tap.sv:123            datapath  invert if condition       unit_tap_cdc                  killed
+M40   wkl_decomp.sv:62          control   swap && and ||            unit_decomp                   equivalent
+====  ========================  ========  ========================  ============================  ===============
 
 The results of the in-system rows come from these runs on the committed table::
 
@@ -236,23 +236,32 @@ and M40 was drawn in its place::
      --files wkl_decomp.sv wkl_tester_io.sv wkl_tap.sv wkl_tap_cdc.sv >> dv/mutants.tsv
 
 M35 changes ``orphan_ack_q <= 1'b1`` to ``orphan_ack_q <= 1'b0`` in ``wkl_tap_cdc``
-(line 129) and survives ``unit_tap_cdc``. The mutated run reports the same 13
-DISCARDED outcomes as the clean one, so none of the cases the testbench drives depends
-on that line. The design notes give DISCARDED to an acknowledge that outlives a TAP
-reset, and the testbench never places ``trst_n`` on the TCK edge on which the
-acknowledge is seen, which is the likely case for this flag. We read only the mutated
-line, so that is not shown. M35 is neither waived nor shown equivalent, and it needs a
-unit case in ``unit_tap_cdc``.
+(line 129). It survived ``unit_tap_cdc``, whose testbench never holds ``trst_n`` low
+while the acknowledge arrives. The top-level test ``tap_trst_long_after_update`` does
+that, and it is the row's test now. It killed M35 in 47 s::
+
+   scripts/run_mutants.py M35 M40
+
+M40 changes ``sync_seen_q && !active`` to ``sync_seen_q || !active`` in the enable of
+the start-word flag in ``wkl_decomp`` (line 62), and it is equivalent in the block. The
+two designs differ only on an edge where the flag is set, the session is active and no
+start word matches. There the mutant clears the flag, which blocks a second match, one
+session early. The flag is read only by the match, and the match needs the SYNC phase.
+The sequencer leaves SYNC on the very edge that ends the ``decomp_synced`` pulse (to
+SHIFT, or to RESTORE on an abort, as the sequencer's bound checker asserts), and a
+session enters SYNC once, so no match is looked for while the mutant's flag differs.
+Between sessions both designs clear the flag. The unit test drives the phase from its
+own model of the sequencer, which follows the same rule, so no test can tell the two
+apart. This is a written argument, and we ran neither eqy nor mcy on it.
 
 CI
 --
 
-The test ``mutants`` in ``make test`` runs every live row but M22. Before the hybrid
+The test ``mutants`` in ``make test`` runs every live row but M22 and M40. Before the hybrid
 rows it ran 29 rows and the nine unmutated baselines, two at a time, and ended with
 ``29 passed, 0 failed`` in 506 s of wall time on a shared eight-core machine, which is
 over the four minutes we aim for. The time goes into the C++ builds, about 10 s for a
 small unit and 25 s to 45 s for the register file, sequencer, comparator and datapath.
 The hybrid rows add two baselines and eight live rows. Their runs above took 10 s to
 31 s each, and 76 s for M33, whose mutant runs until the watchdog, so they add about
-two minutes at two at a time. With M35 surviving, the test ``mutants`` fails until a
-unit case kills it.
+two minutes at two at a time.
