@@ -157,8 +157,9 @@ APB slave
 The slave is APB4 on a 4 KB window (``apb_paddr[11:0]``, word aligned, the two low bits
 ignored). ``apb_pready`` is low while the core is in reset (including the two cycles of
 synchronized release) and high otherwise, so no transfer completes during reset and
-every other access takes exactly two cycles. A
-write takes effect at the clock edge that ends its access phase, and a read returns the
+every other access takes exactly two cycles. The slave relies on the APB4 rule that an
+access phase follows every setup phase, so the register file acts on the transfer from
+the setup phase on. A write takes effect at the clock edge that ends its access phase, and a read returns the
 value that the register holds in the access phase. ``apb_pslverr`` is high in the access
 phase of an access that fails, and a failed write changes nothing. The slave signals an
 error for:

@@ -1,9 +1,10 @@
 // APB4 slave in front of the register file
 //
-// The request is registered in the setup phase and handed to the register file in the
-// access phase, which answers in the same cycle. PREADY is a flop that rises on the first
-// edge after the synchronized reset releases, the third after the reset pin rises, so no
-// transfer completes in reset. An access phase that falls in reset waits for it.
+// The request, valid included, is registered in the setup phase and handed to the
+// register file in the access phase, which answers in the same cycle. PREADY is a flop
+// that rises on the first edge after the synchronized reset releases, the third after the
+// reset pin rises, so no transfer completes in reset. An access phase that falls in reset
+// waits for it.
 
 module wkl_apb
   import wkl_pkg::*;
@@ -34,6 +35,7 @@ module wkl_apb
   logic apb_pready_q;
   logic apb_capture;
   logic apb_access;
+  logic apb_valid_q;
   logic apb_write_q;
   logic [REG_ADDR_WIDTH-1:0] apb_addr_q;
   logic [REG_DATA_WIDTH-1:0] apb_wdata_q;
@@ -70,10 +72,22 @@ module wkl_apb
   end
 
   // Access phase
+  // APB follows every setup phase with its access phase, so the request valid is the
+  // capture of the cycle before. The TAP select and the read mux then start from flops,
+  // and the bus pins, which arrive late in the cycle, only gate the read data and the
+  // error.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_valid_q <= 1'b0;
+    end else begin
+      apb_valid_q <= apb_capture;
+    end
+  end
+
   assign apb_access = apb_psel && apb_penable && apb_pready_q;
 
   always_comb begin
-    apb_regs_req.valid = apb_access;
+    apb_regs_req.valid = apb_valid_q;
     apb_regs_req.write = apb_write_q;
     apb_regs_req.addr  = apb_addr_q;
     apb_regs_req.wdata = apb_wdata_q;
