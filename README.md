@@ -117,13 +117,14 @@ measured it.
 | --- | --- | --- | --- |
 | 4,096 patterns at L = 256 with quiesce and restore, settle 8 | at most 4,400,000 core cycles | 4,256,938 | `make test` (`session_full_settle8`) |
 | the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
-| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +403.3 ps | `make synth` |
-| worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps (not met) | `make synth` |
-| cells and area of `wkl_lbist_insys` after synthesis | | 63,663 cells, 9,332.8 um2 | `make synth` |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +452.6 ps in-system, +438.5 ps hybrid | `make synth` |
+| worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met) | `make synth` |
+| cells and area after synthesis | | 64,000 cells, 9,385.9 um2 in-system; 66,056 cells, 9,888.0 um2 hybrid | `make synth` |
+| replicated stimulus output registers kept by synthesis | 17 of 17 | 17 of 17 in both builds | `make synth` |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 99.9% of lines, 99.5% of branches | `make coverage` |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
 | formal proofs (unbounded, at small sizes) | | 6 of 6 proved | `make formal` |
-| mutants killed | every one, at most two waived | 29 of 30 in-system rows killed and 1 waived as equivalent, 6 of 8 hybrid rows killed with M35 surviving and M40 not run | `make mutants` |
+| mutants killed | every one, at most two waived | 36 of 38 live rows killed, M22 and M40 waived as equivalent by written arguments | `make mutants` (M35 and M40 by `scripts/run_mutants.py M35 M40`) |
 | ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, no linear dependency of four or fewer outputs within 32 shift cycles, 124 distinct weight-3 compactor columns | | all hold | `make test` (`check_gf2`) |
 | stuck-at coverage, 4,096 patterns on the reference cluster | at least 90% | 93.72% of 127,500 pin faults | `make fault-coverage` |
 | launch-on-capture transition coverage, the same patterns | at least 75% | 82.67% of 127,500 pin faults | `make fault-coverage` |
