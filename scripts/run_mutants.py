@@ -74,8 +74,11 @@ def build_finished(copy, log_text):
 
 
 def run_test(copy, test, timeout):
+    # make test runs us with TB_PREBUILT=1, which make exports, and the copy must build
+    # its own harness
     environment = {key: value for key, value in os.environ.items()
-                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES",
+                                  "TB_PREBUILT")}
     command = ["make", "--no-print-directory", "BUILD_DIR=build", *MAKE_OVERRIDES, f"test-{test}"]
     log_path = copy / "mutant.log"
     with open(log_path, "w") as log:
