@@ -132,6 +132,12 @@ measured it.
 | detected faults attributed to the right cluster and interval | at least 98% | 99.80% (1,996 of a fixed random sample of 2,000 of the 119,489 detected faults) | `make attribution` |
 | the same, faults first detected in intervals 0 to 3 | at least 98% | 12 of 12 | `make test` (`attrib_sample`) |
 
+`.ci/run` on a clean clone with an empty HOME (lint, elab and the 120 tests of `make test`,
+four at a time) passed in 717 s on an eight-core machine. Coverage (432 s), the mutants
+(409 s), the two full-size sessions (about 230 s each) and the attribution sample
+(about 200 s) take most of it, so a two-core machine will take well over the half hour
+that CI aims at.
+
 Synthesis runs the stock OpenROAD flow's Yosys step on ASAP7 and times the netlist with
 OpenROAD at the slow and fast corners with ideal clocks. Layout (`make pnr`) has not
 been run.
