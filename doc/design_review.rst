@@ -125,8 +125,12 @@ tests (``make test``).
    * - DR-15
      - 1,024 chains cannot have distinct weight-3 columns on 16 outputs.
      - medium
-     - Columns are distinct over the 124 stimulus-distinct chains.
-     - ``check_gf2.py`` in ``make test``.
+     - Columns are distinct over the 124 stimulus-distinct chains. Within each
+       partition no column times x^t equals another in the MISR for t from 1 to
+       16,384 (one interval). No column is then a shifted copy of another, and
+       single errors in two chains of one interval cannot cancel in its snapshot.
+     - ``check_gf2.py`` in ``make test`` (``compactor_columns``,
+       ``compactor_alias``), ``make attribution``.
    * - R2-1
      - A mapped-out cluster with a stuck output still drives the shared partition's
        inputs, so the shared signature fails in every later session.

@@ -33,6 +33,9 @@ MISR_WIDTH = 32
 COMPACTOR_OUTPUTS = 16
 COLUMN_WEIGHT = 3
 
+# MISR steps between two errors of one interval: 64 patterns of up to 256 shift cycles
+INTERVAL_STEPS = 64 * SHIFT_PASS
+
 # Short dependencies: at most this many functions, within this many shift cycles
 DEPENDENCY_WEIGHT = 4
 DEPENDENCY_WINDOW = 32
@@ -460,6 +463,42 @@ def check_compactor(tables):
     return f"124 distinct weight-3 columns, output usage {min(total)} to {max(total)}"
 
 
+def check_compactor_alias(tables):
+    """Two single-chain errors cancel when column_a * x^t = column_b in the MISR's field."""
+    poly_value = tables["misr_poly"]
+    text = RST_PATH.read_text()
+    quoted = re.search(r"no column times x\^t equals another for t from 1 to ([\d,]+)", text)
+    require(quoted, "the column rule is not quoted in the constant tables document")
+    require(int(quoted.group(1).replace(",", "")) == INTERVAL_STEPS, f"document quotes t up to {quoted.group(1)}")
+    details = []
+    for name, columns in (("cluster", tables["cluster_columns"]), ("shared", tables["shared_columns"])):
+        # walk the MISR with zero input from every column
+        chain_of = {column: chain for chain, column in enumerate(columns)}
+        for chain, column in enumerate(columns):
+            state = column
+            for step in range(1, INTERVAL_STEPS + 1):
+                state = ((state << 1) & ((1 << MISR_WIDTH) - 1)) ^ (poly_value if state >> (MISR_WIDTH - 1) else 0)
+                other = chain_of.get(state)
+                if other is not None:
+                    raise CheckError(f"{name} chain {chain}'s column reaches chain {other}'s after {step} MISR steps")
+
+        # exact minimum from discrete logarithms
+        modulus = (1 << MISR_WIDTH) | poly_value
+        logs = field_logs(columns, modulus, MISR_WIDTH)
+        period = (1 << MISR_WIDTH) - 1
+        separation, first, second = min(
+            ((logs[second] - logs[first]) % period, first, second) for first, second in itertools.permutations(range(len(columns)), 2)
+        )
+        require(separation > INTERVAL_STEPS, f"{name}: discrete logs give {separation}, inside the walked range")
+        shifted = field_multiply(columns[first], field_power(2, separation, modulus, MISR_WIDTH), modulus, MISR_WIDTH)
+        require(shifted == columns[second], f"{name}: the minimum pair does not match under x^t")
+        quoted = re.search(rf"([\d,]+) for the {name} set", text)
+        require(quoted, f"the {name} minimum is not quoted in the constant tables document")
+        require(int(quoted.group(1).replace(",", "")) == separation, f"document quotes {quoted.group(1)} for the {name} set, computed {separation}")
+        details.append(f"{name} {separation} (chain {first} to {second})")
+    return f"no column reaches another of its set within {INTERVAL_STEPS} MISR steps, minimum " + ", ".join(details)
+
+
 # Short dependencies and the decompressor
 
 
@@ -706,6 +745,7 @@ CHECKS = [
     ("cube_cases", check_cube_cases),
     ("misr_primitive", check_misr),
     ("compactor_columns", check_compactor),
+    ("compactor_alias", check_compactor_alias),
     ("header_match", check_header),
     ("fresh_generation", check_fresh_generation),
 ]

@@ -45,6 +45,15 @@ MISR_POLY = (1 << 22) | (1 << 2) | (1 << 1) | 1
 
 COMPACTOR_OUTPUTS = 16
 COLUMN_WEIGHT = 3
+COLUMN_USAGE_LIMIT = 12
+COLUMN_ATTEMPT_LIMIT = 200
+
+# Within a partition, no column reaches another in this many MISR steps with zero input.
+# An interval holds at most 64 patterns of 256 shift cycles, so two single-chain errors
+# of one interval never cancel in its snapshot.
+MISR_HORIZON = 64 * 256
+MISR_PERIOD = (1 << MISR_WIDTH) - 1
+MISR_PERIOD_FACTORS = (3, 5, 17, 257, 65537)
 
 PERIOD = (1 << PRPG_WIDTH) - 1
 PERIOD_FACTORS = (3, 5, 17, 257, 641, 65537, 6700417)
@@ -282,13 +291,13 @@ def krylov_coordinates(rows, masks):
     return coordinates
 
 
-def discrete_logs(field, values):
-    """Pohlig-Hellman over the square-free factors of 2^64 - 1, baby-step giant-step per factor."""
+def discrete_logs(field, values, period=PERIOD, factors=PERIOD_FACTORS):
+    """Pohlig-Hellman over the square-free factors of the period, baby-step giant-step per factor."""
     generator = field.primitive_element
     targets = field(np.array(values, dtype=object))
     residues = []
-    for prime in PERIOD_FACTORS:
-        cofactor = PERIOD // prime
+    for prime in factors:
+        cofactor = period // prime
         base = generator**cofactor
         reduced = targets**cofactor
         baby_count = min(prime, 8192)
@@ -317,10 +326,10 @@ def discrete_logs(field, values):
     logs = []
     for index in range(len(values)):
         total = 0
-        for prime, found in zip(PERIOD_FACTORS, residues):
-            cofactor = PERIOD // prime
+        for prime, found in zip(factors, residues):
+            cofactor = period // prime
             total += found[index] * cofactor * pow(cofactor, -1, prime)
-        logs.append(total % PERIOD)
+        logs.append(total % period)
     return logs
 
 
@@ -338,69 +347,70 @@ def minimum_separation(rows, poly, masks):
 # Compactor columns
 
 
-def column_orbits():
-    """Cyclic orbits of weight-3 columns under rotation of the 16 outputs."""
-    seen = set()
-    orbits = []
-    for triple in itertools.combinations(range(COMPACTOR_OUTPUTS), COLUMN_WEIGHT):
-        base = sum(1 << bit for bit in triple)
-        if base in seen:
-            continue
-        members = []
-        for shift in range(COMPACTOR_OUTPUTS):
-            column = sum(1 << ((bit + shift) % COMPACTOR_OUTPUTS) for bit in triple)
-            members.append(column)
-            seen.add(column)
-        orbits.append(members)
-    return orbits
+def misr_step(states):
+    carry = (states >> np.uint64(MISR_WIDTH - 1)) & np.uint64(1)
+    return ((states << np.uint64(1)) & np.uint64(MISR_PERIOD)) ^ (carry * np.uint64(MISR_POLY))
 
 
-def pair_overlaps(columns):
-    return sum(1 for a, b in itertools.combinations(columns, 2) if bin(a & b).count("1") > 1)
+def column_conflicts(columns):
+    """For each column, the columns that it reaches or that reach it within the MISR horizon."""
+    values = np.array(columns, dtype=np.uint64)
+    order = np.argsort(values)
+    sorted_values = values[order]
+    conflicts = [set() for _ in columns]
+    states = values.copy()
+    for _ in range(MISR_HORIZON):
+        states = misr_step(states)
+        positions = np.minimum(np.searchsorted(sorted_values, states), len(columns) - 1)
+        for index in np.flatnonzero(sorted_values[positions] == states):
+            other = int(order[positions[index]])
+            conflicts[index].add(other)
+            conflicts[other].add(int(index))
+    return conflicts
 
 
-def pick_orbit(orbits, used, group):
-    best = None
-    for index, members in enumerate(orbits):
-        if index in used:
-            continue
-        score = pair_overlaps(group + members)
-        if best is None or score < best[0]:
-            best = (score, index)
-    used.add(best[1])
-    return orbits[best[1]]
+def pick_columns(rng, count, candidates, conflicts, taken):
+    """Greedy draw on the least used outputs, then the fewest two-output overlaps, restarted
+    until the usage ends within one."""
+    for attempt in range(1, COLUMN_ATTEMPT_LIMIT + 1):
+        usage = [0] * COMPACTOR_OUTPUTS
+        chosen = []
+        blocked = set(taken)
+        while len(chosen) < count:
+            best = None
+            for index, column in enumerate(candidates):
+                outputs = bits_of(column)
+                if index in blocked or any(usage[output] >= COLUMN_USAGE_LIMIT for output in outputs):
+                    continue
+                overlaps = sum(1 for other in chosen if bin(column & candidates[other]).count("1") > 1)
+                score = (sum(usage[output] for output in outputs), overlaps, rng.random())
+                if best is None or score < best[0]:
+                    best = (score, index)
+            if best is None:
+                break
+            chosen.append(best[1])
+            blocked |= conflicts[best[1]] | {best[1]}
+            for output in bits_of(candidates[best[1]]):
+                usage[output] += 1
+        if len(chosen) == count and max(usage) - min(usage) <= 1:
+            return chosen, attempt
+    raise RuntimeError("compactor column search did not converge")
 
 
-def compactor_columns():
-    orbits = column_orbits()
-    used = set()
+def compactor_columns(rng):
+    candidates = [sum(1 << bit for bit in triple) for triple in itertools.combinations(range(COMPACTOR_OUTPUTS), COLUMN_WEIGHT)]
+    conflicts = column_conflicts(candidates)
+    shared, shared_attempts = pick_columns(rng, SHARED_CHAINS, candidates, conflicts, set())
+    cluster, cluster_attempts = pick_columns(rng, CLUSTER_CHAINS, candidates, conflicts, set(shared))
+    return [candidates[index] for index in cluster], [candidates[index] for index in shared], shared_attempts + cluster_attempts
 
-    shared = []
-    for _ in range(SHARED_CHAINS // COMPACTOR_OUTPUTS):
-        shared += pick_orbit(orbits, used, shared)
 
-    cluster = []
-    for _ in range(CLUSTER_CHAINS // COMPACTOR_OUTPUTS):
-        cluster += pick_orbit(orbits, used, cluster)
-
-    # the last orbit is partial, so drop four pairwise disjoint columns to keep usage at 11 or 12
-    remainder = CLUSTER_CHAINS - len(cluster)
-    drop_count = COMPACTOR_OUTPUTS - remainder
-    best = None
-    for index, members in enumerate(orbits):
-        if index in used:
-            continue
-        for dropped in itertools.combinations(members, drop_count):
-            if any(a & b for a, b in itertools.combinations(dropped, 2)):
-                continue
-            kept = [column for column in members if column not in dropped]
-            score = pair_overlaps(cluster + kept)
-            if best is None or score < best[0]:
-                best = (score, kept)
-        if best is not None:
-            break
-    cluster += best[1]
-    return cluster, shared
+def misr_separation(columns):
+    """Smallest t with column_a * x^t = column_b modulo the MISR polynomial, over ordered pairs."""
+    poly = galois.Poly.Degrees([MISR_WIDTH] + bits_of(MISR_POLY))
+    field = galois.GF(2**MISR_WIDTH, irreducible_poly=poly, primitive_element=2, verify=False)
+    logs = discrete_logs(field, columns, MISR_PERIOD, MISR_PERIOD_FACTORS)
+    return min(((logs[second] - logs[first]) % MISR_PERIOD, first, second) for first, second in itertools.permutations(range(len(columns)), 2))
 
 
 # Generation
@@ -411,7 +421,7 @@ def generate():
     taps, rows, poly, attempts = search_prpg(rng)
     cluster_masks, shared_masks, fanout, phase_attempts = search_phase_shifter(rng, taps)
     separation = minimum_separation(rows, poly, cluster_masks + shared_masks)
-    cluster_columns, shared_columns = compactor_columns()
+    cluster_columns, shared_columns, column_attempts = compactor_columns(rng)
     return {
         "taps": taps,
         "rows": rows,
@@ -426,6 +436,9 @@ def generate():
         "misr_poly": MISR_POLY,
         "cluster_columns": cluster_columns,
         "shared_columns": shared_columns,
+        "column_attempts": column_attempts,
+        "cluster_separation": misr_separation(cluster_columns),
+        "shared_separation": misr_separation(shared_columns),
     }
 
 
@@ -638,6 +651,22 @@ def render_rst(tables):
         "and by 12 shared columns."
     )
     out.append("")
+    cluster_separation = tables["cluster_separation"]
+    shared_separation = tables["shared_separation"]
+    out.append(
+        "The MISR multiplies its state by x in every shift cycle, so an error word e at shift cycle s cancels an "
+        "error word e * x^t at shift cycle s + t. While e stays below bit 31, e * x^t is e shifted up by t bits. "
+        "If chain k + 1 took chain k's column moved up one bit, an error in chain k at shift cycle s and one in "
+        "chain k + 1 at s + 1 would cancel. Within each set, no column times x^t equals another for t from 1 to "
+        f"{MISR_HORIZON:,}, the most shift cycles of one 64-pattern interval, so two single-chain errors of one "
+        "interval never cancel in its snapshot. The rule excludes every shifted copy of a column (t up to 13) and "
+        "the few pairs that the feedback joins later, such as 16'h2041 times x^8277, which is 16'h0441. "
+        f"The smallest t over ordered pairs is {cluster_separation[0]:,} for the cluster set "
+        f"(chain {cluster_separation[1]} to chain {cluster_separation[2]}) and {shared_separation[0]:,} for the shared set "
+        f"(chain {shared_separation[1]} to chain {shared_separation[2]}). "
+        "``make tables`` computes both from discrete logarithms and ``make test`` again, independently."
+    )
+    out.append("")
     column_rows = []
     for index in range(max(CLUSTER_CHAINS, SHARED_CHAINS)):
         cluster = tables["cluster_columns"][index] if index < CLUSTER_CHAINS else None
@@ -682,6 +711,10 @@ def main():
         print(f"MISR polynomial: {poly_text(MISR_WIDTH, bits_of(MISR_POLY))}")
         print(f"phase shifter: {tables['phase_attempts']} candidates tried, no dependency of weight 4 or less within {DEPENDENCY_WINDOW} shift cycles")
         print(f"phase shifter minimum separation: {separation} cycles ({output_name(tables, first)} to {output_name(tables, second)})")
+        print(
+            f"compactor columns: {tables['column_attempts']} draws, minimum MISR separation {tables['cluster_separation'][0]} "
+            f"(cluster) and {tables['shared_separation'][0]} (shared) shift cycles"
+        )
     return 0
 
 

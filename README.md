@@ -103,7 +103,7 @@ on `PATH`.
 | `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller and comparator push rules (also run by `make test`) |
 | `make coverage` | line and branch coverage of the RTL of both builds over their top-level and unit tests (also run by `make test`) |
 | `make fault-coverage` | stuck-at and launch-on-capture coverage of the reference cluster netlist with kyupy, outside CI |
-| `make attribution` | forces 2,000 of the detected stuck-at faults, one at a time, on the reference cluster netlist in a random cluster slot and checks the cluster and interval that the block names (outside CI, about 40 minutes) |
+| `make attribution` | forces 2,000 of the detected stuck-at faults, one at a time, on the reference cluster netlist in a random cluster slot and checks the cluster and interval that the block names (outside CI, about 40 minutes with the default two shards, or 16 with `ATTRIB_SHARDS=6` on eight cores) |
 
 kyupy is pinned to 0.0.5, the last release that runs on the Python 3.11 of these
 machines (0.0.6 needs Python 3.12).
@@ -125,11 +125,11 @@ measured it.
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
 | formal proofs (unbounded, at small sizes) | | 6 of 6 proved | `make formal` |
 | mutants killed | every one, at most two waived | 36 of 38 live rows killed, M22 and M40 waived as equivalent by written arguments | `make mutants` (M35 and M40 by `scripts/run_mutants.py M35 M40`) |
-| ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, no linear dependency of four or fewer outputs within 32 shift cycles, 124 distinct weight-3 compactor columns | | all hold | `make test` (`check_gf2`) |
+| ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, no linear dependency of four or fewer outputs within 32 shift cycles, 124 distinct weight-3 compactor columns, and within each partition no column times x^t equal to another in the MISR for t from 1 to 16,384 (so no shifted copies) | | all hold | `make test` (`check_gf2`) |
 | stuck-at coverage, 4,096 patterns on the reference cluster | at least 90% | 93.72% of 127,500 pin faults | `make fault-coverage` |
 | launch-on-capture transition coverage, the same patterns | at least 75% | 82.67% of 127,500 pin faults | `make fault-coverage` |
 | cubes of 1,500 specified bits that encode for 16 channels, 4 init cycles | at least 95% | 100.0% (1,000 of 1,000) | `make encode` |
-| detected faults attributed to the right cluster and interval | at least 98% | 99.80% (1,996 of a fixed random sample of 2,000 of the 119,489 detected faults) | `make attribution` |
+| detected faults attributed to the right cluster and interval | at least 98% | 100.00% (2,000 of a fixed random sample of 2,000 of the 119,489 detected faults) | `make attribution` |
 | the same, faults first detected in intervals 0 to 3 | at least 98% | 12 of 12 | `make test` (`attrib_sample`) |
 
 `.ci/run` on a clean clone with an empty HOME (lint, elab and the 120 tests of `make test`,
@@ -147,13 +147,6 @@ been run.
 Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make test`
 reports them without failing. Missing features, unmet targets and known weaknesses:
 
-- The interval vote misses a fault whose errors in two neighbouring cluster chains
-  cancel in the MISR. The cluster compactor columns are shifted copies of one another
-  (chain k + 1 takes chain k's column moved up one bit) and the MISR moves up one bit
-  per shift cycle, so an error in chain k at shift cycle s and one in chain k + 1 at
-  s + 1 cancel. `make attribution` meets its target with 4 such misses in 2,000 faults,
-  in which `FIRST_FAIL` names the right pattern and `VOTE_FAIL` misses the interval.
-  Columns that are not shifted copies of each other would remove the case.
 - The hold slack before clock-tree synthesis is negative on the history RAM's write
   data and some output ports. It is expected to close with placement and clock-tree
   buffering, which have not been run.
