@@ -117,9 +117,9 @@ measured it.
 | --- | --- | --- | --- |
 | 4,096 patterns at L = 256 with quiesce and restore, settle 8 | at most 4,400,000 core cycles | 4,256,938 | `make test` (`session_full_settle8`) |
 | the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
-| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +452.6 ps in-system, +438.5 ps hybrid | `make synth` |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +522.2 ps in-system, +522.6 ps hybrid | `make synth` |
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met) | `make synth` |
-| cells and area after synthesis | | 64,000 cells, 9,385.9 um2 in-system; 66,056 cells, 9,888.0 um2 hybrid | `make synth` |
+| cells and area after synthesis | | 63,989 cells, 9,366.3 um2 in-system; 66,366 cells, 9,931.8 um2 hybrid | `make synth` |
 | replicated stimulus output registers kept by synthesis | 17 of 17 | 17 of 17 in both builds | `make synth` |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 99.9% of lines, 99.5% of branches | `make coverage` |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
