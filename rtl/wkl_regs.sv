@@ -611,7 +611,6 @@ module wkl_regs
     fifo_head.mismatch
   } : '0;
 
-
   // The status arrays are copied out of their structs before the indexed select
   assign first_fail_all = cmp_regs_status.first_fail;
   assign vote_fail_all = cmp_regs_status.vote_fail;

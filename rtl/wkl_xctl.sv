@@ -22,30 +22,35 @@ module wkl_xctl
 );
 
   localparam int unsigned ChainWidth = $bits(decomp_xctl_stream[0].chain);
+  localparam int unsigned NumEntries = NUM_WINDOWS + MASK_ENTRIES_MAX;
 
+  // Window entries first, then the mask-stream entries
+  window_t [NumEntries-1:0] entries;
   logic tag_valid_q;
-  logic [NUM_WINDOWS-1:0] window_hit;
-  logic [NUM_WINDOWS-1:0] window_hit_q;
-  logic [MASK_ENTRIES_MAX-1:0] stream_hit;
-  logic [MASK_ENTRIES_MAX-1:0] stream_hit_q;
+  logic [NumEntries-1:0] entry_hit;
+  logic [NumEntries-1:0] entry_hit_q;
   logic [MASK_ENTRIES_MAX-1:0] stream_shared_q;
   logic [MASK_ENTRIES_MAX-1:0][ChainWidth-1:0] stream_chain_q;
+  logic [NumEntries-1:0] entry_shared;
+  logic [NumEntries-1:0][ChainWidth-1:0] entry_chain;
   cluster_chains_t cluster_mask;
   shared_chains_t shared_mask;
   cluster_chains_t cluster_mask_q;
   shared_chains_t shared_mask_q;
 
+  // The stream takes part in compressed sessions only
+  always_comb begin
+    entries = {decomp_xctl_stream, regs_cfg.windows};
+    for (int entry = NUM_WINDOWS; entry < NumEntries; entry++) begin
+      entries[entry].valid = entries[entry].valid && regs_cfg.compressed;
+    end
+  end
+
   // Entry compares in the tag cycle
   always_comb begin
-    for (int window = 0; window < NUM_WINDOWS; window++) begin
-      window_hit[window] = regs_cfg.windows[window].valid &&
-          (regs_cfg.windows[window].first <= seq_resp_tag.shift) &&
-          (seq_resp_tag.shift <= regs_cfg.windows[window].last);
-    end
-    for (int entry = 0; entry < MASK_ENTRIES_MAX; entry++) begin
-      stream_hit[entry] = regs_cfg.compressed && decomp_xctl_stream[entry].valid &&
-          (decomp_xctl_stream[entry].first <= seq_resp_tag.shift) &&
-          (seq_resp_tag.shift <= decomp_xctl_stream[entry].last);
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      entry_hit[entry] = entries[entry].valid && (entries[entry].first <= seq_resp_tag.shift) &&
+          (seq_resp_tag.shift <= entries[entry].last);
     end
   end
 
@@ -58,20 +63,30 @@ module wkl_xctl
   end
 
   // The stream entry's chain is taken with its hit, because the decompressor replaces
-  // the entries between passes and the decode runs a cycle after the tag.
+  // the entries between passes and the decode runs a cycle after the tag. The windows
+  // are locked for the session and are read directly.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_hit_q    <= '0;
-      stream_hit_q    <= '0;
+      entry_hit_q     <= '0;
       stream_shared_q <= '0;
       stream_chain_q  <= '0;
     end else if (seq_resp_tag.valid) begin
-      window_hit_q <= window_hit;
-      stream_hit_q <= stream_hit;
+      entry_hit_q <= entry_hit;
       for (int entry = 0; entry < MASK_ENTRIES_MAX; entry++) begin
-        stream_shared_q[entry] <= decomp_xctl_stream[entry].shared_class;
-        stream_chain_q[entry]  <= decomp_xctl_stream[entry].chain;
+        stream_shared_q[entry] <= entries[NUM_WINDOWS+entry].shared_class;
+        stream_chain_q[entry]  <= entries[NUM_WINDOWS+entry].chain;
       end
+    end
+  end
+
+  always_comb begin
+    for (int window = 0; window < NUM_WINDOWS; window++) begin
+      entry_shared[window] = entries[window].shared_class;
+      entry_chain[window]  = entries[window].chain;
+    end
+    for (int entry = 0; entry < MASK_ENTRIES_MAX; entry++) begin
+      entry_shared[NUM_WINDOWS+entry] = stream_shared_q[entry];
+      entry_chain[NUM_WINDOWS+entry]  = stream_chain_q[entry];
     end
   end
 
@@ -80,30 +95,16 @@ module wkl_xctl
   always_comb begin
     cluster_mask = regs_cfg.static_mask_cluster;
     shared_mask  = regs_cfg.static_mask_shared;
-    for (int window = 0; window < NUM_WINDOWS; window++) begin
+    for (int entry = 0; entry < NumEntries; entry++) begin
       for (int chain = 0; chain < CLUSTER_CHAINS; chain++) begin
-        if (window_hit_q[window] && !regs_cfg.windows[window].shared_class &&
-            (regs_cfg.windows[window].chain == ChainWidth'(chain))) begin
+        if (entry_hit_q[entry] && !entry_shared[entry] &&
+            (entry_chain[entry] == ChainWidth'(chain))) begin
           cluster_mask[chain] = 1'b1;
         end
       end
       for (int chain = 0; chain < SHARED_CHAINS; chain++) begin
-        if (window_hit_q[window] && regs_cfg.windows[window].shared_class &&
-            (regs_cfg.windows[window].chain == ChainWidth'(chain))) begin
-          shared_mask[chain] = 1'b1;
-        end
-      end
-    end
-    for (int entry = 0; entry < MASK_ENTRIES_MAX; entry++) begin
-      for (int chain = 0; chain < CLUSTER_CHAINS; chain++) begin
-        if (stream_hit_q[entry] && !stream_shared_q[entry] &&
-            (stream_chain_q[entry] == ChainWidth'(chain))) begin
-          cluster_mask[chain] = 1'b1;
-        end
-      end
-      for (int chain = 0; chain < SHARED_CHAINS; chain++) begin
-        if (stream_hit_q[entry] && stream_shared_q[entry] &&
-            (stream_chain_q[entry] == ChainWidth'(chain))) begin
+        if (entry_hit_q[entry] && entry_shared[entry] &&
+            (entry_chain[entry] == ChainWidth'(chain))) begin
           shared_mask[chain] = 1'b1;
         end
       end
