@@ -927,6 +927,12 @@ The core reset also sets every hybrid-only register, the channel input and outpu
 registers and ``lbist_tester_strobe`` to their reset values, while the TAP controller
 and its registers keep their state.
 
+A core reset lands at any time relative to ``tck``. A REG_ACCESS capture on the rising
+edge of ``tck`` where it lands reads either PENDING or the status that follows, never a
+mix of the two, and the status that follows is one of the outcomes above. The STATUS
+register's bits 11 to 0 captured on that edge are undefined, because the snapshot is
+being cleared. The capture on the next rising edge reads them settled.
+
 Channel pins
 ~~~~~~~~~~~~
 

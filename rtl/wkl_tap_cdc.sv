@@ -206,9 +206,6 @@ module wkl_tap_cdc
         status_q <= TAP_STATUS_OK;
         rdata_q  <= core_rdata_q;
       end
-    end else if (orphan_ack_q && !orphan_taken_q) begin
-      status_q <= TAP_STATUS_DISCARDED;
-      rdata_q  <= '0;
     end else if (tap_reset_entry) begin
       status_q <= TAP_STATUS_NONE;
       rdata_q  <= '0;
@@ -218,10 +215,54 @@ module wkl_tap_cdc
     end
   end
 
-  // The pending view reads request-side flops that a core reset clears at any time. A
-  // capture on that edge may take either status, and the next poll reads it settled.
-  assign cdc_tap_result.status = in_flight ? TAP_STATUS_PENDING : status_q;
-  assign cdc_tap_result.rdata  = in_flight ? '0 : rdata_q;
+  // Orphan taken while the core may be reset
+  // orphan_ack_q is cleared by a core reset at any time, so it decides this one flop
+  // alone and never the bits of status_q, which could otherwise settle to a mix of the
+  // old status and DISCARDED.
+  logic discarded_q;
+
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      discarded_q <= 1'b0;
+    end else if (kill || complete) begin
+      discarded_q <= 1'b0;
+    end else if (orphan_ack_q && !orphan_taken_q) begin
+      discarded_q <= 1'b1;
+    end else if (tap_reset_entry || issue_in_reset) begin
+      discarded_q <= 1'b0;
+    end
+  end
+
+  // Pending view
+  // The request side is cleared by a core reset at any time, so the TAP reads it from a
+  // copy taken on the falling edge of tck. A capture then sees one settled value, never
+  // a mix of PENDING and the stored status. The copy resets to busy because a request
+  // can still be up when trst_n rises, and no capture comes before the next falling edge.
+  logic request_busy_q;
+  logic view_in_flight;
+
+  always_ff @(negedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      request_busy_q <= 1'b1;
+    end else begin
+      request_busy_q <= tck_req_q || sync_ack_request;
+    end
+  end
+
+  assign view_in_flight = request_busy_q || wait_q || sync_ack_result;
+
+  always_comb begin
+    if (view_in_flight) begin
+      cdc_tap_result.status = TAP_STATUS_PENDING;
+      cdc_tap_result.rdata  = '0;
+    end else if (discarded_q) begin
+      cdc_tap_result.status = TAP_STATUS_DISCARDED;
+      cdc_tap_result.rdata  = '0;
+    end else begin
+      cdc_tap_result.status = status_q;
+      cdc_tap_result.rdata  = rdata_q;
+    end
+  end
 
   // Core side
   logic sync_req;
@@ -360,7 +401,7 @@ module wkl_tap_cdc
   end
 
   assign cdc_tap_status.zero           = '0;
-  assign cdc_tap_status.access_pending = in_flight;
+  assign cdc_tap_status.access_pending = view_in_flight;
   assign cdc_tap_status.core_reset     = !sync_core_up;
   assign cdc_tap_status.core           = sync_core_up ? snap_q : '0;
 
