@@ -138,9 +138,15 @@ without waiting for a vote or running the golden check, and the failed-cluster m
 the session event is 0.
 
 RELEASE normally ends on ``released``. The sequencer also counts the cycles in which the
-quiesce unit shows ``ack_stale`` there, and when the count reaches ``QUIESCE_TIMEOUT``
-it ends the session as aborted with a watchdog error. The same counter times QUIESCE,
-and it restarts on entry to RELEASE. ``ack_stale`` also holds ``start_allowed`` low.
+quiesce unit shows ``ack_stale`` there, and when the count reaches both
+``QUIESCE_TIMEOUT`` and 16 (``ACK_RELEASE_CYCLES``) it ends the session as aborted with
+a watchdog error. The two compares run side by side and are ANDed, which gives
+T_R = max(``QUIESCE_TIMEOUT``, 16) without a mux in front of the 20-bit compare, and the
+register still reads back as written. ``ack_stale`` is the acknowledge of the cycle
+before, so with the request falling on edge R the count reaches T_R in the cycle after
+edge R + T_R + 1 and the session leaves on edge R + T_R + 2. The same counter times
+QUIESCE with the register value alone, and it restarts on entry to RELEASE.
+``ack_stale`` also holds ``start_allowed`` low.
 
 Compressed sessions
 -------------------

@@ -399,7 +399,9 @@ RESTORE and RELEASE, and returns to IDLE.
 QUIESCE raises ``lbist_acc_quiesce_req`` and waits for ``acc_lbist_quiesce_ack``. If the
 acknowledge has not arrived after ``QUIESCE_TIMEOUT`` cycles, the request is withdrawn,
 the session goes to RELEASE with a watchdog error and result aborted, and nothing else
-has been switched. HOLD engages the wrappers, sets ``lbist_part_iso`` and
+has been switched. With the request rising on edge Q, the acknowledge must be
+sampled high by edge Q + T - 2, where T is ``QUIESCE_TIMEOUT``, so a value below 3 times
+out every session in QUIESCE. HOLD engages the wrappers, sets ``lbist_part_iso`` and
 ``lbist_part_macro_wblock`` on every partition. SWITCH stops the functional clocks and
 raises scan enable. SEED loads seed 0 into the PRPG and clears the MISRs, the
 comparator's first-fail registers, vote results, the fail FIFO, the drop counter and the
@@ -421,17 +423,23 @@ RELEASE releases the wrappers, clears ``lbist_part_iso`` and drops the quiesce r
 then waits until the acknowledge is low. The result is then posted, ``BUSY`` falls, and
 ``IRQ_STATUS.DONE`` is set.
 
-``QUIESCE_TIMEOUT`` (T) also bounds the wait in RELEASE. Let the request fall on edge R.
-If the acknowledge is still high in each of the T + 1 cycles after R, that is, it has
-not fallen by edge R + T, the session leaves RELEASE at edge R + T + 2 with the
-acknowledge still high and ends there (``BUSY`` falls and ``IRQ_STATUS.DONE`` is set as
-after any RELEASE). Such a session has result aborted and sets ``ERROR.WATCHDOG`` and
-``ERROR.ABORT``, and it increments ``COUNT_ABORT`` and not ``COUNT_FAIL``, also when a
-cluster had failed. Cluster failures seen before are fenced, as in an aborted session.
-An accelerator that keeps the 16-cycle rule never reaches this timeout when T is at
-least 16. A session that was already aborted keeps its classes and adds
-``ERROR.WATCHDOG``. Starts stay refused while the acknowledge is high (section
-"Starting a session").
+The wait in RELEASE is bounded too, by T_R = max(``QUIESCE_TIMEOUT``, 16) cycles. Let
+the request fall on edge R. If the acknowledge is still high in each of the T_R + 1
+cycles after R, that is, it has not fallen by edge R + T_R, the session leaves RELEASE
+at edge R + T_R + 2, also when the acknowledge falls on edge R + T_R + 1, and ends
+there (``BUSY`` falls and ``IRQ_STATUS.DONE`` is set as after any RELEASE). Such a
+session has result aborted and sets ``ERROR.WATCHDOG`` and ``ERROR.ABORT``, and it
+increments ``COUNT_ABORT`` and not ``COUNT_FAIL``, also when a cluster had failed.
+Cluster failures seen before are fenced, as in an aborted session. A session that was
+already aborted keeps its classes and adds ``ERROR.WATCHDOG``. Starts stay refused
+while the acknowledge is high (section "Starting a session").
+
+The floor of 16 is the accelerator's own limit for dropping the acknowledge (section
+"Integration rules"), so an accelerator that keeps that rule never reaches the release
+timeout, whatever ``QUIESCE_TIMEOUT`` holds. For example, with ``QUIESCE_TIMEOUT`` at 4
+an acknowledge that falls on edge R + 16 ends the session normally, and one that falls
+on edge R + 17 ends it on edge R + 18 through the timeout. Only the wait in QUIESCE
+uses the register value as it is.
 
 Shift period
 ~~~~~~~~~~~~

@@ -198,6 +198,30 @@ module wkl_quiesce_formal
     end
   end
 
+  // Stale acknowledge run
+  // With the acknowledge inside its rule, ack_stale is never high for more than
+  // ACK_RELEASE_CYCLES cycles in a row. The sequencer's release wait is never shorter,
+  // so its timeout never ends the session of an accelerator that keeps the rule.
+  localparam int unsigned StaleRunWidth = $clog2(ACK_RELEASE_CYCLES + 2);
+
+  logic [StaleRunWidth-1:0] stale_run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_run_q <= '0;
+    end else if (!quiesce_seq.ack_stale) begin
+      stale_run_q <= '0;
+    end else if (stale_run_q != '1) begin
+      stale_run_q <= stale_run_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n && quiesce_seq.ack_stale) begin
+      assert (stale_run_q < StaleRunWidth'(ACK_RELEASE_CYCLES));
+    end
+  end
+
   // Wrappers, isolation and write block
   always_comb begin
     if (rst_n) begin

@@ -232,6 +232,10 @@ module wkl_seq
   // QUIESCE_TIMEOUT bounds the wait for the acknowledge to rise in QUIESCE, and in RELEASE
   // the time it stays high after the request has fallen. Without the second bound a stuck
   // acknowledge would hold the block busy for good, since the watchdog is off in RELEASE.
+  // The release wait is at least ACK_RELEASE_CYCLES whatever the register holds, because an
+  // accelerator within its rules may take that long to drop the acknowledge.
+  localparam logic [TIMER_WIDTH-1:0] ReleaseWaitMin = TIMER_WIDTH'(ACK_RELEASE_CYCLES);
+
   logic [TIMER_WIDTH-1:0] ack_wait_cycles_q;
   logic release_entry;
   logic ack_wait_enable;
@@ -254,7 +258,8 @@ module wkl_seq
   assign quiesce_timeout = (phase_q == PHASE_QUIESCE) && !quiesce_seq.acked &&
       (ack_wait_cycles_q >= regs_cfg.quiesce_timeout);
   assign release_timeout = (phase_q == PHASE_RELEASE) && quiesce_seq.ack_stale &&
-      !quiesce_seq.released && (ack_wait_cycles_q >= regs_cfg.quiesce_timeout);
+      !quiesce_seq.released && (ack_wait_cycles_q >= regs_cfg.quiesce_timeout) &&
+      (ack_wait_cycles_q >= ReleaseWaitMin);
 
   // Watchdog
   logic [TIMER_WIDTH-1:0] watchdog_count_q;

@@ -46,6 +46,41 @@ module wkl_quiesce_checker
       !lbist_acc_quiesce_req && acc_lbist_quiesce_ack
   ));
 
+  // Stale acknowledge run
+  // ack_stale stays high for more than ACK_RELEASE_CYCLES cycles in a row only when the
+  // accelerator has held its acknowledge past that many cycles after the request fell.
+  // The request is low in reset, so both counts start from the end of reset.
+  localparam int unsigned RunWidth = $clog2(ACK_RELEASE_CYCLES + 2);
+
+  logic [RunWidth-1:0] stale_run_q;
+  logic [RunWidth-1:0] request_low_cycles_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_run_q <= '0;
+    end else if (!ack_stale) begin
+      stale_run_q <= '0;
+    end else if (stale_run_q != '1) begin
+      stale_run_q <= stale_run_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_low_cycles_q <= '0;
+    end else if (lbist_acc_quiesce_req) begin
+      request_low_cycles_q <= '0;
+    end else if (request_low_cycles_q != '1) begin
+      request_low_cycles_q <= request_low_cycles_q + 1'b1;
+    end
+  end
+
+  stale_run_within_rule_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ack_stale && stale_run_q >= RunWidth'(ACK_RELEASE_CYCLES) |-> $past(
+      acc_lbist_quiesce_ack && request_low_cycles_q >= RunWidth'(ACK_RELEASE_CYCLES)
+  ));
+
   // Wrappers, isolation and write block
   // The configuration is locked while the wrappers hold, so isolation follows the
   // wrappers unless a compressed session turns it off.

@@ -2,33 +2,35 @@
 module wkl_seq_checker
   import wkl_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input logic           regs_seq_abort,
-    input logic           sync_abort_pin,
-    input logic           sync_pll_lock,
-    input logic           regs_seq_parity_error,
-    input logic           start_allowed,
-    input logic           start_accept,
-    input logic           watchdog_fire,
-    input logic           release_timeout,
-    input logic           compressed,
-    input logic           decomp_synced,
-    input logic           ack_stale,
-    input phase_e         seq_phase,
-    input seq_occ_t       seq_occ,
-    input logic           occ_pass_end,
-    input logic           seq_prpg_load,
-    input logic           seq_session_clear,
-    input logic           tag_valid,
-    input logic           tag_observe,
-    input logic           tag_compare,
-    input logic           tag_last_shift,
-    input logic           tag_interval_end,
-    input logic           snapshot_valid,
-    input logic           cmp_seq_busy,
-    input session_event_t seq_report_event,
-    input logic           lbist_soc_busy
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             regs_seq_abort,
+    input logic                             sync_abort_pin,
+    input logic                             sync_pll_lock,
+    input logic                             regs_seq_parity_error,
+    input logic                             start_allowed,
+    input logic                             start_accept,
+    input logic                             watchdog_fire,
+    input logic                             release_timeout,
+    input logic                             compressed,
+    input logic                             decomp_synced,
+    input logic                             ack_stale,
+    input logic                             released,
+    input logic           [TIMER_WIDTH-1:0] quiesce_timeout,
+    input phase_e                           seq_phase,
+    input seq_occ_t                         seq_occ,
+    input logic                             occ_pass_end,
+    input logic                             seq_prpg_load,
+    input logic                             seq_session_clear,
+    input logic                             tag_valid,
+    input logic                             tag_observe,
+    input logic                             tag_compare,
+    input logic                             tag_last_shift,
+    input logic                             tag_interval_end,
+    input logic                             snapshot_valid,
+    input logic                             cmp_seq_busy,
+    input session_event_t                   seq_report_event,
+    input logic                             lbist_soc_busy
 );
 
   logic abort_level;
@@ -118,6 +120,36 @@ module wkl_seq_checker
       seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SYNC, PHASE_SHIFT, PHASE_CAPTURE,
                         PHASE_CHECK} && abort_any |=> seq_phase == PHASE_RESTORE &&
       !seq_occ.test_mode);
+
+  // Release wait
+  // Cycles in RELEASE with the stale acknowledge high, counted apart from the sequencer's
+  // own timer. The timeout must fire exactly in the cycle after max(T, 16) such cycles.
+  localparam int unsigned StaleCountWidth = TIMER_WIDTH + 1;
+
+  logic [StaleCountWidth-1:0] stale_cycles_q;
+  logic [StaleCountWidth-1:0] release_wait;
+
+  assign release_wait = (quiesce_timeout > TIMER_WIDTH'(ACK_RELEASE_CYCLES)) ?
+      StaleCountWidth'(quiesce_timeout) : StaleCountWidth'(ACK_RELEASE_CYCLES);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_cycles_q <= '0;
+    end else if (seq_phase != PHASE_RELEASE || !ack_stale) begin
+      stale_cycles_q <= '0;
+    end else if (stale_cycles_q != '1) begin
+      stale_cycles_q <= stale_cycles_q + 1'b1;
+    end
+  end
+
+  release_timeout_not_early_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_timeout |-> ack_stale && stale_cycles_q >= release_wait);
+
+  release_timeout_not_late_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase == PHASE_RELEASE && ack_stale && !released && stale_cycles_q >= release_wait |->
+      release_timeout);
 
   // A stuck acknowledge ends RELEASE after the timeout
   release_timeout_ends_a :
@@ -251,6 +283,8 @@ bind wkl_seq wkl_seq_checker seq_checker (
     .compressed           (compressed),
     .decomp_synced        (decomp_synced),
     .ack_stale            (quiesce_seq.ack_stale),
+    .released             (quiesce_seq.released),
+    .quiesce_timeout      (regs_cfg.quiesce_timeout),
     .seq_phase            (seq_phase),
     .seq_occ              (seq_occ),
     .occ_pass_end         (occ_seq.pass_end),

@@ -382,10 +382,11 @@ module wkl_seq_tb;
   // Quiesce model
   int quiesce_count;
   phase_e quiesce_phase;
+  quiesce_seq_t quiesce_model_seq;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiesce_seq <= '0;
+      quiesce_model_seq <= '0;
       quiesce_count = 0;
       quiesce_phase = PHASE_IDLE;
     end else begin
@@ -395,17 +396,90 @@ module wkl_seq_tb;
       end else begin
         quiesce_count++;
       end
-      quiesce_seq <= '0;
+      quiesce_model_seq <= '0;
       unique case (seq_phase)
-        PHASE_QUIESCE: quiesce_seq.acked <= !ack_never && quiesce_count >= ack_delay;
-        PHASE_HOLD: quiesce_seq.held <= 1'b1;
-        PHASE_RESTORE: quiesce_seq.restored <= occ_seq.functional && quiesce_count >= RestoreCycles;
-        PHASE_RELEASE: quiesce_seq.released <= !ack_stuck && quiesce_count >= ReleaseCycles;
+        PHASE_QUIESCE: quiesce_model_seq.acked <= !ack_never && quiesce_count >= ack_delay;
+        PHASE_HOLD: quiesce_model_seq.held <= 1'b1;
+        PHASE_RESTORE:
+        quiesce_model_seq.restored <= occ_seq.functional && quiesce_count >= RestoreCycles;
+        PHASE_RELEASE: quiesce_model_seq.released <= !ack_stuck && quiesce_count >= ReleaseCycles;
         default: ;
       endcase
-      quiesce_seq.ack_stale <= ack_stuck;
+      quiesce_model_seq.ack_stale <= ack_stuck;
     end
   end
+
+  // Quiesce unit and accelerator for the release wait
+  // Only the release wait tests connect the unit to the sequencer. At other times it sees
+  // IDLE and keeps its request low.
+  bit use_quiesce_unit = 1'b0;
+  phase_e unit_phase;
+  quiesce_seq_t quiesce_unit_seq;
+  logic lbist_acc_quiesce_req;
+  logic acc_lbist_quiesce_ack;
+  logic wrap_soc_out;
+  logic wrap_acc_in;
+  logic [NUM_PARTITIONS-1:0] lbist_part_rst_n;
+  logic [NUM_PARTITIONS-1:0] lbist_part_iso;
+  logic [NUM_PARTITIONS-1:0] lbist_part_macro_wblock;
+
+  assign unit_phase  = use_quiesce_unit ? seq_phase : PHASE_IDLE;
+  assign quiesce_seq = use_quiesce_unit ? quiesce_unit_seq : quiesce_model_seq;
+
+  wkl_quiesce #(
+      .ACC_OUT_WIDTH(1),
+      .ACC_IN_WIDTH (1)
+  ) u_quiesce (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .seq_phase              (unit_phase),
+      .occ_functional         (occ_seq.functional),
+      .regs_quiesce_compressed(cfg.compressed),
+      .regs_quiesce_iso_off   (cfg.iso_off),
+      .quiesce_seq            (quiesce_unit_seq),
+      .lbist_acc_quiesce_req  (lbist_acc_quiesce_req),
+      .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),
+      .acc_wrap_out           (1'b0),
+      .wrap_soc_out           (wrap_soc_out),
+      .soc_wrap_in            (1'b0),
+      .wrap_acc_in            (wrap_acc_in),
+      .lbist_part_rst_n       (lbist_part_rst_n),
+      .lbist_part_iso         (lbist_part_iso),
+      .lbist_part_macro_wblock(lbist_part_macro_wblock)
+  );
+
+  // The accelerator acts at the falling edge, so its value in the cycle after rising
+  // edge k is the one the next rising edge samples, and cycle holds k. It raises the
+  // acknowledge in the first cycle it sees the request high. Once the request has fallen
+  // on edge R it holds the acknowledge in cycles R to R + ack_high_cycles - 1.
+  int ack_high_cycles = 3;
+  longint request_fall_edge;
+  longint release_end_edge;
+  logic request_before;
+  phase_e phase_before;
+
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_lbist_quiesce_ack = 1'b0;
+      request_before = 1'b0;
+      phase_before = PHASE_IDLE;
+    end else begin
+      if (request_before && !lbist_acc_quiesce_req) request_fall_edge = cycle;
+      request_before = lbist_acc_quiesce_req;
+      if (lbist_acc_quiesce_req) begin
+        acc_lbist_quiesce_ack = 1'b1;
+      end else if (cycle >= request_fall_edge + longint'(ack_high_cycles)) begin
+        acc_lbist_quiesce_ack = 1'b0;
+      end
+      if (phase_before == PHASE_RELEASE && seq_phase != PHASE_RELEASE) release_end_edge = cycle;
+      phase_before = seq_phase;
+    end
+  end
+
+  logic unused_unit_outputs;
+  assign unused_unit_outputs = ^{
+      wrap_soc_out, wrap_acc_in, lbist_part_rst_n, lbist_part_iso, lbist_part_macro_wblock
+  };
 
   // Decompressor model: the start word arrives sync_delay cycles into SYNC
   int sync_count;
@@ -1048,12 +1122,14 @@ module wkl_seq_tb;
 
   // A stuck acknowledge in RELEASE
   task automatic test_release_timeout();
-    // The acknowledge never falls: the session ends after QUIESCE_TIMEOUT cycles. The same
-    // timeout bounds QUIESCE, so the acknowledge comes at once there.
+    // The acknowledge never falls: the session ends after max(QUIESCE_TIMEOUT, 16) + 1
+    // cycles. The same register bounds QUIESCE, so the acknowledge comes at once there.
     int timeouts[$] = {25, 4, 16};
     foreach (timeouts[index]) begin
       int timeout;
+      int release_wait;
       timeout = timeouts[index];
+      release_wait = (timeout > 16) ? timeout : 16;
       default_cfg();
       cfg.quiesce_timeout = 20'(timeout);
       ack_delay = 0;
@@ -1064,7 +1140,7 @@ module wkl_seq_tb;
       wait_done();
       check(done_event.result == RESULT_ABORTED && done_event.errors == 4'b1100, $sformatf(
             "release timeout %0d: %s %b", timeout, done_event.result.name(), done_event.errors));
-      check(phase_cycles[PHASE_RELEASE] == timeout + 1, $sformatf(
+      check(phase_cycles[PHASE_RELEASE] == release_wait + 1, $sformatf(
             "%0d cycles in RELEASE for a timeout of %0d", phase_cycles[PHASE_RELEASE], timeout));
       check(seq_phase == PHASE_IDLE && !lbist_soc_busy, "idle after the release timeout");
       repeat (5) begin
@@ -1113,6 +1189,69 @@ module wkl_seq_tb;
           ));
   endtask
 
+  // Release wait of max(QUIESCE_TIMEOUT, 16) cycles, with the quiesce unit and the
+  // acknowledge at the ports. An acknowledge that falls 16 cycles after the request never
+  // times out. A small T can time QUIESCE out before the acknowledge arrives, and such a
+  // session reaches RELEASE already aborted.
+  task automatic test_release_wait();
+    int timeouts[$] = {0, 1, 15, 16, 17, 40};
+    use_quiesce_unit = 1'b1;
+    foreach (timeouts[index]) begin
+      int timeout;
+      int release_wait;
+      int high_cycles  [$];
+      timeout = timeouts[index];
+      release_wait = (timeout > 16) ? timeout : 16;
+      high_cycles = {16, 17};
+      if (release_wait + 1 > 17) high_cycles.push_back(release_wait + 1);
+      foreach (high_cycles[pick]) begin
+        bit timed_out;
+        bit quiesce_passed;
+        int edges;
+        string what;
+        timed_out = high_cycles[pick] > release_wait;
+        what = $sformatf("T %0d, acknowledge high %0d cycles", timeout, high_cycles[pick]);
+        default_cfg();
+        cfg.patterns_m1 = 16'd9;
+        cfg.quiesce_timeout = 20'(timeout);
+        ack_high_cycles = high_cycles[pick];
+        request_fall_edge = -1;
+        release_end_edge = -1;
+        run_session();
+        quiesce_passed = phase_trace.size() > 1 && phase_trace[1] == PHASE_HOLD;
+        check(request_fall_edge > 0, {what, ": request never fell"});
+        edges = int'(release_end_edge - request_fall_edge);
+        if (timeout >= 15) check(quiesce_passed, {what, ": QUIESCE timed out"});
+        if (timed_out) begin
+          check(edges == release_wait + 2, $sformatf(
+                "%s: RELEASE ended %0d edges after the request fell, expected %0d",
+                what,
+                edges,
+                release_wait + 2
+                ));
+        end else begin
+          check(release_end_edge > 0 && edges > high_cycles[pick], $sformatf(
+                "%s: RELEASE ended %0d edges after the request fell, acknowledge still high",
+                what,
+                edges
+                ));
+        end
+        if (timed_out || !quiesce_passed) begin
+          check(done_event.result == RESULT_ABORTED && done_event.errors == 4'b1100, $sformatf(
+                "%s: %s %b", what, done_event.result.name(), done_event.errors));
+        end else begin
+          check(done_event.result == RESULT_PASS && done_event.errors == '0, $sformatf(
+                "%s: %s %b", what, done_event.result.name(), done_event.errors));
+        end
+        while (acc_lbist_quiesce_ack) @(negedge clk);
+        repeat (3) @(negedge clk);
+      end
+    end
+    use_quiesce_unit = 1'b0;
+    ack_high_cycles  = 3;
+    $display("release wait done");
+  endtask
+
   // The two masters read the history into their own registers
   task automatic test_history_masters();
     logic [HIST_WIDTH-1:0] apb_data;
@@ -1152,6 +1291,7 @@ module wkl_seq_tb;
     test_timeouts();
     test_compressed();
     test_release_timeout();
+    test_release_wait();
     test_history_masters();
     test_normal(64 * 130 + 17, 1, 2);
 
