@@ -85,12 +85,16 @@ tables: venv
 	$(PYTHON) $(TABLES_GENERATOR)
 	$(PYTHON) $(CUBE_ENCODER) --write-cases
 
-# Encoding of random test cubes through the decompressor, outside CI because it
-# takes about three minutes. It fails when fewer cubes encode than the target.
+# Encoding of random test cubes through the decompressor, outside CI because it needs
+# about 23 CPU minutes. galois solves every cube on ENCODE_JOBS workers and the packed
+# elimination must agree with it cube by cube. It fails below the target or on any
+# disagreement.
+ENCODE_JOBS ?= $(shell nproc)
+
 encode: venv
 	@test -f $(CUBE_ENCODER) || { echo "FAIL encode: $(CUBE_ENCODER) is missing"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/encode
-	$(PYTHON) $(CUBE_ENCODER) --fail-list $(BUILD_DIR)/encode/failing_cubes.txt
+	$(PYTHON) $(CUBE_ENCODER) --jobs $(ENCODE_JOBS) --fail-list $(BUILD_DIR)/encode/failing_cubes.txt
 
 # Tests
 # Every test is a target test-NAME that exits non-zero on failure and prints a

@@ -573,3 +573,26 @@ make target                                settle  core cycles          limit
 ``make test-session_full_settle8``         8       4,256,938            4,400,000
 ``make test-session_full_settle20``        20      4,355,254            4,400,000
 =========================================  ======  ===================  ================
+
+Cube encoding
+-------------
+
+``make encode`` draws 1,000 random cubes of 1,500 specified bits over the 31,744
+distinct stimulus cells and encodes each for 16 channels at four init words with two
+solvers that share only the constant tables. galois works on the 64-bit ring generator
+state one shift cycle at a time. A forward pass keeps the states that meet the cube so
+far as the solutions of a linear system, and a backward pass picks the channel word and
+the predecessor state of every cycle. The second solver is a packed Gaussian
+elimination over the whole system of 4,160 injected bits, the one that also writes the
+encoded cube cases. Both must give every cube the same verdict, and every solution of
+either must load its cube when its words are run through a plain bit-by-bit simulation
+of the decompressor. Where the packed elimination finds a cube unencodable, galois also
+checks that the rows it names cancel while their values do not. The figure is the
+galois count, and the run fails below the target or on any disagreement.
+
+=======================================  ============  ===========================
+figure                                   target        measured by ``make encode``
+=======================================  ============  ===========================
+cubes that galois encodes                at least 95%  100.0% (1,000 of 1,000)
+cubes on which the two solvers agree     every one     1,000 of 1,000
+=======================================  ============  ===========================

@@ -2,8 +2,12 @@
 """Encode random test cubes through the decompressor and write the encoded cube test cases."""
 
 import argparse
+import os
 import re
 import sys
+import time
+from collections import defaultdict
+from multiprocessing import Pool
 from pathlib import Path
 
 import galois
@@ -120,8 +124,8 @@ def simulate(tables, init_cycles, shift_length, words):
     return stimulus[:shift_length]
 
 
-# We eliminate on packed rows because galois row reduction takes about five seconds a
-# cube. galois confirms every failure, and the decompressor simulation every solution.
+# The packed elimination is the fast solver, which writes the case files. make encode
+# also solves every cube with galois and requires the two to agree.
 def solve(matrix, values, rng):
     """Gaussian elimination on packed rows. Returns (solution words, None) or (None, dependent rows)."""
     count = len(values)
@@ -175,8 +179,8 @@ def draw_cube(rng, shift_length, bits):
     return [(int(cell) // shift_length, int(cell) % shift_length, int(value)) for cell, value in zip(cells, values)]
 
 
-def encode(tables, mapping, cube, init_cycles, shift_length, rng):
-    """Words for the cube, or None and the reason it cannot be encoded."""
+def fast_encode(mapping, cube, init_cycles, shift_length, rng):
+    """Words for the cube by packed elimination, or None and the dependency that stops it."""
     rows = np.array([cell_row(output, cycle, shift_length) for output, cycle, _ in cube])
     values = np.array([value for _, _, value in cube], dtype=np.uint8)
     solution, dependency = solve(mapping[rows], values, rng)
@@ -189,9 +193,91 @@ def encode(tables, mapping, cube, init_cycles, shift_length, rng):
         cells = ", ".join(f"{describe(cube[index][0])} cycle {cube[index][1]}" for index in dependency[:6])
         more = " ..." if len(dependency) > 6 else ""
         return None, f"dependency of {len(dependency)} cells in shift cycles {min(cycles)} to {max(cycles)}: {cells}{more}"
-    words = solution_words(solution, init_cycles, shift_length)
-    if not cube_holds(tables, cube, words, init_cycles, shift_length):
-        raise RuntimeError("a solution does not load its cube in the decompressor simulation")
+    return solution_words(solution, init_cycles, shift_length), None
+
+
+def decompressor(tables):
+    transition = bit_matrix(tables["next"], PRPG_WIDTH)
+    inject = galois.GF2.Zeros((PRPG_WIDTH, CHANNELS))
+    for channel, stage in enumerate(tables["inject"]):
+        inject[stage, channel] = 1
+    return transition, np.linalg.inv(transition), inject, bit_matrix(tables["masks"], PRPG_WIDTH)
+
+
+def particular(matrix, rhs):
+    """One solution of matrix @ x = rhs with every free variable 0, or None."""
+    width = matrix.shape[1]
+    reduced = np.hstack([matrix, rhs[:, np.newaxis]]).row_reduce()
+    solution = galois.GF2.Zeros(width)
+    for row in reduced:
+        pivot = np.flatnonzero(row)
+        if pivot.size == 0:
+            break
+        if pivot[0] == width:
+            return None
+        solution[pivot[0]] = row[width]
+    return solution
+
+
+def word_value(bits):
+    return int(np.asarray(bits, dtype=np.int64) @ (1 << np.arange(len(bits))))
+
+
+# galois works on the 64-bit ring generator state one shift cycle at a time, because
+# galois row reduction of the whole 1,500 x 4,160 system takes several seconds a cube.
+# The forward pass keeps the states that meet the cube so far as the solutions of
+# C x = d. A shift word moves the state by B w, so only the combinations of C A^-1 that
+# cancel on B carry over to the next cycle. One row reduction of [C A^-1 B | I] a cycle
+# gives those combinations and also solves for the word in the backward pass, which
+# picks a word and a predecessor state for every cycle.
+def galois_encode(matrices, cube, init_cycles, shift_length):
+    """Words for the cube, or None and the reason it cannot be encoded."""
+    transition, inverse, inject, masks = matrices
+    lifted = inverse @ inject
+    specified = defaultdict(list)
+    for output, cycle, value in cube:
+        specified[cycle].append((output, value))
+
+    # init word e reaches the state of shift cycle 0 through A^(I - 1 - e) B
+    blocks = [inject]
+    for _ in range(init_cycles - 1):
+        blocks.append(transition @ blocks[-1])
+    init_reach = np.hstack(blocks[::-1])
+
+    # forward pass
+    rows = init_reach.T.null_space()
+    values = galois.GF2.Zeros(rows.shape[0])
+    steps = []
+    for cycle in range(shift_length):
+        if cycle:
+            reduced = np.hstack([rows @ lifted, galois.GF2.Identity(rows.shape[0])]).row_reduce(ncols=CHANNELS)
+            rank = int(np.count_nonzero(np.any(reduced[:, :CHANNELS], axis=1)))
+            steps.append((rows, values, reduced[:rank]))
+            carried = reduced[rank:, CHANNELS:]
+            rows, values = carried @ rows @ inverse, carried @ values
+        if specified[cycle]:
+            outputs, bits = zip(*specified[cycle])
+            rows = np.vstack([rows, masks[list(outputs)]])
+            values = np.concatenate([values, galois.GF2(list(bits))])
+    state = particular(rows, values)
+    if state is None:
+        return None, "the cube's equations over the ring generator state are inconsistent"
+
+    # backward pass, the last shift word reaching no chain
+    words = [0] * (init_cycles + shift_length)
+    for cycle in range(shift_length - 1, 0, -1):
+        rows, values, solved = steps[cycle - 1]
+        before = inverse @ state
+        word = galois.GF2.Zeros(CHANNELS)
+        for row, value in zip(solved[:, :CHANNELS], solved[:, CHANNELS:] @ (rows @ before - values)):
+            word[np.flatnonzero(row)[0]] = value
+        words[init_cycles + cycle - 1] = word_value(word)
+        state = before - lifted @ word
+    first = particular(init_reach, state)
+    if first is None:
+        raise RuntimeError("galois found no init words for the state of shift cycle 0")
+    for word in range(init_cycles):
+        words[word] = word_value(first[CHANNELS * word : CHANNELS * (word + 1)])
     return words, None
 
 
@@ -205,18 +291,48 @@ def port_cube_cells(port_cube):
     return [(output, cycle, value) for (output, cycle), (value, _) in cells.items()], None
 
 
+def start_worker(tables, init_cycles):
+    global WORKER
+    WORKER = (tables, build_map(tables, init_cycles, MAX_SHIFT_LENGTH), decompressor(tables), init_cycles)
+
+
+def check_cube(task):
+    """Both solvers on one cube: their words or reasons, and whether each solution loads the cube."""
+    index, cube = task
+    tables, mapping, matrices, init_cycles = WORKER
+    rng = np.random.default_rng([CUBE_SEED, index])
+    results = []
+    for words, reason in (galois_encode(matrices, cube, init_cycles, MAX_SHIFT_LENGTH),
+                          fast_encode(mapping, cube, init_cycles, MAX_SHIFT_LENGTH, rng)):
+        loads = words is not None and cube_holds(tables, cube, words, init_cycles, MAX_SHIFT_LENGTH)
+        results.append((words is not None, reason, loads))
+    return index, results
+
+
 def run_figure(tables, args):
     rng = np.random.default_rng(CUBE_SEED)
-    mapping = build_map(tables, args.init_cycles, MAX_SHIFT_LENGTH)
-    failures = []
     cubes = [draw_cube(rng, MAX_SHIFT_LENGTH, args.bits) for _ in range(args.cubes)]
-    for index, cube in enumerate(cubes):
-        words, reason = encode(tables, mapping, cube, args.init_cycles, MAX_SHIFT_LENGTH, rng)
-        if words is None:
-            failures.append(f"cube {index}: {reason}")
+
+    # every cube through galois and the packed elimination, spread over the workers
+    started = time.monotonic()
+    with Pool(args.jobs, initializer=start_worker, initargs=(tables, args.init_cycles)) as pool:
+        checked = sorted(pool.imap_unordered(check_cube, enumerate(cubes), chunksize=4))
+    seconds = time.monotonic() - started
+    failures, disagreements = [], []
+    for index, ((galois_ok, galois_reason, galois_loads), (fast_ok, fast_reason, fast_loads)) in checked:
+        if not galois_loads:
+            reason = galois_reason or "the galois words do not load the cube"
+            failures.append(f"cube {index}: {reason}; packed elimination: {fast_reason or 'encoded'}")
+        if galois_ok != fast_ok or galois_ok != galois_loads or fast_ok != fast_loads:
+            disagreements.append(f"cube {index}: galois {'encoded' if galois_ok else 'unencodable'} (loads {galois_loads}), "
+                                 f"packed elimination {'encoded' if fast_ok else 'unencodable'} (loads {fast_loads})")
     encoded = args.cubes - len(failures)
     fraction = encoded / args.cubes
-    print(f"{encoded} of {args.cubes} cubes of {args.bits} specified bits encode at I = {args.init_cycles}: {100 * fraction:.1f}% (target {100 * TARGET:.0f}%)")
+    print(f"{encoded} of {args.cubes} cubes of {args.bits} specified bits encode at I = {args.init_cycles} by galois: {100 * fraction:.1f}% (target {100 * TARGET:.0f}%)")
+    print(f"packed elimination agrees with galois on {args.cubes - len(disagreements)} of {args.cubes} cubes (same verdict, and every solution loads its cube in the decompressor simulation)")
+    print(f"solved in {seconds:.0f} s on {args.jobs} workers")
+    for line in disagreements[:20]:
+        print(f"  disagreement on {line}")
 
     # cube 0 on the port chains of cluster 0, plus one cell of cluster 5 with the opposite value
     port_cube = [(output if output < CLUSTER_CHAINS else output - CLUSTER_CHAINS + CLUSTERS * CLUSTER_CHAINS, cycle, value) for output, cycle, value in cubes[0]]
@@ -243,7 +359,7 @@ def run_figure(tables, args):
         print(f"{len(failures)} failing cubes listed in {path}")
     for line in failures[:20]:
         print(f"  {line}")
-    if fraction < TARGET or not clash_ok:
+    if fraction < TARGET or disagreements or not clash_ok:
         print("FAIL encode")
         return 1
     print("PASS encode")
@@ -252,15 +368,20 @@ def run_figure(tables, args):
 
 def write_cases(tables):
     rng = np.random.default_rng(CASE_SEED)
+    matrices = decompressor(tables)
     for name, shift_length, chain_length, init_cycles, patterns, bits in CASES:
         mapping = build_map(tables, init_cycles, shift_length)
         lines = [CASE_HEADER, f"shift_length {shift_length}", f"chain_length {chain_length}", f"init_cycles {init_cycles}", f"patterns {patterns}"]
         offset = shift_length - chain_length
         for pattern in range(patterns):
             cube = [(output, offset + cell, value) for output, cell, value in draw_cube(rng, chain_length, bits)]
-            words, reason = encode(tables, mapping, cube, init_cycles, shift_length, rng)
+            words, reason = fast_encode(mapping, cube, init_cycles, shift_length, rng)
             if words is None:
                 raise RuntimeError(f"{name} pattern {pattern}: {reason}")
+            if not cube_holds(tables, cube, words, init_cycles, shift_length):
+                raise RuntimeError(f"{name} pattern {pattern}: the words do not load the cube in the decompressor simulation")
+            if galois_encode(matrices, cube, init_cycles, shift_length)[0] is None:
+                raise RuntimeError(f"{name} pattern {pattern}: galois finds no encoding")
             lines.append(f"pattern {pattern}")
             lines += [f"word {word:04x}" for word in words]
             for output, cycle, value in sorted(cube):
@@ -277,6 +398,7 @@ def main():
     parser.add_argument("--cubes", type=int, default=CUBE_COUNT)
     parser.add_argument("--bits", type=int, default=CUBE_BITS)
     parser.add_argument("--init-cycles", type=int, default=INIT_CYCLES)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count(), help="worker processes for the figure")
     parser.add_argument("--fail-list", help="file that receives the failing cubes")
     parser.add_argument("--write-cases", action="store_true", help="write the test cases instead of the figure")
     args = parser.parse_args()

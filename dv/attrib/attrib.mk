@@ -11,8 +11,7 @@ ATTRIB_RUN_FLAGS = +seed=$(ATTRIB_SEED) $(VERILATOR_RUN_FLAGS)
 # Harness around the top with the netlist, Verilated under the in-system top's class
 # name so that the harness sources build unchanged
 ATTRIB_MODELS := dv/ref_cluster/wkl_ref_pkg.sv dv/ref_cluster/wkl_ref_scan_flop.sv \
-  dv/ref_cluster/wkl_ref_rf_array.sv dv/ref_cluster/wkl_ref_rf16x16_macro.sv \
-  dv/ref_cluster/wkl_ref_rf16x32_macro.sv
+  dv/ref_cluster/wkl_ref_rf_array.sv dv/ref_cluster/wkl_ref_rf_macro.sv
 ATTRIB_GATE_MODELS = $(shell $(YOSYS)-config --datdir)/simcells.v
 ATTRIB_TB_SOURCES := $(sort $(wildcard dv/tb/*.cpp dv/model/*.cpp)) dv/attrib/wkl_attrib_tests.cpp
 ATTRIB_TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h dv/tests/session_util.h sw/*.h) \

@@ -75,7 +75,7 @@ ref-gate-check: test-ref_cluster_netlist $(REF_SIM_NETLIST)
 	$(VERILATOR) $(VERILATOR_SIM_FLAGS) -Wno-fatal -Wno-lint -Wno-style --binary --timing \
 	  --Mdir $(REF_GATE_DIR) --top-module wkl_ref_capture_tb dv/ref_cluster/wkl_ref_pkg.sv \
 	  rtl/wkl_clock_gate.sv dv/ref_cluster/wkl_ref_scan_flop.sv dv/ref_cluster/wkl_ref_rf_array.sv \
-	  dv/ref_cluster/wkl_ref_rf16x16_macro.sv dv/ref_cluster/wkl_ref_rf16x32_macro.sv \
+	  dv/ref_cluster/wkl_ref_rf_macro.sv \
 	  $(REF_GATE_MODELS) $(REF_SIM_NETLIST) dv/ref_cluster/wkl_ref_capture_tb.sv \
 	  > $(REF_GATE_DIR)/build.log 2>&1 || { tail -n 30 $(REF_GATE_DIR)/build.log; exit 1; }
 	$(REF_GATE_DIR)/Vwkl_ref_capture_tb $(VERILATOR_RUN_FLAGS) +vectors=$(REF_CAPTURE_DIR)/vectors.hex

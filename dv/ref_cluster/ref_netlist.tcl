@@ -12,8 +12,17 @@ set sim_netlist $::env(REF_SIM_NETLIST)
 
 yosys read_slang --top wkl_ref_cluster --keep-hierarchy \
   --blackboxed-module wkl_ref_scan_flop --blackboxed-module wkl_clock_gate \
-  --blackboxed-module wkl_ref_rf16x16_macro --blackboxed-module wkl_ref_rf16x32_macro \
+  --blackboxed-module wkl_ref_rf_macro \
   -f dv/ref_cluster/wkl_ref_cluster.f
+
+# read_slang makes one black box for the macro at its default WIDTH, and hierarchy
+# would cut the ports of the 32-bit instances down to it. Those get a black box of
+# their own, sized from their connections, and are turned back into wkl_ref_rf_macro
+# with their WIDTH only while the simulation netlist is written.
+yosys chtype -set wkl_ref_rf_macro_wide t:wkl_ref_rf_macro r:WIDTH=32 %i
+yosys setparam -unset WIDTH t:wkl_ref_rf_macro_wide
+yosys hierarchy -generate wkl_ref_rf_macro_wide i:clk i:write_enable i:write_addr i:write_data \
+  i:read_enable i:read_addr o:read_data
 yosys hierarchy -check -top wkl_ref_cluster
 yosys synth -top wkl_ref_cluster -noabc
 yosys abc -g AND,NAND,OR,NOR,XOR,XNOR,ANDNOT,ORNOT,MUX
@@ -27,11 +36,15 @@ yosys opt_clean
 # Every flop must be a scan flop, and nothing else may be left but gates
 yosys select -assert-none {t:$_DFF*} {t:$_SDFF*} %u {t:$_DLATCH*} %u {t:$_ALDFF*} %u {t:$_DFFSR*} %u
 yosys select -assert-count 12 t:wkl_clock_gate
-yosys select -assert-count 18 {t:wkl_ref_rf16x16_macro} {t:wkl_ref_rf16x32_macro} %u
+yosys select -assert-count 12 t:wkl_ref_rf_macro r:WIDTH=16 %i
+yosys select -assert-count 6 t:wkl_ref_rf_macro_wide
 
+yosys setparam -set WIDTH 32'd32 t:wkl_ref_rf_macro_wide
+yosys chtype -set wkl_ref_rf_macro t:wkl_ref_rf_macro_wide
 yosys write_verilog -noexpr -noattr -norename $sim_netlist
+yosys chtype -set wkl_ref_rf_macro_wide t:wkl_ref_rf_macro r:WIDTH=32 %i
 
-yosys select -module wkl_ref_cluster {t:wkl_ref_rf16x16_macro} {t:wkl_ref_rf16x32_macro} %u {t:wkl_clock_gate} %u
+yosys select -module wkl_ref_cluster t:wkl_ref_rf_macro t:wkl_ref_rf_macro_wide %u {t:wkl_clock_gate} %u
 yosys expose -evert
 yosys select -clear
 yosys opt_clean -purge

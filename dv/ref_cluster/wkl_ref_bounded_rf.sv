@@ -31,30 +31,18 @@ module wkl_ref_bounded_rf
 
   assign macro_write_enable = write_enable && !macro_wblock;
 
-  // Macro shapes
-  if (WIDTH == DATA_WIDTH) begin : g_narrow
-    wkl_ref_rf16x16_macro macro (
-        .clk         (clk),
-        .write_enable(macro_write_enable),
-        .write_addr  (write_addr),
-        .write_data  (write_data),
-        .read_enable (read_enable),
-        .read_addr   (read_addr),
-        .read_data   (macro_read_data)
-    );
-  end else if (WIDTH == PSUM_WIDTH) begin : g_wide
-    wkl_ref_rf16x32_macro macro (
-        .clk         (clk),
-        .write_enable(macro_write_enable),
-        .write_addr  (write_addr),
-        .write_data  (write_data),
-        .read_enable (read_enable),
-        .read_addr   (read_addr),
-        .read_data   (macro_read_data)
-    );
-  end else begin : g_shape_check
-    $error("wkl_ref_bounded_rf: no macro of %0d bits", WIDTH);
-  end
+  // Macro
+  wkl_ref_rf_macro #(
+      .WIDTH(WIDTH)
+  ) macro (
+      .clk         (clk),
+      .write_enable(macro_write_enable),
+      .write_addr  (write_addr),
+      .write_data  (write_data),
+      .read_enable (read_enable),
+      .read_addr   (read_addr),
+      .read_data   (macro_read_data)
+  );
 
   // Bypass register
   wkl_ref_scan_reg #(
