@@ -307,9 +307,12 @@ rules follow from that split:
 group          reset                            contents
 =============  ===============================  =================================================
 request side   core reset, through a            request, address, data, write, its copy of the
-               ``wkl_reset_sync`` on ``tck``    synchronized acknowledge, the snapshot toggle
+               ``wkl_reset_sync`` on ``tck``    synchronized acknowledge, its hold counter, the
+                                                orphan flags, the snapshot toggle
 result side    ``trst_n``                       status, read data, wait flag, its own copy of the
-                                                acknowledge, the core-alive flag
+                                                acknowledge, the core-alive flag, its hold
+                                                counter, the falling-edge copy of the request
+                                                side
 =============  ===============================  =================================================
 
 The request side follows the TAP's access fields while no request is up, so the edge
@@ -329,13 +332,32 @@ wait flag set and the core is in reset   CORE_RESET (the kill)
 acknowledge seen, wait flag set          OK or ERROR, with the read data
 acknowledge seen, no wait flag           DISCARDED (an orphan of a TAP reset)
 first edge of a TAP reset                NONE, and the wait flag clears
+core reset seen while the hold runs      CORE_RESET in place of OK or ERROR
 access while the core is in reset        CORE_RESET, nothing is issued
 =======================================  ==========================================
 
-An acknowledge counts only while the core is up. An acknowledge cut short by a core
-reset can still come out of the synchronizer after the kill, and it must not turn the
-CORE_RESET into DISCARDED. The access stays PENDING, and a new Update-DR is ignored,
-until request and acknowledge are both low in both groups and the wait flag is clear.
+An acknowledge counts only while the core is up and the falling-edge copy of the request
+side is busy. An acknowledge cut short by a core reset can still come out of the
+result-side synchronizer after the request side has been cleared, and it must neither
+turn a CORE_RESET into DISCARDED nor complete a later access with the old response.
+
+Each group holds the access for two more rising edges after it has seen the acknowledge
+fall (``request_hold_q`` and ``result_hold_q``). A core reset clears the request side
+and the acknowledge at once, but ``sync_core_up`` needs two edges to show it, so an
+acknowledge can complete the access as OK just before the core reset is seen. The
+result-side hold keeps the access PENDING until then, and a core reset seen while it
+runs turns OK or ERROR into CORE_RESET. Both holds are two edges long, and the TAP sees
+the request side through its falling-edge copy, so the end of PENDING is always set by
+the request side, half a TCK period after the result-side hold has run out. That matters
+for a TAP reset late in the handshake: the request side checks the TAP reset
+flag against its own acknowledge and hold on the rising edge, and against a falling-edge
+copy of them on the falling edge, and raises an orphan flag whenever the TAP could have
+read PENDING as the reset began. The result side turns an orphan flag into DISCARDED in
+``discarded_q``, and the TAP reads PENDING until the flag has been taken and cleared, so
+that a later TAP reset never finds an old flag behind an outcome already shown.
+
+The TAP reads PENDING, and a new Update-DR is ignored, while the falling-edge copy of
+the request side is busy, the wait flag is set or the result-side hold runs.
 
 The core side accepts a request once its synchronized copy is high, it has seen the
 request low since reset (``armed_q``) and the last acknowledge has fallen. It copies

@@ -4,7 +4,8 @@ Wakatipu-LBIST formal proofs
 We use SymbiYosys for the few properties that random simulation is least likely to
 break: the fail FIFO keeping its words in order, the quiesce handshake and the order of
 the functional resets, the settle window and pulse pair of the clock controller with
-its exit bound, and the comparator's push schedule. Each proof has a small harness in
+its exit bound, the comparator's push schedule, and the TAP register access across the
+TCK crossing under a reset of either side. Each proof has a small harness in
 ``formal/`` that instantiates one unit, drives its inputs from free values under the
 assumptions listed below, and states the properties as immediate assertions. The
 harness reads internal registers by hierarchical name where a property or an inductive
@@ -14,7 +15,8 @@ one.
 Every harness holds reset in its first cycle and leaves ``rst_n`` free after that, so
 a reset can fall in any cycle of any operation. The asynchronous resets are modelled by
 the usual ``async2sync`` step of SymbiYosys, which treats them as synchronous to
-``clk``.
+``clk``. The TAP crossing has two clocks and is modelled differently, as its own section
+below describes.
 
 Results
 -------
@@ -22,21 +24,30 @@ Results
 Every proof below is unbounded. The ``abc pdr`` proofs find their own inductive
 invariant, and the ``smtbmc yices`` proofs close by k-induction at the stated depth,
 helped by invariants on the pointers and the storage that the harness asserts as well.
+The ``tap_cdc_status`` proof fails on the present RTL, and its counterexamples are
+listed in the TAP crossing section.
 The times are from one ``make formal`` run on a machine shared with other jobs, which
 took 1 minute and 35 seconds in all and ended with ``6 passed, 0 failed``. The occ time is from a
-later ``make formal-occ`` run, after compressed sessions joined the harness.
+later ``make formal-occ`` run, after compressed sessions joined the harness. The two TAP
+crossing times are from a later ``make formal`` run with all eight proofs, on a more
+heavily loaded machine, which took 3 minutes and 10 seconds in all (occ alone took 116
+seconds) and ended with ``7 passed, 1 failed``.
 
-==========  =========================================  ====================  =======  ======
-proof       unit and size                              engine                result   time
-==========  =========================================  ====================  =======  ======
-fifo4       ``wkl_fifo``, DEPTH 4, WIDTH 4             abc pdr               PASS     1 s
-fifo5       ``wkl_fifo``, DEPTH 5, WIDTH 3             smtbmc yices, k = 2   PASS     under 1 s
-fifo64      ``wkl_fifo``, DEPTH 64, WIDTH 45           smtbmc yices, k = 2   PASS     1 s
-quiesce     ``wkl_quiesce``, one wrapper bit each way  abc pdr               PASS     under 1 s
-occ         ``wkl_occ``, settle 1 to 3, L up to 3,     abc pdr               PASS     36 s
-            LBIST and compressed sessions
-cmp_push    ``wkl_cmp`` without the interval vote      abc pdr               PASS     8 s
-==========  =========================================  ====================  =======  ======
+==============  =========================================  ====================  =======  ======
+proof           unit and size                              engine                result   time
+==============  =========================================  ====================  =======  ======
+fifo4           ``wkl_fifo``, DEPTH 4, WIDTH 4             abc pdr               PASS     1 s
+fifo5           ``wkl_fifo``, DEPTH 5, WIDTH 3             smtbmc yices, k = 2   PASS     under 1 s
+fifo64          ``wkl_fifo``, DEPTH 64, WIDTH 45           smtbmc yices, k = 2   PASS     1 s
+quiesce         ``wkl_quiesce``, one wrapper bit each way  abc pdr               PASS     under 1 s
+occ             ``wkl_occ``, settle 1 to 3, L up to 3,     abc pdr               PASS     36 s
+                LBIST and compressed sessions
+cmp_push        ``wkl_cmp`` without the interval vote      abc pdr               PASS     8 s
+tap_cdc_access  ``wkl_tap_cdc``, free TCK and core clock,  abc pdr               PASS     18 s
+                free ``trst_n`` and ``rst_core_n``
+tap_cdc_status  the same harness with the status           abc pdr               FAIL     6 s
+                properties
+==============  =========================================  ====================  =======  ======
 
 The 64-deep, 45-bit FIFO is the fail FIFO exactly as the comparator instantiates it,
 and DEPTH 5 covers a pointer wrap that is not a power of two.
@@ -162,6 +173,136 @@ pending and pushed entries together make up the word (inductive invariant)      
 At most one push per cycle holds by construction, because the comparator has a
 single push port into the FIFO, so it needs no proof.
 
+TAP crossing
+~~~~~~~~~~~~
+
+The crossing has two asynchronous clocks and resets that act at once, so we run it with
+``multiclock on``. TCK and the core clock are free inputs that the solver may change in
+every step, and a flop is clocked in the step where its clock input goes from 0 to 1.
+The edges of the two clocks therefore fall in any order, in the same step or far apart,
+and either clock may stop for a while. ``trst_n`` and ``rst_core_n`` are low in the
+first step and free after it, and they act asynchronously as in silicon. The core side
+gets ``rst_n`` from ``wkl_reset_sync`` as in the top level. We chose this over
+clock-enable ticks because the crossing's flops have real clocks and asynchronous resets
+and no enable that a tick could drive.
+
+The harness keeps its own bookkeeping in flops that update in every solver step. The
+slang front end has no global clock, so these flops sit on a dummy input
+``formal_clk``, and the ``.sby`` file turns them into flops of the solver step with
+``formalff -clk2ff`` before the multiclock transform.
+
+The TAP controller is not in the proof. Its outputs are free within what the controller
+can do: the access and the TAP reset flag change only on TCK edges, ``trst_n`` low holds
+the access low and the flag high, and an access comes only after two TCK edges out of
+Test-Logic-Reset (the controller needs five). The register file's ``ready``, read data
+and error are free in every cycle.
+
+The harness follows one access at a time. It starts on the TCK edge where the crossing
+takes an update (its ``issue`` or ``issue_in_reset``), and the harness checks that the
+update was one that may be taken. It ends at the first capture that reads anything but
+PENDING, where a capture is a TCK edge with ``trst_n`` high on both sides and at least
+one edge after the TAP reset, and reads the result of the step before the edge. The
+core serves the access on a core edge that samples ``valid`` and ``ready`` with
+``rst_n`` high. The rules below use three more terms:
+
+* A core reset meets the access when ``rst_core_n`` falls while the request
+  (``tck_req_q``) or the acknowledge (``core_ack_q``) is high, or on the edge that takes
+  the access. It comes near the access when it falls after both are low while the TAP
+  still reads PENDING, which the specification lets end either way.
+* A TAP reset meets the access when ``trst_n`` is low or the TAP reset flag is high in
+  a step with the request or the acknowledge high before and after it. A TAP reset in
+  the step that ends the handshake could fall on either side of it, so it does not
+  count. A TAP reset in a later step, while the access is still open, comes after the
+  handshake.
+* An access is taken in reset when it is taken while ``rst_core_n`` is low or on one of
+  the first four TCK edges after it rises (five when the release meets an edge). This
+  is the time in which the interface specification counts the core as in reset.
+
+The properties are split into two proofs of the same harness. ``tap_cdc_access`` sets
+``CHECK_STATUS`` to 0 and proves what the core does with the access, and
+``tap_cdc_status`` adds what the TAP reads.
+
+========================================================================================  ===============================================================================
+property                                                                                  checker assertion
+========================================================================================  ===============================================================================
+an update is taken only while valid and not while the last handshake is up                ``access_taken_when_valid_a``
+the core serves only an open access, once, not one taken in reset or met by a core reset  ``served_once_a``
+the core serves the address, data and write of the update, with every byte strobe         ``served_as_issued_a``, ``full_strobes_a``
+an access is served exactly once unless a core reset met it, never if taken in reset      ``served_exactly_once_a``
+an access whose outcome was not read is replaced only after its handshake ended           ``superseded_after_handshake_a``
+without a reset the outcome is read within 18 TCK edges (progress)                        ``access_progress_a``
+a core reset that meets the access alone completes it within four TCK edges               ``core_reset_completes_a``
+an update is ignored only while an access is open (status)                                ``update_ignored_only_while_open_a``
+the outcome read is one of those in the table below (status)                              ``outcome_defined_a``, ``outcome_core_reset_a``, ``outcome_discarded_served_a``
+a capture reads PENDING only while an access is open (status)                             ``no_pending_without_access_a``
+a read outcome holds until the next access, or NONE from a TAP reset (status)             ``outcome_held_a``
+========================================================================================  ===============================================================================
+
+The properties marked (status) are in ``tap_cdc_status`` only, and the others are in both
+proofs. Progress is claimed only while the core clock has an edge in every TCK period and
+the register file keeps the TAP waiting at most one cycle, as it does behind an APB
+access. The core reset bound means that a capture on the fifth TCK edge after the reset,
+or any later one, reads the outcome.
+
+The 18 edges are the 16 of the handshake and the two edges that the TAP keeps reading
+PENDING after it. The outcomes follow the sections "TAP" and "Resets in the hybrid build"
+of the interface specification. Read data is 0 in every outcome but OK of a read.
+
+========================================================  ==========================================
+resets during the access                                  outcome read
+========================================================  ==========================================
+none                                                      OK with the served read data, or ERROR as
+                                                          served, or CORE_RESET when taken in reset
+a TAP reset met it                                        DISCARDED, and the access was served once,
+                                                          or NONE when a second TAP reset came after
+                                                          the handshake
+a TAP reset came but did not meet it                      as without a reset, NONE, or DISCARDED
+a core reset met it                                       CORE_RESET
+a core reset met it, a TAP reset came but did not         CORE_RESET or NONE
+both met it                                               DISCARDED (served once) or NONE
+a core reset came near it                                 as if it had met it, or as if it had not
+========================================================  ==========================================
+
+The row for both resets allows either status because the specification decides between
+them by whether the TCK side took the acknowledge before it saw the core reset, which
+the harness does not follow. A second TAP reset after the handshake may begin while the
+TAP still reads PENDING or after it, and the harness does not tell these apart, so it
+allows NONE there. The rule that a TAP reset which begins while PENDING is read ends in
+DISCARDED is therefore checked by the ``unit_tap_cdc_ack_reset`` sweep and the top-level
+test ``tap_trst_on_acknowledge``, not by the proof.
+
+``tap_cdc_access`` passes. Before committing it we checked that it can fail, on copies of
+the RTL with one deliberate fault each: the request side copying the access fields while
+the request is up, the acknowledge dropping one cycle after it rose, and an access taken
+while the TCK side counts the core as in reset. Each one failed. Removing the ``armed_q``
+condition from the core's accept did not fail, because a core reset clears the request
+on both sides at once, so that condition never decides anything in this harness. A cover
+run showed that a serve, a read completing OK with its data, ERROR, DISCARDED, and
+CORE_RESET after a serve are all reached, within 25 steps. These runs are not part of
+``make formal``.
+
+``tap_cdc_status`` passes too, but close to the time limit. One run of
+``make formal-tap_cdc_status`` took 178 of its 240 seconds (126 seconds of processor
+time) on a loaded machine.
+
+The proof used to fail in three cases, and the crossing was changed for each.
+
+1. The TAP read a final status and then PENDING again. An access is orphaned by a TAP
+   reset while its request is up, the core serves it, and ``rst_core_n`` falls before
+   the TCK side has seen the acknowledge. The core reset clears the request side, but
+   the acknowledge is still in the result-side synchronizer, which only ``trst_n``
+   resets. An Update-DR in that window could even be taken and completed with the old
+   response. The result side now takes an acknowledge only while the falling-edge copy
+   of the request side is busy, and that copy also blocks a new access.
+2. A core reset just after the serve left OK or ERROR. The acknowledge reaches the
+   result side before ``sync_core_up`` shows the core reset. Both sides now hold the
+   access PENDING for two more rising edges after the acknowledge falls, and a core
+   reset seen during that hold turns OK or ERROR into CORE_RESET.
+3. A TAP reset late in the handshake left NONE. The request side now raises an orphan
+   flag for a TAP reset that meets its acknowledge or its hold, on the rising edge and,
+   against a falling-edge copy, on the falling edge, and the TAP reads PENDING until the
+   flag has been taken.
+
 What is left out
 ----------------
 
@@ -177,6 +318,12 @@ What is left out
 * The cross-unit invariants of the requirements (no capture pulse while scan enable is
   asserted or settling, and the bounded abort) are proved only for the clock controller
   and quiesce unit alone, not for the assembled core.
+* The TAP crossing's synchronizers are plain flops. A value that changes in the step of
+  a clock edge is taken as its old value, and metastability that resolves either way is
+  covered only as far as a change one step earlier gives the other value. Reset
+  recovery is modelled the same way.
+* The TAP controller is not in the crossing proof, and the crossing's status snapshot
+  for the STATUS register is not proved.
 * Nothing else in the block is proved formally.
 
 Simulation twins
@@ -218,10 +365,20 @@ cluster 5 also fails in that word, and is then caught by the duplicate push and 
 pending check. It is caught by ``push_new_entry_a`` alone in the words where
 cluster 5 passes.
 
+The TAP crossing checker keeps a simulation model of the open access, as the proof
+harness does, but it is driven by events instead of solver steps. Its own processes
+count the falling edges of ``rst_core_n`` and ``trst_n`` that meet the access (with the
+request or acknowledge high at that moment) or come after the handshake (a core reset
+only while the TAP still reads PENDING), the serves on core edges, and the register
+file's stalls. The TCK process takes, tracks and ends the access, and compares each
+count with its value when the access was taken. The clocks of a simulation always run,
+so ``access_progress_a`` only drops an access that the register file kept waiting two
+cycles in a row. The model starts once at time zero and no reset clears it.
+
 Running
 -------
 
-``make formal`` runs the six proofs one after another, each with a time limit of 240
+``make formal`` runs the eight proofs one after another, each with a time limit of 240
 seconds, in ``build/formal/NAME`` with its log in ``build/formal/NAME.log``. It prints
 ``PASS NAME`` or ``FAIL NAME`` per proof and ends with ``N passed, N failed``. Only a
 PASS in the proof's status file counts as a pass. A FAIL, an ERROR, an UNKNOWN, a time-out,

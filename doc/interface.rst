@@ -250,6 +250,10 @@ bits     field             meaning
 [14]     START_ALLOWED     a start would be accepted now
 =======  ================  ==============================================================
 
+``pll_lock`` and ``soc_lbist_abort`` pass two-flop synchronizers that restart low with a
+core reset, so ``PLL_UNLOCKED`` reads 1 in the first cycles after a core reset, until
+``pll_lock`` has passed the synchronizer.
+
 Bits 11 to 13 clear in the SEED phase of a session, together with ``PROGRESS``,
 ``HIST_STATUS``, the fail FIFO and the first-fail and vote registers, so a session
 aborted before SEED leaves them as the previous session left them. RESULT keeps its value
@@ -847,12 +851,16 @@ bits       field    meaning
 
 NONE means no access since the TAP was reset. OK and ERROR mean that the access
 completed, ERROR where APB would have seen ``apb_pslverr`` (a write then changes
-nothing). PENDING means the access is outstanding, which lasts from the TCK edge after
-Update-DR until request and acknowledge are both low again. CORE_RESET means the access
-was issued while the core was in reset, or the core was reset while it was outstanding,
-and all its effects were removed by that reset. DISCARDED means the TAP was reset while
-the access was outstanding: the access took effect exactly once and its response was
-dropped.
+nothing). PENDING means the access is outstanding. It is read from the TCK edge after
+Update-DR until the falling edge of ``tck`` that follows rising edge F + 2, where F is
+the rising edge on which the TCK side's synchronized acknowledge goes low at the end of
+the handshake. The two extra edges give the TCK side time to see a core reset that met
+the handshake. A capture on edge F + 2 therefore still reads PENDING, and one on
+edge F + 3 reads the outcome. After a TAP reset that met the access, PENDING can last up
+to two rising edges longer. CORE_RESET means the access was issued while the core was in
+reset, or the core was reset while it was outstanding, and all its effects were removed
+by that reset. DISCARDED means the TAP was reset while the access was outstanding: the
+access took effect exactly once and its response was dropped.
 
 The STATUS register captures:
 
@@ -918,25 +926,30 @@ register and the data registers, and set the REG_ACCESS status to NONE when the 
 begins. They never clear an outstanding request or its address and data. The TCK side
 holds them until the acknowledge arrives, then drops the request, discards the response
 and sets the status to DISCARDED. This also holds when the acknowledge had already
-arrived but had not yet fallen, and when ``trst_n`` is still low as the acknowledge
-arrives, in which case the status reads DISCARDED from the first rising edge of ``tck``
-after ``trst_n`` rises. A TAP reset never changes a core register or a running session.
-The access of an Update-DR is issued on the first rising edge of ``tck`` after the edge
-on which the controller enters Update-DR. When ``trst_n`` falls before that issuing edge,
-the access is not issued.
+arrived, for as long as REG_ACCESS still reads PENDING, and when ``trst_n`` is still low
+as the acknowledge arrives, in which case the status reads DISCARDED from the first
+rising edge of ``tck`` after ``trst_n`` rises. A TAP reset that begins once REG_ACCESS
+no longer reads PENDING sets NONE. A TAP reset never changes a core register or a
+running session. The access of an Update-DR is issued on the first rising edge of
+``tck`` after the edge on which the controller enters Update-DR. When ``trst_n`` falls
+before that issuing edge, the access is not issued.
 
 A core reset alone is seen by the TCK side through a reset synchronizer that asserts
-asynchronously, so the request drops at once. An access outstanding at that moment is
-completed with status CORE_RESET within four rising edges of ``tck``. The TCK side
-counts the core as in reset until the fourth rising edge of ``tck`` after ``rst_core_n``
-rises (the fifth when the release meets a rising edge), and an access whose issuing edge
-falls in that time completes at once with CORE_RESET and is not executed. After a core reset the core
-ignores a request until it has seen the request low, so no access is executed twice or
-invented. When a TAP reset and a core reset both meet one outstanding access, the status
-reads DISCARDED if the acknowledge arrived before the core reset, and NONE otherwise.
-The core reset also sets every hybrid-only register, the channel input and output
-registers and ``lbist_tester_strobe`` to their reset values, while the TAP controller
-and its registers keep their state.
+asynchronously, so the request drops at once. An access whose request or acknowledge is
+high at that moment is completed with status CORE_RESET within four rising edges of
+``tck``. A core reset that falls after both are low, while REG_ACCESS still reads
+PENDING, ends the access either with CORE_RESET or with the outcome it would have had
+without the reset. The TCK side counts the core as in reset until the fourth rising edge
+of ``tck`` after ``rst_core_n`` rises (the fifth when the release meets a rising edge),
+and an access whose issuing edge falls in that time completes at once with CORE_RESET
+and is not executed. After a core reset the core ignores a request until it has seen the
+request low, so no access is executed twice or invented. When a TAP reset and a core
+reset both meet one outstanding access, the status reads NONE if the core reset came
+before the core acknowledged the access, and DISCARDED or NONE otherwise, depending on
+whether the TCK side took the acknowledge before it saw the core reset. The core reset
+also sets every hybrid-only register, the channel input and output registers and
+``lbist_tester_strobe`` to their reset values, while the TAP controller and its
+registers keep their state.
 
 A core reset lands at any time relative to ``tck``. A REG_ACCESS capture on the rising
 edge of ``tck`` where it lands reads either PENDING or the status that follows, never a

@@ -4,8 +4,8 @@
 # UNKNOWN, a missing tool or a time-out fails the proof.
 SBY ?= sby
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_TIMEOUT := 240
-FORMAL_PROOFS := fifo4 fifo5 fifo64 quiesce occ cmp_push
+FORMAL_TIMEOUT := 600
+FORMAL_PROOFS := fifo4 fifo5 fifo64 quiesce occ cmp_push tap_cdc_access tap_cdc_status
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal:

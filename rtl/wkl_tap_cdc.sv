@@ -77,13 +77,22 @@ module wkl_tap_cdc
   );
 
   // Issue
+  // An access is only taken once both holds have run out, so that no acknowledge or
+  // core reset of the last access is still on its way through a synchronizer.
+  localparam int unsigned HoldEdges = 2;
+  localparam int unsigned HoldWidth = $clog2(HoldEdges + 1);
+
   logic tck_req_q;
   logic wait_q;
+  logic [HoldWidth-1:0] request_hold_q;
+  logic [HoldWidth-1:0] result_hold_q;
+  logic request_busy_q;
   logic in_flight;
   logic issue;
   logic issue_in_reset;
 
-  assign in_flight = tck_req_q || sync_ack_request || wait_q || sync_ack_result;
+  assign in_flight = tck_req_q || sync_ack_request || request_hold_q != '0 || request_busy_q
+      || wait_q || result_hold_q != '0;
   assign issue = tap_cdc_access.valid && !in_flight && sync_core_up;
   assign issue_in_reset = tap_cdc_access.valid && !in_flight && !sync_core_up;
 
@@ -93,6 +102,8 @@ module wkl_tap_cdc
   logic tck_write_q;
   logic [REG_ADDR_WIDTH-1:0] tck_addr_q;
   logic [REG_DATA_WIDTH-1:0] tck_data_q;
+  logic request_acked;
+  logic request_pending;
 
   always_ff @(posedge tck or negedge tck_rst_n) begin
     if (!tck_rst_n) begin
@@ -116,19 +127,77 @@ module wkl_tap_cdc
     end
   end
 
+  // The access stays pending for HoldEdges rising edges after the acknowledge has
+  // fallen. The result side uses that time to see a core reset that met the handshake.
+  always_ff @(posedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      request_hold_q <= '0;
+    end else if (sync_ack_request) begin
+      request_hold_q <= HoldWidth'(HoldEdges);
+    end else if (request_hold_q != '0) begin
+      request_hold_q <= request_hold_q - 1'b1;
+    end
+  end
+
+  assign request_acked   = sync_ack_request || request_hold_q != '0;
+  assign request_pending = tck_req_q || request_acked;
+
   // Acknowledge seen while the TAP is in reset
   // A trst_n held low across the whole acknowledge keeps the result side in reset, so
-  // the request side remembers the orphan until the result side has taken it.
+  // the request side remembers the orphan until the result side has taken it. This also
+  // covers a TAP reset that begins after the acknowledge arrived, while the access still
+  // reads PENDING, when the result side may already have completed it.
   logic orphan_ack_q;
+  logic orphan_late_q;
+  logic acked_shadow_q;
   logic orphan_taken_q;
+  logic orphan_late;
 
   always_ff @(posedge tck or negedge tck_rst_n) begin
     if (!tck_rst_n) begin
       orphan_ack_q <= 1'b0;
-    end else if (tck_req_q && sync_ack_request && tap_cdc_reset) begin
+    end else if (request_acked && tap_cdc_reset) begin
       orphan_ack_q <= 1'b1;
     end else if (orphan_taken_q) begin
       orphan_ack_q <= 1'b0;
+    end
+  end
+
+  // A TAP reset in the high phase of tck is judged against the pending view of the
+  // falling edge before it, so the falling edge after it checks a copy of the request
+  // side taken on the same edges as that view.
+  always_ff @(negedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      acked_shadow_q <= 1'b0;
+    end else begin
+      acked_shadow_q <= request_acked;
+    end
+  end
+
+  assign orphan_late = acked_shadow_q && tap_cdc_reset;
+
+  always_ff @(negedge tck or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      orphan_late_q <= 1'b0;
+    end else if (orphan_late) begin
+      orphan_late_q <= 1'b1;
+    end else if (orphan_taken_q) begin
+      orphan_late_q <= 1'b0;
+    end
+  end
+
+  // Pending view
+  // The request side is cleared by a core reset at any time, so the TAP reads it from a
+  // copy taken on the falling edge of tck. A capture then sees one settled value, never
+  // a mix of PENDING and the stored status. The copy resets to busy because a request
+  // can still be up when trst_n rises, and no capture comes before the next falling edge.
+  // It also stays busy until an orphan has been taken and cleared, so that a later TAP
+  // reset never finds an old orphan behind an outcome already shown.
+  always_ff @(negedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      request_busy_q <= 1'b1;
+    end else begin
+      request_busy_q <= request_pending || orphan_ack_q || orphan_late_q || orphan_late;
     end
   end
 
@@ -141,16 +210,21 @@ module wkl_tap_cdc
   logic complete;
   logic orphan;
   logic kill;
+  logic reset_seen_late;
+  logic view_in_flight;
   tap_status_e status_q;
   logic [REG_DATA_WIDTH-1:0] rdata_q;
 
   // A TAP reset orphans the access in flight, and an orphan's acknowledge sets
-  // DISCARDED. An acknowledge that only arrives once the core reset is seen belongs to
-  // an access that the reset has undone, so it is ignored and the kill reports it.
+  // DISCARDED. An acknowledge is only taken while the request side is busy, because one
+  // that a core reset caught in the synchronizer belongs to an access that the reset has
+  // undone, and the kill reports it.
   assign tap_reset_entry = tap_cdc_reset && !tap_reset_q;
-  assign complete = sync_ack_result && !done_q && sync_core_up;
+  assign complete = sync_ack_result && !done_q && sync_core_up && request_busy_q;
   assign orphan = !wait_q || tap_cdc_reset;
   assign kill = wait_q && !sync_core_up;
+  assign reset_seen_late = !sync_core_up && result_hold_q != '0
+      && (status_q == TAP_STATUS_OK || status_q == TAP_STATUS_ERROR);
 
   always_ff @(posedge tck or negedge trst_n) begin
     if (!trst_n) begin
@@ -174,7 +248,7 @@ module wkl_tap_cdc
     if (!trst_n) begin
       orphan_taken_q <= 1'b0;
     end else begin
-      orphan_taken_q <= orphan_ack_q;
+      orphan_taken_q <= orphan_ack_q || orphan_late_q;
     end
   end
 
@@ -185,6 +259,19 @@ module wkl_tap_cdc
       done_q <= 1'b1;
     end else if (!sync_ack_result) begin
       done_q <= 1'b0;
+    end
+  end
+
+  // Completed access held PENDING until a core reset that met it has been seen
+  always_ff @(posedge tck or negedge trst_n) begin
+    if (!trst_n) begin
+      result_hold_q <= '0;
+    end else if (!sync_core_up) begin
+      result_hold_q <= '0;
+    end else if (complete || (done_q && sync_ack_result)) begin
+      result_hold_q <= HoldWidth'(HoldEdges);
+    end else if (result_hold_q != '0) begin
+      result_hold_q <= result_hold_q - 1'b1;
     end
   end
 
@@ -209,6 +296,9 @@ module wkl_tap_cdc
     end else if (tap_reset_entry) begin
       status_q <= TAP_STATUS_NONE;
       rdata_q  <= '0;
+    end else if (reset_seen_late) begin
+      status_q <= TAP_STATUS_CORE_RESET;
+      rdata_q  <= '0;
     end else if (issue_in_reset) begin
       status_q <= TAP_STATUS_CORE_RESET;
       rdata_q  <= '0;
@@ -216,9 +306,9 @@ module wkl_tap_cdc
   end
 
   // Orphan taken while the core may be reset
-  // orphan_ack_q is cleared by a core reset at any time, so it decides this one flop
-  // alone and never the bits of status_q, which could otherwise settle to a mix of the
-  // old status and DISCARDED.
+  // The orphan flags are cleared by a core reset at any time, so they decide this one
+  // flop alone and never the bits of status_q, which could otherwise settle to a mix of
+  // the old status and DISCARDED.
   logic discarded_q;
 
   always_ff @(posedge tck or negedge trst_n) begin
@@ -226,30 +316,14 @@ module wkl_tap_cdc
       discarded_q <= 1'b0;
     end else if (kill || complete) begin
       discarded_q <= 1'b0;
-    end else if (orphan_ack_q && !orphan_taken_q) begin
+    end else if (orphan_ack_q || orphan_late_q) begin
       discarded_q <= 1'b1;
     end else if (tap_reset_entry || issue_in_reset) begin
       discarded_q <= 1'b0;
     end
   end
 
-  // Pending view
-  // The request side is cleared by a core reset at any time, so the TAP reads it from a
-  // copy taken on the falling edge of tck. A capture then sees one settled value, never
-  // a mix of PENDING and the stored status. The copy resets to busy because a request
-  // can still be up when trst_n rises, and no capture comes before the next falling edge.
-  logic request_busy_q;
-  logic view_in_flight;
-
-  always_ff @(negedge tck or negedge trst_n) begin
-    if (!trst_n) begin
-      request_busy_q <= 1'b1;
-    end else begin
-      request_busy_q <= tck_req_q || sync_ack_request;
-    end
-  end
-
-  assign view_in_flight = request_busy_q || wait_q || sync_ack_result;
+  assign view_in_flight = request_busy_q || wait_q || result_hold_q != '0;
 
   always_comb begin
     if (view_in_flight) begin
