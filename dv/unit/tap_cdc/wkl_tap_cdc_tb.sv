@@ -9,7 +9,8 @@ module wkl_tap_cdc_tb
   import wkl_pkg::*;
 #(
     parameter int unsigned SEED = 1,
-    parameter int unsigned ACCESSES = 1500
+    parameter int unsigned ACCESSES = 1500,
+    parameter bit ACK_RESET_SWEEP = 1'b0
 );
 
   localparam int CoreHalfPeriod = 1042;
@@ -127,6 +128,8 @@ module wkl_tap_cdc_tb
   served_t served_log[$];
   logic serve_enable_q;
   int stall_cycles;
+  // Held low by the rounds that pick the cycle in which a request is served
+  logic serve_gate;
 
   function automatic logic address_fails(input logic [REG_ADDR_WIDTH-1:0] addr);
     return &addr[REG_ADDR_WIDTH-1-:2];
@@ -136,7 +139,7 @@ module wkl_tap_cdc_tb
     return ResetPattern | REG_DATA_WIDTH'(word);
   endfunction
 
-  assign regs_cdc_rsp.ready = cdc_regs_req.valid && serve_enable_q && rst_n;
+  assign regs_cdc_rsp.ready = cdc_regs_req.valid && serve_enable_q && serve_gate && rst_n;
   assign regs_cdc_rsp.error = address_fails(cdc_regs_req.addr);
   assign regs_cdc_rsp.rdata = (address_fails(
       cdc_regs_req.addr
@@ -649,12 +652,248 @@ module wkl_tap_cdc_tb
     end
   endtask
 
+  // TAP resets on the edge that sees the acknowledge
+  // The request waits at the register file until the round opens serve_gate. A TAP
+  // reset then starts on a chosen TCK edge after the serve, from just before to just
+  // after it, so that over the sweep it lands on the edge whose synchronizer sees the
+  // acknowledge and on those around it. The access has taken effect by then. It must
+  // end DISCARDED when the crossing still showed it PENDING as the reset began, NONE or
+  // DISCARDED otherwise, and it is served exactly once.
+  localparam int AckResetEdges = 14;
+  localparam int AckResetPolls = 12;
+  localparam int AckResetServeLimit = 4000;
+  localparam int AckResetOffsets[5] = '{-EdgeMargin, -1, 0, 1, EdgeMargin};
+
+  time tck_edge_at;
+  time tck_rise_at[$];
+  int ack_reset_rounds;
+  int ack_reset_seen[string];
+
+  always @(tck) tck_edge_at = $time;
+
+  always @(posedge tck) begin
+    tck_rise_at.push_back($time);
+    if (tck_rise_at.size() > 64) void'(tck_rise_at.pop_front());
+  end
+
+  // Rising tck edges in (first, last]
+  function automatic int rises_between(input time first, input time last);
+    int count = 0;
+    foreach (tck_rise_at[i]) if (tck_rise_at[i] > first && tck_rise_at[i] <= last) count++;
+    return count;
+  endfunction
+
+  task automatic wait_served(output logic served);
+    served = 1'b1;
+    for (int cycle = 0; served_log.size() == 0; cycle++) begin
+      if (cycle == AckResetServeLimit) begin
+        served = 1'b0;
+        return;
+      end
+      @(negedge clk_core);
+    end
+  endtask
+
+  // From Test-Logic-Reset: Run-Test/Idle and REG_ACCESS without another TAP reset
+  task automatic reselect_after_reset();
+    logic [TAP_IR_WIDTH-1:0] captured;
+    wait (trst_n);
+    move(1'b0);
+    scan_ir(TAP_IR_REG_ACCESS, captured);
+    if (captured != TAP_IR_CAPTURE)
+      fail($sformatf("Capture-IR gave %b after a TAP reset", captured));
+    ir_loaded = TAP_IR_REG_ACCESS;
+    ir_loaded_resets = tap_resets;
+  endtask
+
+  task automatic poll_once(output tap_status_e status, output logic [REG_DATA_WIDTH-1:0] rdata);
+    logic [TAP_REG_ACCESS_WIDTH-1:0] out;
+    scan_dr({OpNone, REG_ADDR_WIDTH'(0), REG_DATA_WIDTH'(0)}, TAP_REG_ACCESS_WIDTH, 1'b0, out);
+    status = tap_status_e'(out[StatusFieldLow+:3]);
+    rdata  = out[REG_DATA_WIDTH-1:0];
+  endtask
+
+  // by_tms clear: trst_n falls offset ps from TCK edge number edge_index (both
+  // polarities) after the serve and stays low for width ps. by_tms set: Test-Logic-Reset
+  // is entered on about the rising edge number edge_index after the serve, which is
+  // measured again because the serve can slip past an edge.
+  task automatic ack_reset_round(input logic by_tms, input int edge_index, input int offset,
+                                 input int width);
+    access_t access;
+    logic served;
+    logic outstanding;
+    logic on_edge;
+    time served_at;
+    time reset_at;
+    int rises;
+    tap_status_e first_status;
+    tap_status_e final_status;
+    string source;
+    logic [REG_DATA_WIDTH-1:0] first_rdata;
+    logic [REG_DATA_WIDTH-1:0] final_rdata;
+    served_t entry;
+    int count;
+    string what;
+
+    access = random_access();
+    serve_gate = 1'b0;
+    issue(access);
+    wait (cdc_regs_req.valid);
+
+    if (!by_tms) begin
+      longint target;
+      source = "trst";
+      repeat ($urandom_range(3) + 1) @(negedge clk_core);
+      serve_gate = 1'b1;
+      wait_served(served);
+      if (!served) begin
+        fail("held request never served");
+        return;
+      end
+      served_at = served_log[0].at;
+      repeat (edge_index - 1) @(tck);
+      #1;
+      target = longint'(tck_edge_at) + longint'(tck_half) + longint'(offset);
+      if (target > longint'($time)) #(target - longint'($time));
+      // The crossing's result as the reset begins. On the edge itself it may be the
+      // value of either side of that edge, so there the value after it must agree.
+      outstanding = cdc_tap_result.status == TAP_STATUS_PENDING;
+      on_edge = offset == 0;
+      reset_at = $time;
+      trst_n = 1'b0;
+      if (on_edge) begin
+        #1;
+        outstanding = outstanding && cdc_tap_result.status == TAP_STATUS_PENDING;
+        if (width > 1) #(width - 1);
+      end else begin
+        #(width);
+      end
+      trst_n = 1'b1;
+    end else begin
+      // Five TMS-high cycles from Run-Test/Idle after pre idle ones. Cycle pre + 2 enters
+      // Test-Logic-Reset, and the gate opens in the low phase of the cycle whose rising
+      // edge is the edge_index-th before that one.
+      int pre = (edge_index > 3) ? edge_index - 3 : int'($urandom_range(2));
+      int gate_cycle = pre + 3 - edge_index;
+      source = "tms";
+      for (int cycle = 0; cycle <= pre + 4; cycle++) begin
+        @(negedge tck);
+        tms = cycle >= pre;
+        tdi = 1'b0;
+        if (cycle == gate_cycle) begin
+          fork
+            begin
+              repeat ($urandom_range(2) + 1) @(negedge clk_core);
+              serve_gate = 1'b1;
+            end
+          join_none
+        end
+        @(posedge tck);
+        last_rise = $time;
+        if (cycle == pre + 2) begin
+          reset_at = last_rise;
+          #1;
+          outstanding = cdc_tap_result.status == TAP_STATUS_PENDING;
+        end
+      end
+      tap_reset_at.push_back(reset_at);
+      ir_loaded = TAP_IR_IDCODE;
+      wait_served(served);
+      if (!served) begin
+        fail("held request never served");
+        return;
+      end
+      served_at = served_log[0].at;
+    end
+    rises = reset_at < served_at ? -rises_between(reset_at, served_at) :
+        rises_between(served_at, reset_at);
+    what = $sformatf("%s %0d rising edges after the serve, offset %0d", source, rises, offset);
+
+    // Outcome, read without another TAP reset
+    reselect_after_reset();
+    poll_once(first_status, first_rdata);
+    repeat (AckResetPolls) move(1'b0);
+    poll_once(final_status, final_rdata);
+    if ($test$plusargs("trace"))
+      $display(
+          "%0t ack reset %s: width %0d, outstanding %b, %s then %s",
+          $time,
+          what,
+          width,
+          outstanding,
+          first_status.name(),
+          final_status.name()
+      );
+    if (!(first_status inside {TAP_STATUS_NONE, TAP_STATUS_DISCARDED}))
+      fail($sformatf("%s: status %s right after the reset", what, first_status.name()));
+    if (!(final_status inside {TAP_STATUS_NONE, TAP_STATUS_DISCARDED}))
+      fail($sformatf("%s: status %s after the reset", what, final_status.name()));
+    if (first_rdata != '0 || final_rdata != '0) fail($sformatf("%s: rdata after the reset", what));
+    if (first_status == TAP_STATUS_DISCARDED && final_status == TAP_STATUS_NONE)
+      fail($sformatf("%s: DISCARDED turned into NONE", what));
+    if (outstanding && final_status != TAP_STATUS_DISCARDED)
+      fail($sformatf(
+           "%s: status %s, but the access was PENDING as the reset began", what, final_status.name()
+           ));
+
+    // Served once, and nothing else served
+    count = executions(access, entry);
+    if (count != 1) fail($sformatf("%s: access served %0d times", what, count));
+    if (served_log.size() != count)
+      fail($sformatf(
+           "%s: %0d requests served that no access issued", what, served_log.size() - count));
+    executed_count += count;
+    served_log.delete();
+
+    ack_reset_rounds++;
+    if (final_status == TAP_STATUS_DISCARDED) what = "DISCARDED";
+    else what = "NONE";
+    what = $sformatf("%s %0d %s", source, rises > 8 ? 8 : rises, what);
+    ack_reset_seen[what]++;
+
+    // The next access completes normally
+    run_round(PLAIN);
+  endtask
+
+  task automatic run_ack_reset_sweep();
+    string summary;
+    int outstanding_by_trst;
+    int outstanding_by_tms;
+    foreach (AckResetOffsets[index]) begin
+      for (int edge_index = 1; edge_index <= AckResetEdges; edge_index++) begin
+        for (int pass = 0; pass < 2; pass++) begin
+          int width;
+          if ((pass + edge_index) % 2 == 0) width = $urandom_range(3000, 100);
+          else width = $urandom_range(120000, 30000);
+          ack_reset_round(1'b0, edge_index, AckResetOffsets[index], width);
+        end
+      end
+    end
+    for (int round = 0; round < 5 * AckResetEdges / 2; round++)
+      ack_reset_round(1'b1, 1 + round % (AckResetEdges / 2), 0, 0);
+
+    outstanding_by_trst = 0;
+    outstanding_by_tms  = 0;
+    foreach (ack_reset_seen[key]) begin
+      summary = {summary, $sformatf(", %s %0d", key, ack_reset_seen[key])};
+      if (key.substr(key.len() - 9, key.len() - 1) == "DISCARDED") begin
+        if (key.substr(0, 3) == "trst") outstanding_by_trst += ack_reset_seen[key];
+        else outstanding_by_tms += ack_reset_seen[key];
+      end
+    end
+    $display("wkl_tap_cdc: TAP resets by rising edges after the serve and final status%s", summary);
+    if (outstanding_by_trst == 0 || outstanding_by_tms == 0)
+      fail("no TAP reset met an outstanding access, the sweep missed the acknowledge");
+  endtask
+
   initial begin
     automatic scenario_e scenario;
     void'($urandom(SEED));
     errors = 0;
     tap_resets = 0;
     stall_cycles = 0;
+    serve_gate = 1'b1;
+    ack_reset_rounds = 0;
     status_count = 0;
     trst_delay = -1;
     core_delay = -1;
@@ -697,16 +936,18 @@ module wkl_tap_cdc_tb
       run_round(scenario);
       if (round % 16 == 0) check_status_register();
     end
+    if (ACK_RESET_SWEEP) run_ack_reset_sweep();
 
     #(100000);
     if (served_log.size() != 0) fail("served request after the last access");
 
     if (errors == 0) begin
       $display(
-          "PASS wkl_tap_cdc: %0d accesses, %0d executed, %0d ignored, OK %0d, ERROR %0d, CORE_RESET %0d, DISCARDED %0d, NONE %0d, %0d snapshots",
+          "PASS wkl_tap_cdc: %0d accesses, %0d executed, %0d ignored, OK %0d, ERROR %0d, CORE_RESET %0d, DISCARDED %0d, NONE %0d, %0d snapshots, %0d resets on the acknowledge",
           ACCESSES, executed_count, ignored_count, outcome_count[TAP_STATUS_OK],
           outcome_count[TAP_STATUS_ERROR], outcome_count[TAP_STATUS_CORE_RESET],
-          outcome_count[TAP_STATUS_DISCARDED], outcome_count[TAP_STATUS_NONE], snapshot_count);
+          outcome_count[TAP_STATUS_DISCARDED], outcome_count[TAP_STATUS_NONE], snapshot_count,
+          ack_reset_rounds);
       $finish;
     end else begin
       $display("FAIL wkl_tap_cdc: %0d errors", errors);
