@@ -423,8 +423,8 @@ RESTORE brings every partition back to functional operation:
    cluster c's reset is released 4 (c + 1) cycles after that,
 4. the PE clock force, macro hold and macro write block are already off by then.
 
-The resets are asserted one edge before the first functional pulse and never on the edge
-on which scan enable falls, also at S = 1.
+When the resets are asserted on edge E, the first functional pulse comes on edge E + 2.
+E is never the edge on which scan enable falls, also at S = 1.
 
 RELEASE releases the wrappers, clears ``lbist_part_iso`` and drops the quiesce request,
 then waits until the acknowledge is low. The result is then posted, ``BUSY`` falls, and

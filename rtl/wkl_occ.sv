@@ -164,7 +164,7 @@ module wkl_occ
   assign capture_slot = event_active_q && (event_q == capture_at_q) && !single_pulse_q;
   assign pair_slot = launch_slot || capture_slot;
   // At least one quiet cycle even at settle 1, so that the partition resets, which are
-  // asserted one edge before the first functional pulse, never meet a falling scan enable
+  // asserted two edges before the first functional pulse, never meet a falling scan enable
   assign exit_ready = (state_q == STATE_EXIT) && !event_active_q &&
       (quiet_q >= settle_q - count_t'(1)) && (quiet_q != '0);
   assign exit_entry = (state_next == STATE_EXIT) && (state_q != STATE_EXIT);

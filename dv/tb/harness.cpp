@@ -205,7 +205,8 @@ void AcceleratorModel::observe(const PortSnapshot& ports) {
     ack_countdown_ = -1;
     if (ack_ && !config_.ack_stuck) {
       if (release_countdown_ < 0) {
-        std::uniform_int_distribution<int> hold(0, std::max(0, config_.ack_hold_max));
+        std::uniform_int_distribution<int> hold(std::max(0, config_.ack_hold_min),
+                                                std::max(std::max(0, config_.ack_hold_min), config_.ack_hold_max));
         release_countdown_ = hold(random_);
       }
       if (release_countdown_ == 0) {

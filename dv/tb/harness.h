@@ -40,8 +40,9 @@ struct AccelConfig {
   int ack_delay_max = 24;
   // Never acknowledge (quiesce timeout tests)
   bool ack_never = false;
-  // Cycles the acknowledge stays high after the request falls, drawn from 0..ack_hold_max.
-  // The integration rule allows at most 15.
+  // Cycles the acknowledge stays high after the request falls, drawn from
+  // ack_hold_min..ack_hold_max. The integration rule allows at most 16.
+  int ack_hold_min = 0;
   int ack_hold_max = 15;
   // The acknowledge stays high after the request falls until this is cleared, which
   // breaks the integration rule
