@@ -50,7 +50,26 @@ module wkl_fifo #(
     end
   end
 
-  assign pop_data = storage_q[read_pointer_q];
+  // Head register
+  // The head entry is kept in its own register, so that pop_data leaves a flop
+  // and the status read path through the register file meets the clock at
+  // layout. A pop loads the entry after the popped one, and a push into an
+  // empty FIFO, or into one that a pop empties, loads the pushed word.
+  logic [WIDTH-1:0] head_q;
+  logic [PointerWidth-1:0] read_pointer_after_pop;
+  logic head_load;
+
+  assign read_pointer_after_pop = (read_pointer_q == LastSlot) ? '0 : read_pointer_q + 1'b1;
+  assign head_load = pop_accept || (push_accept && empty);
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_q <= (push_accept && (empty || count_q == CountWidth'(1))) ? push_data
+          : storage_q[read_pointer_after_pop];
+    end
+  end
+
+  assign pop_data = head_q;
 
   // Pointers and count
   always_ff @(posedge clk or negedge rst_n) begin
