@@ -176,6 +176,7 @@ endif
 
 # Coverage and formal rules
 include $(wildcard dv/coverage.mk formal/formal.mk)
+include dv/gls/gls.mk
 
 MUTANT_TESTS := mutants
 

@@ -1,0 +1,90 @@
+# Simulation of the synthesized netlists of both builds, included by the Makefile
+#
+# make gls synthesizes both builds one after the other (make synth-BUILD), then runs
+# compare_one_fault of the C++ harness on each netlist in Verilator and the reset check
+# from unknown values on each netlist in Icarus. It runs outside CI because synthesis,
+# the C++ build of each netlist and the netlist run take far longer than CI allows.
+
+GLS_DIR := $(BUILD_DIR)/gls
+GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
+GLS_MACROS := dv/models/fakeregfile_128x64.v
+
+# The harness test and its source file, built alone into each netlist binary
+GLS_TEST := compare_one_fault
+GLS_TEST_SOURCES := dv/tests/compare_tests.cpp
+GLS_HARNESS_SOURCES := $(sort $(wildcard dv/tb/*.cpp dv/model/*.cpp) $(GLS_TEST_SOURCES))
+
+# The cell models trip many style and timing warnings that say nothing about the design.
+# The C++ of the netlist is compiled without optimization and one generated file at a
+# time, because its functions are very long. gcc took minutes per file at -O1 and -O2,
+# and more than an hour on one of the grouped files that -j otherwise makes.
+GLS_VERILATOR_FLAGS := -O2 -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+  -x-initial unique -x-assign unique -j 2 --output-groups 0
+GLS_CFLAGS_wkl_lbist_insys :=
+GLS_CFLAGS_wkl_lbist_hybrid := -DWKL_HYBRID
+GLS_IVERILOG_FLAGS_wkl_lbist_insys :=
+GLS_IVERILOG_FLAGS_wkl_lbist_hybrid := -DWKL_GLS_HYBRID
+
+GLS_TESTS := $(foreach build,$(BUILDS),gls_sim_$(build) gls_reset_$(build))
+GLS_TEST_TIMEOUT := 3600
+
+.PHONY: gls gls-build gls-tests
+
+gls:
+	$(MAKE) --no-print-directory synth-wkl_lbist_insys
+	$(MAKE) --no-print-directory synth-wkl_lbist_hybrid
+	$(MAKE) --no-print-directory gls-build
+	$(MAKE) --no-print-directory gls-tests
+
+# The netlist tests alone, on netlists that make synth has left. The binaries are built
+# first, so that the time-out covers the runs only.
+gls-build: $(foreach build,$(BUILDS),$(GLS_DIR)/$(build)/obj/wkl_gls_tb)
+
+gls-tests:
+	@MAKE="$(MAKE)" RESULTS_DIR=$(GLS_DIR)/results TEST_TIMEOUT=$(GLS_TEST_TIMEOUT) TEST_JOBS=1 \
+	  scripts/run_tests.sh $(GLS_TESTS)
+
+.PHONY: gls-check-cells
+gls-check-cells:
+	@test -n "$${FLOW_HOME:-}" && test -f "$(GLS_CELL_DIR)/empty.v" \
+	  || { echo "FAIL gls: FLOW_HOME does not point to the OpenROAD flow with the ASAP7 cell models"; exit 1; }
+
+# $(1) build
+define gls_rules
+GLS_NETLIST_$(1) := $(BUILD_DIR)/syn/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+GLS_BIN_$(1) := $(GLS_DIR)/$(1)/obj/wkl_gls_tb
+
+$$(GLS_NETLIST_$(1)):
+	@echo "FAIL gls $(1): no netlist at $$@, run make synth-$(1) or make gls"
+	@exit 1
+
+$$(GLS_BIN_$(1)): $$(GLS_NETLIST_$(1)) $(GLS_MACROS) $(GLS_HARNESS_SOURCES) $(TB_HEADERS) dv/gls/gls.mk \
+  | gls-check-cells
+	@mkdir -p $(GLS_DIR)/$(1)/obj
+	@rm -f $$@
+	$(VERILATOR) --cc --exe --build $(GLS_VERILATOR_FLAGS) \
+	  --top-module $(1) --Mdir $(GLS_DIR)/$(1)/obj -o wkl_gls_tb \
+	  -CFLAGS "-std=c++17 $(GLS_CFLAGS_$(1)) $(addprefix -I,$(TB_INCLUDES))" \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+	  $$(GLS_NETLIST_$(1)) $(GLS_MACROS) $$(GLS_CELLS) $(abspath $(GLS_HARNESS_SOURCES)) \
+	  > $(GLS_DIR)/$(1)/build.log 2>&1 \
+	  || { grep -E '^%Error' $(GLS_DIR)/$(1)/build.log | head -n 20; tail -n 20 $(GLS_DIR)/$(1)/build.log; \
+	       echo "FAIL gls $(1): Verilator build, log in $(GLS_DIR)/$(1)/build.log"; exit 1; }
+
+.PHONY: test-gls_sim_$(1) test-gls_reset_$(1)
+test-gls_sim_$(1): $$(GLS_BIN_$(1))
+	$$(GLS_BIN_$(1)) +test=$(GLS_TEST) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS)
+	@echo "PASS gls_sim_$(1): $(GLS_TEST) on the synthesized netlist"
+
+# Icarus starts every net at X, and the run takes no initial values from anywhere.
+test-gls_reset_$(1): $$(GLS_NETLIST_$(1)) $(GLS_MACROS) dv/gls/wkl_gls_reset_tb.sv | gls-check-cells
+	@mkdir -p $(GLS_DIR)/$(1)
+	$(IVERILOG) -g2012 -o $(GLS_DIR)/$(1)/reset.vvp -s wkl_gls_reset_tb $(GLS_IVERILOG_FLAGS_$(1)) \
+	  dv/gls/wkl_gls_reset_tb.sv $$(GLS_NETLIST_$(1)) $(GLS_MACROS) $$(GLS_CELLS) \
+	  > $(GLS_DIR)/$(1)/reset_build.log 2>&1 \
+	  || { tail -n 30 $(GLS_DIR)/$(1)/reset_build.log; echo "FAIL gls_reset_$(1): Icarus build"; exit 1; }
+	$(VVP) -n $(GLS_DIR)/$(1)/reset.vvp
+endef
+
+$(foreach build,$(BUILDS),$(eval $(call gls_rules,$(build))))

@@ -1,0 +1,298 @@
+// Reset from unknown values on the synthesized netlist of either build
+//
+// Icarus starts every net of the netlist at X. The testbench drives defined values on
+// every input, holds rst_core_n (and trst_n in the hybrid build) low for a few cycles of
+// running clocks, then releases it. Every output must show its reset value at the end of
+// reset and stay known afterwards, sampled in both phases of clk_core. A partition clock
+// counts as known when it equals clk_core or 0.
+`timescale 1ns / 1ps
+
+`ifdef WKL_GLS_HYBRID
+`define WKL_GLS_TOP wkl_lbist_hybrid
+`define WKL_GLS_NAME "wkl_lbist_hybrid"
+`else
+`define WKL_GLS_TOP wkl_lbist_insys
+`define WKL_GLS_NAME "wkl_lbist_insys"
+`endif
+
+module wkl_gls_reset_tb;
+
+  localparam string BuildName = `WKL_GLS_NAME;
+  localparam int NumChains = 1024;
+  localparam int NumPartitions = 17;
+  localparam int NumClusters = 16;
+  localparam int NumChannels = 16;
+  localparam int AccWidth = 32;
+  localparam int ErrorClasses = 4;
+
+  localparam realtime CoreHalfPeriod = 1.042ns;
+  localparam realtime TckHalfPeriod = 10ns;
+  localparam realtime TckOffset = 3.3ns;
+  localparam int ResetCycles = 12;
+  localparam int CheckCycles = 64;
+  localparam int MaxMessages = 20;
+
+  // Accelerator inputs seen through the wrapper cells
+  localparam logic [AccWidth-1:0] AccOutValue = 32'hA5C3_0F96;
+  localparam logic [AccWidth-1:0] SocInValue = 32'h3C5A_96E1;
+
+  logic clk_core;
+  logic rst_core_n;
+  logic pll_lock;
+  logic soc_lbist_abort;
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [11:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  logic [3:0] apb_pstrb;
+  logic [2:0] apb_pprot;
+  logic apb_pready;
+  logic [31:0] apb_prdata;
+  logic apb_pslverr;
+  logic [NumChains-1:0] lbist_chain_scan_in;
+  logic [NumChains-1:0] chain_lbist_scan_out;
+  logic [NumPartitions-1:0] lbist_part_clk;
+  logic [NumPartitions-1:0] lbist_part_se;
+  logic [NumPartitions-1:0] lbist_part_rst_n;
+  logic [NumPartitions-1:0] lbist_part_iso;
+  logic [NumPartitions-1:0] lbist_part_macro_hold;
+  logic [NumPartitions-1:0] lbist_part_macro_wblock;
+  logic [NumClusters-1:0] lbist_clu_pe_clk_force;
+  logic lbist_acc_quiesce_req;
+  logic acc_lbist_quiesce_ack;
+  logic [AccWidth-1:0] acc_wrap_out;
+  logic [AccWidth-1:0] wrap_soc_out;
+  logic [AccWidth-1:0] soc_wrap_in;
+  logic [AccWidth-1:0] wrap_acc_in;
+  logic lbist_soc_busy;
+  logic [NumClusters-1:0] lbist_soc_fence;
+  logic lbist_soc_irq;
+  logic [ErrorClasses-1:0] lbist_soc_alarm;
+  logic tck;
+  logic trst_n;
+  logic tms;
+  logic tdi;
+  logic tdo;
+  logic tdo_en;
+  logic [NumChannels-1:0] tester_lbist_chan;
+  logic [NumChannels-1:0] lbist_tester_chan;
+  logic lbist_tester_strobe;
+
+  `WKL_GLS_TOP dut (
+      .clk_core               (clk_core),
+      .rst_core_n             (rst_core_n),
+      .pll_lock               (pll_lock),
+      .soc_lbist_abort        (soc_lbist_abort),
+      .apb_psel               (apb_psel),
+      .apb_penable            (apb_penable),
+      .apb_pwrite             (apb_pwrite),
+      .apb_paddr              (apb_paddr),
+      .apb_pwdata             (apb_pwdata),
+      .apb_pstrb              (apb_pstrb),
+      .apb_pprot              (apb_pprot),
+      .apb_pready             (apb_pready),
+      .apb_prdata             (apb_prdata),
+      .apb_pslverr            (apb_pslverr),
+      .lbist_chain_scan_in    (lbist_chain_scan_in),
+      .chain_lbist_scan_out   (chain_lbist_scan_out),
+      .lbist_part_clk         (lbist_part_clk),
+      .lbist_part_se          (lbist_part_se),
+      .lbist_part_rst_n       (lbist_part_rst_n),
+      .lbist_part_iso         (lbist_part_iso),
+      .lbist_part_macro_hold  (lbist_part_macro_hold),
+      .lbist_part_macro_wblock(lbist_part_macro_wblock),
+      .lbist_clu_pe_clk_force (lbist_clu_pe_clk_force),
+      .lbist_acc_quiesce_req  (lbist_acc_quiesce_req),
+      .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),
+      .acc_wrap_out           (acc_wrap_out),
+      .wrap_soc_out           (wrap_soc_out),
+      .soc_wrap_in            (soc_wrap_in),
+      .wrap_acc_in            (wrap_acc_in),
+      .lbist_soc_busy         (lbist_soc_busy),
+      .lbist_soc_fence        (lbist_soc_fence),
+      .lbist_soc_irq          (lbist_soc_irq),
+`ifdef WKL_GLS_HYBRID
+      .tck                    (tck),
+      .trst_n                 (trst_n),
+      .tms                    (tms),
+      .tdi                    (tdi),
+      .tdo                    (tdo),
+      .tdo_en                 (tdo_en),
+      .tester_lbist_chan      (tester_lbist_chan),
+      .lbist_tester_chan      (lbist_tester_chan),
+      .lbist_tester_strobe    (lbist_tester_strobe),
+`endif
+      .lbist_soc_alarm        (lbist_soc_alarm)
+  );
+
+`ifndef WKL_GLS_HYBRID
+  // The in-system build has no TAP or channel outputs
+  assign tdo = 1'b0;
+  assign tdo_en = 1'b0;
+  assign lbist_tester_chan = '0;
+  assign lbist_tester_strobe = 1'b0;
+`endif
+
+  int errors;
+  int samples;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= MaxMessages) $display("FAIL gls_reset %s: %s at %0t", BuildName, message, $time);
+  endtask
+
+  // Known outputs
+  task automatic check_known(input string phase);
+    if ($isunknown(apb_pready)) fail({"apb_pready unknown ", phase});
+    if ($isunknown(apb_prdata)) fail({"apb_prdata unknown ", phase});
+    if ($isunknown(apb_pslverr)) fail({"apb_pslverr unknown ", phase});
+    if ($isunknown(lbist_chain_scan_in)) fail({"lbist_chain_scan_in unknown ", phase});
+    if ($isunknown(lbist_part_se)) fail({"lbist_part_se unknown ", phase});
+    if ($isunknown(lbist_part_rst_n)) fail({"lbist_part_rst_n unknown ", phase});
+    if ($isunknown(lbist_part_iso)) fail({"lbist_part_iso unknown ", phase});
+    if ($isunknown(lbist_part_macro_hold)) fail({"lbist_part_macro_hold unknown ", phase});
+    if ($isunknown(lbist_part_macro_wblock)) fail({"lbist_part_macro_wblock unknown ", phase});
+    if ($isunknown(lbist_clu_pe_clk_force)) fail({"lbist_clu_pe_clk_force unknown ", phase});
+    if ($isunknown(lbist_acc_quiesce_req)) fail({"lbist_acc_quiesce_req unknown ", phase});
+    if ($isunknown(wrap_soc_out)) fail({"wrap_soc_out unknown ", phase});
+    if ($isunknown(wrap_acc_in)) fail({"wrap_acc_in unknown ", phase});
+    if ($isunknown(lbist_soc_busy)) fail({"lbist_soc_busy unknown ", phase});
+    if ($isunknown(lbist_soc_fence)) fail({"lbist_soc_fence unknown ", phase});
+    if ($isunknown(lbist_soc_irq)) fail({"lbist_soc_irq unknown ", phase});
+    if ($isunknown(lbist_soc_alarm)) fail({"lbist_soc_alarm unknown ", phase});
+    if ($isunknown(tdo)) fail({"tdo unknown ", phase});
+    if ($isunknown(tdo_en)) fail({"tdo_en unknown ", phase});
+    if ($isunknown(lbist_tester_chan)) fail({"lbist_tester_chan unknown ", phase});
+    if ($isunknown(lbist_tester_strobe)) fail({"lbist_tester_strobe unknown ", phase});
+    for (int partition = 0; partition < NumPartitions; partition++) begin
+      if (lbist_part_clk[partition] !== 1'b0 && lbist_part_clk[partition] !== clk_core)
+        fail($sformatf("lbist_part_clk[%0d] is %b with clk_core %b %s", partition,
+                       lbist_part_clk[partition], clk_core, phase));
+    end
+    samples++;
+  endtask
+
+  // Reset values of the interface specification, which hold until a session starts.
+  // The APB outputs are checked only while rst_core_n is low.
+  task automatic check_values(input string phase, input bit in_reset);
+    if (in_reset && apb_pready !== 1'b0) fail({"apb_pready not 0 ", phase});
+    if (in_reset && apb_prdata !== '0) fail({"apb_prdata not 0 ", phase});
+    if (in_reset && apb_pslverr !== 1'b0) fail({"apb_pslverr not 0 ", phase});
+    if (lbist_chain_scan_in !== '0) fail({"lbist_chain_scan_in not 0 ", phase});
+    if (lbist_part_clk !== {NumPartitions{clk_core}}) fail({"lbist_part_clk not running ", phase});
+    if (lbist_part_se !== '0) fail({"lbist_part_se not 0 ", phase});
+    if (lbist_part_rst_n !== '1) fail({"lbist_part_rst_n not released ", phase});
+    if (lbist_part_iso !== '0) fail({"lbist_part_iso not 0 ", phase});
+    if (lbist_part_macro_hold !== '0) fail({"lbist_part_macro_hold not 0 ", phase});
+    if (lbist_part_macro_wblock !== '0) fail({"lbist_part_macro_wblock not 0 ", phase});
+    if (lbist_clu_pe_clk_force !== '0) fail({"lbist_clu_pe_clk_force not 0 ", phase});
+    if (lbist_acc_quiesce_req !== 1'b0) fail({"lbist_acc_quiesce_req not 0 ", phase});
+    if (wrap_soc_out !== acc_wrap_out) fail({"wrap_soc_out not transparent ", phase});
+    if (wrap_acc_in !== soc_wrap_in) fail({"wrap_acc_in not transparent ", phase});
+    if (lbist_soc_busy !== 1'b0) fail({"lbist_soc_busy not 0 ", phase});
+    if (lbist_soc_fence !== '0) fail({"lbist_soc_fence not 0 ", phase});
+    if (lbist_soc_irq !== 1'b0) fail({"lbist_soc_irq not 0 ", phase});
+    if (lbist_soc_alarm !== '0) fail({"lbist_soc_alarm not 0 ", phase});
+    if (tdo !== 1'b0) fail({"tdo not 0 ", phase});
+    if (tdo_en !== 1'b0) fail({"tdo_en not 0 ", phase});
+    if (lbist_tester_chan !== '0) fail({"lbist_tester_chan not 0 ", phase});
+    if (lbist_tester_strobe !== 1'b0) fail({"lbist_tester_strobe not 0 ", phase});
+  endtask
+
+  // Clocks start low and stopped
+  logic clocks_on;
+
+  initial begin
+    clk_core = 1'b0;
+    wait (clocks_on);
+    forever #(CoreHalfPeriod) clk_core = ~clk_core;
+  end
+
+  initial begin
+    tck = 1'b0;
+    wait (clocks_on);
+    #(TckOffset);
+    forever #(TckHalfPeriod) tck = ~tck;
+  end
+
+  initial begin
+    errors = 0;
+    samples = 0;
+    clocks_on = 1'b0;
+
+    // Inputs at defined values, APB idle, TAP held in Test-Logic-Reset by TMS
+    rst_core_n = 1'b0;
+    trst_n = 1'b0;
+    pll_lock = 1'b1;
+    soc_lbist_abort = 1'b0;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = '0;
+    apb_pwdata = '0;
+    apb_pstrb = '0;
+    apb_pprot = '0;
+    chain_lbist_scan_out = {(NumChains / 32) {32'h6D2B_79F4}};
+    acc_lbist_quiesce_ack = 1'b0;
+    acc_wrap_out = AccOutValue;
+    soc_wrap_in = SocInValue;
+    tms = 1'b1;
+    tdi = 1'b0;
+    tester_lbist_chan = '0;
+
+    // Resets low with the clocks stopped, then running
+    #(10ns);
+    clocks_on = 1'b1;
+    repeat (ResetCycles) @(posedge clk_core);
+    repeat (2) @(posedge tck);
+
+    // Reset values at the end of reset, in both clock phases
+    repeat (2) begin
+      @(posedge clk_core);
+      #(CoreHalfPeriod / 2);
+      check_known("in reset, clk_core high");
+      check_values("in reset, clk_core high", 1'b1);
+      @(negedge clk_core);
+      #(CoreHalfPeriod / 2);
+      check_known("in reset, clk_core low");
+      check_values("in reset, clk_core low", 1'b1);
+    end
+
+    // Release both resets in the low phase of their clocks
+    @(negedge tck);
+    trst_n = 1'b1;
+    @(negedge clk_core);
+    rst_core_n = 1'b1;
+
+    // Known outputs and functional values after reset
+    repeat (CheckCycles) begin
+      @(posedge clk_core);
+      #(CoreHalfPeriod / 2);
+      check_known("after reset, clk_core high");
+      check_values("after reset, clk_core high", 1'b0);
+      @(negedge clk_core);
+      #(CoreHalfPeriod / 2);
+      check_known("after reset, clk_core low");
+      check_values("after reset, clk_core low", 1'b0);
+    end
+    if (apb_pready !== 1'b1) fail("apb_pready not 1 after reset");
+
+    if (errors == 0) begin
+      $display("PASS gls_reset %s: every output known and at its reset value in %0d samples", BuildName,
+               samples);
+      $finish;
+    end else begin
+      $display("FAIL gls_reset %s: %0d errors in %0d samples", BuildName, errors, samples);
+      $fatal(1);
+    end
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(10ns + 2 * CoreHalfPeriod * (ResetCycles + 2 * CheckCycles + 64) + 8 * TckHalfPeriod);
+    $display("FAIL gls_reset %s: watchdog", BuildName);
+    $fatal(1);
+  end
+
+endmodule
