@@ -39,14 +39,25 @@ VERILATOR_SIM_FLAGS := --assert -x-initial unique -x-assign unique -j 2 $(LINT_W
 VERILATOR_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 TEST_TIMEOUT := 900
 
+# Compiler cache for the C++ of every Verilator build, kept in the build folder. The
+# mutant copies share it through the environment, so each one recompiles only the
+# files that its changed line touches.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+endif
+
 # Generated constant tables
 TABLES_GENERATOR := scripts/gen_tables.py
 CUBE_ENCODER := scripts/encode_cubes.py
 
 .PHONY: ci lint elab test tables encode venv synth mutants coverage formal clean
 
+# Lint and elaboration run side by side, and the tests after them
 ci:
-	$(MAKE) --no-print-directory -k lint elab test
+	@status=0; $(MAKE) --no-print-directory -k -j$(TEST_JOBS) -Otarget lint elab || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	exit $$status
 
 # Lint
 lint: $(addprefix lint-,$(BUILDS))
@@ -178,9 +189,21 @@ endif
 include $(wildcard dv/coverage.mk formal/formal.mk)
 include dv/gls/gls.mk
 
-MUTANT_TESTS := mutants
+# Mutants
+# Every row of dv/mutants.tsv is a deliberate one-line RTL bug. The runner applies each
+# one to its own copy of the repository and runs the test the row names. make mutants
+# runs every row, and make test-mutants every row but the proven equivalent ones. make
+# test runs those rows as one test for each test that they name (mutants_NAME), each
+# with its own unmutated run, so that the time-out bounds a few builds and not all.
+MUTANT_RUNNER := $(PYTHON3) scripts/run_mutants.py --jobs 2 --timeout 300
+MUTANT_EQUIVALENT := M22 M40
+MUTANT_ROWS := $(shell awk -F '\t' '$$1 ~ /^M[0-9]+$$/ { print $$1 ":" $$8 }' dv/mutants.tsv)
+MUTANT_CI_ROWS := $(filter-out $(addsuffix :%,$(MUTANT_EQUIVALENT)),$(MUTANT_ROWS))
+MUTANT_CI_IDS := $(foreach row,$(MUTANT_CI_ROWS),$(firstword $(subst :, ,$(row))))
+mutant_ids = $(foreach row,$(filter %:$(1),$(MUTANT_CI_ROWS)),$(firstword $(subst :, ,$(row))))
+MUTANT_TESTS := $(or $(addprefix mutants_,$(sort $(foreach row,$(MUTANT_CI_ROWS),$(lastword $(subst :, ,$(row)))))),mutants)
 
-# The formal proofs and the coverage run are one test each once their rules are
+# The formal proofs and the coverage report are one test each once their rules are
 # there
 FORMAL_TESTS := $(if $(FORMAL_PROOFS),formal)
 COVERAGE_TESTS := $(if $(wildcard dv/coverage.mk),coverage)
@@ -189,21 +212,36 @@ test-formal: formal
 
 test-coverage: coverage
 
-# The longest runs start first
-LONG_TESTS := $(MUTANT_TESTS) $(COVERAGE_TESTS) $(filter session_full_%,$(TOP_TESTS)) $(FORMAL_TESTS)
-ALL_TESTS := $(LONG_TESTS) $(GF2_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS)) $(HYBRID_TESTS) $(UNIT_TESTS)
+# make test runs every test as ci-NAME. The harness tests and the unit tests that count
+# for coverage have their own ci-NAME in dv/coverage.mk, which runs them once on the
+# coverage build, and the coverage report comes last and reads the data they left.
+# Every other test runs as test-NAME.
+ci-%: test-% ;
 
-# The top-level tests share one harness binary per build, so both are built before
-# the tests start in parallel, up to four at a time and no more than the cores.
-TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+# ci-coverage needs a recipe of its own, or make takes the pattern rule above for it
+# and runs the whole coverage flow a second time
+ci-coverage:
+	@$(MAKE) --no-print-directory coverage-report
+
+# The longest runs start first
+LONG_TESTS := $(filter session_full_%,$(TOP_TESTS)) $(MUTANT_TESTS) $(filter attrib_%,$(UNIT_TESTS)) \
+  $(FORMAL_TESTS)
+ALL_TESTS := $(LONG_TESTS) $(GF2_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS) $(HYBRID_TESTS) $(UNIT_TESTS))
+
+# The top-level tests share the harness binaries, the coverage ones once dv/coverage.mk
+# is there, so they are built before the tests start in parallel, one test per core.
+TEST_BUILD := $(if $(COVERAGE_TESTS),coverage-build,tb-build)
+TEST_JOBS ?= $(shell nproc)
 
 test:
 	@mkdir -p $(BUILD_DIR)
 	@if [ -n "$(filter-out top_level_tests,$(TOP_TESTS))" ]; then \
-	  $(MAKE) --no-print-directory -k tb-build >$(BUILD_DIR)/tb-build.log 2>&1 \
+	  $(MAKE) --no-print-directory -k -j2 $(TEST_BUILD) >$(BUILD_DIR)/tb-build.log 2>&1 \
 	    || { tail -n 30 $(BUILD_DIR)/tb-build.log; echo "FAIL tb-build"; }; fi
-	@MAKE="$(MAKE)" TEST_MAKE_ARGS="TB_PREBUILT=1" RESULTS_DIR=$(RESULTS_DIR) TEST_TIMEOUT=$(TEST_TIMEOUT) TEST_JOBS=$(TEST_JOBS) \
-	  scripts/run_tests.sh $(ALL_TESTS)
+	@$(if $(COVERAGE_TESTS),$(MAKE) --no-print-directory coverage-clean)
+	@MAKE="$(MAKE)" TEST_MAKE_ARGS="TB_PREBUILT=1" TEST_TARGET_PREFIX=ci- RESULTS_DIR=$(RESULTS_DIR) \
+	  TEST_TIMEOUT=$(TEST_TIMEOUT) TEST_JOBS=$(TEST_JOBS) \
+	  scripts/run_tests.sh $(ALL_TESTS) $(if $(COVERAGE_TESTS),--then $(COVERAGE_TESTS))
 
 # Synthesis of both builds on ASAP7 and their pre-placement timing
 # The flow runs from a clean synthesis stage every time, so that a change to
@@ -251,19 +289,16 @@ synth-%:
 	@echo "DONE synth $*, report in $(SYN_DIR)/$*/report.txt"
 
 # Mutants
-# Every row of dv/mutants.tsv is a deliberate one-line RTL bug. The runner applies each
-# one to its own copy of the repository and runs the test the row names. make mutants
-# runs every row, and make test runs every row but the proven equivalent ones.
-MUTANT_RUNNER := $(PYTHON3) scripts/run_mutants.py --jobs 2 --timeout 300
-MUTANT_EQUIVALENT := M22 M40
-MUTANT_CI_IDS := $(filter-out $(MUTANT_EQUIVALENT),$(shell sed -n 's/^\(M[0-9]*\)\t.*/\1/p' dv/mutants.tsv))
-
 mutants:
 	$(MUTANT_RUNNER) --work $(BUILD_DIR)/mutants/all
 
 test-mutants:
 	@test -n "$(MUTANT_CI_IDS)" || { echo "FAIL mutants: no rows in dv/mutants.tsv"; exit 1; }
 	$(MUTANT_RUNNER) --work $(BUILD_DIR)/mutants/ci $(MUTANT_CI_IDS)
+
+test-mutants_%:
+	@test -n "$(call mutant_ids,$*)" || { echo "FAIL mutants_$*: no live row names $*"; exit 1; }
+	$(MUTANT_RUNNER) --work $(BUILD_DIR)/mutants/ci/$* $(call mutant_ids,$*)
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -10,10 +10,10 @@ set it under "Verification and sign-off".
 How it is measured
 ------------------
 
-``make coverage`` builds both top-level harnesses a second time in
-``build/coverage/``, ``wkl_tb`` around ``wkl_lbist_insys`` and ``wkl_tb_hybrid``
-around ``wkl_lbist_hybrid``, with ``--coverage-line --coverage-user`` and the same
-assertion and random-reset options as ``make test``. Verilator places a line point on
+``make coverage`` builds both top-level harnesses in ``build/coverage/``, ``wkl_tb``
+around ``wkl_lbist_insys`` and ``wkl_tb_hybrid`` around ``wkl_lbist_hybrid``, with
+``--coverage-line --coverage-user`` and the same assertion, random-reset and
+optimization options as the plain harness binaries of ``dv/tests.mk``. Verilator places a line point on
 every procedural block and a branch point on each arm of every ``if`` and ``?:``,
 including the ``?:`` of continuous assignments. A line is a source line inside a block that has a point, and
 it is hit when its block ran at least once. A file with only instances and plain
@@ -27,22 +27,30 @@ one), whose ``final`` block calls a DPI-C function that writes the counters of i
 model. The harness calls ``final()`` before it destroys the model, and a test that
 builds several harnesses in turn writes one file for each.
 
-Every top-level test of either build runs with seed 1 and writes its own data file.
-The Verilator unit tests, among them ``unit_decomp`` and ``unit_tap_cdc`` for the
-hybrid-only units, are rebuilt in ``build/coverage/unit/`` through their own make rules
-with the coverage options added, and write theirs too. The two harnesses are built at
-the same time (``COV_BUILD_JOBS``, 2), and then up to four runs go at once
-(``COV_JOBS``), unit runs first because their builds are the longest. The runs are
-then merged, and a source point counts as hit if any run hit it in any parameterized
-copy of its module. So the hybrid-only units count with the rest, and a unit such as
-``wkl_regs``, which has more code with ``HYBRID`` set, is counted once over both
-builds.
+Every top-level test of either build runs with seed 1 and writes its data into a
+folder of its own under ``build/coverage/data/``. The Verilator unit tests, among them
+``unit_decomp`` and ``unit_tap_cdc`` for the hybrid-only units, are built in
+``build/coverage/unit/`` through their own make rules with the coverage options added,
+and write theirs too. The two harnesses are built at the same time
+(``COV_BUILD_JOBS``, 2), and then up to four runs go at once (``COV_JOBS``), unit runs
+first because their builds are the longest. The runs are then merged, and a source
+point counts as hit if any run hit it in any parameterized copy of its module. So the
+hybrid-only units count with the rest, and a unit such as ``wkl_regs``, which has more
+code with ``HYBRID`` set, is counted once over both builds.
+
+``make test`` runs each of these tests only once. It builds the two coverage
+harnesses instead of the plain ones, and runs every top-level test and every counted
+unit test through the same rule as ``make coverage`` (as ``ci-NAME``), so the one run
+gives both the test's verdict and its data. The harness tests of the skipped list below
+run on the coverage harness as well, and their data is not merged. The test
+``coverage`` comes after every other test has ended and only merges and reports.
 
 A test in ``dv/known_issues.txt`` still runs. Its failure does not fail the target,
 and the report lists it under its verdict. Its data is merged when the run ended by
 itself with its result line, because the lines it ran before the failure did run. A
-listed test that times out or crashes has its data dropped, because such a run writes
-none or only part of it. Any other failed run fails the target.
+listed test that times out, crashes or is stopped by the time-out of ``make test`` has
+its data dropped, because such a run writes none or only part of it. Any other failed
+run fails the target.
 
 The target prints a table of every RTL file and the total, the missed lines and the
 lines of the missed branches of every file, then ``PASS coverage`` when both totals
@@ -61,9 +69,6 @@ The following runs are left out, each for the reason given.
 
    * - run
      - reason
-   * - ``session_full_settle8``, ``session_full_settle20``
-     - They take most of the test time and run the same code as the shorter sessions
-       at a larger size, so they add no line or branch.
    * - ``lbist_checker``
      - It simulates the port-level checker on its own, without the RTL.
    * - ``model_cycle_reference``, ``chain_model``, ``comp_model_reference``
@@ -80,7 +85,8 @@ Results
 -------
 
 Measured by ``make coverage`` over 49 in-system and 29 hybrid top-level runs and 23
-unit runs. Every run passed, and no test was on the known-issues list.
+unit runs, before the two full-size sessions were counted. Every run passed, and no test
+was on the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -449,7 +455,9 @@ The merged data is ``build/coverage/merged.dat``, the lcov file
 points ``build/coverage/missed.txt``, and ``build/coverage/annotated/`` holds every
 source with its counts. Each run's log and verdict are in ``build/coverage/logs/``.
 
-From a clean build folder the run took 7 min 8 s of wall time with three runs at once
-and one harness build at a time (``COV_JOBS=3 COV_BUILD_JOBS=1``), on an eight-core
-machine shared with other work. Most of it goes into the unit test builds, and the
-top-level runs of both builds take under a minute together.
+Within ``make test`` the runs are spread over the test pool with the other tests, and
+the test ``coverage`` only merges and reports. The unit tests are compiled without C++
+optimization, because their simulations take seconds. ``make coverage`` on its own has
+not been timed since the two full-size sessions joined it, and in the two-core run of
+``.ci/run`` that the README gives, each of them took about five minutes on the coverage
+harness.

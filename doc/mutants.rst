@@ -100,13 +100,27 @@ not-run     the build failed, the old text was missing or not unique, the wall-c
 The runner prints one line per mutant, PASS for a kill and FAIL for anything else, and
 ends with ``N passed, N failed``, so a not-run is never counted as a kill. The copies are
 compiled without C++ optimization (``OPT_FAST``, ``OPT_SLOW`` and ``OPT_GLOBAL`` set to
-``-O0``), which takes the ``unit_regs`` build from about 70 s to about 25 s. The
-simulations take seconds either way, and the tests and their options are unchanged.
+``-O0``, and ``TB_CXX_OPT`` and ``TB_CXX_OPT_SLOW`` for a row whose test runs on the
+top-level harness), which takes the ``unit_regs`` build from about 70 s to about 25 s.
+The simulations take seconds either way, and the tests and their options are unchanged.
 
-``make mutants`` runs every row. ``make test`` runs the test ``mutants``, which takes
-every row except M22 and M40 (``MUTANT_EQUIVALENT`` in the Makefile). Both survive and
-are waived as equivalent on the written arguments below, which are the two waivers
-allowed, because no equivalence checker has been run on them.
+Every copy compiles through ccache when the machine has it, with the cache in the build
+folder of the make run that started the runner. The copies sit side by side in the
+work folder, and the runner sets ccache's base directory to that folder, so a source
+file has the same relative path in every copy and a hit in one serves the others. The
+unmutated copy of a test compiles the Verilator runtime and every generated file once,
+and each mutant of that test then recompiles only the few generated files that its
+changed line alters. In a trial on ``unit_regs`` a mutant's build went from about 120 s
+to about 19 s of wall time on two cores of a loaded machine.
+
+``make mutants`` runs every row, and ``make test-mutants`` every row except M22 and
+M40 (``MUTANT_EQUIVALENT`` in the Makefile). Both survive and are waived as equivalent
+on the written arguments below, which are the two waivers allowed, because no
+equivalence checker has been run on them. ``make test`` runs the same rows split by the
+test they name, as one test ``mutants_NAME`` for each (``mutants_unit_regs`` runs the
+eight ``unit_regs`` rows), with its own unmutated run and its own work folder in
+``build/mutants/ci/``. The split keeps each test well inside the 900 s limit that
+``make test`` sets for one test, which all the rows together overran on two cores.
 
 Results
 -------
@@ -257,11 +271,12 @@ apart. This is a written argument, and we ran neither eqy nor mcy on it.
 CI
 --
 
-The test ``mutants`` in ``make test`` runs every live row but M22 and M40. Before the hybrid
-rows it ran 29 rows and the nine unmutated baselines, two at a time, and ended with
-``29 passed, 0 failed`` in 506 s of wall time on a shared eight-core machine, which is
-over the four minutes we aim for. The time goes into the C++ builds, about 10 s for a
-small unit and 25 s to 45 s for the register file, sequencer, comparator and datapath.
-The hybrid rows add two baselines and eight live rows. Their runs above took 10 s to
-31 s each, and 76 s for M33, whose mutant runs until the watchdog, so they add about
-two minutes at two at a time.
+``make test`` runs every live row but M22 and M40, 36 rows, as the twelve tests
+``mutants_NAME``, each with its own unmutated run. In the run of ``.ci/run`` on two
+cores of a loaded eight-core machine that the README gives, all twelve passed and took
+1,414 s together, two tests at a time among the other tests. The longest were
+``mutants_tap_trst_long_after_update`` (282 s), whose two copies build the hybrid
+harness, ``mutants_unit_cmp`` (248 s) and ``mutants_unit_tap_cdc`` (222 s). On the
+same two cores the single test ``mutants`` that came before the split ran into the 900 s
+limit of ``make test``, both without the compiler cache and with it. With the cache its
+unmutated runs alone took about nine minutes.

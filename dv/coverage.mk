@@ -25,16 +25,13 @@ COV_WAIVERS := dv/coverage/coverage_waivers.vlt
 COV_WRITER := dv/coverage/wkl_coverage_writer.sv
 COV_WRITER_CPP := dv/coverage/wkl_coverage_writer.cpp
 
-# The two full-size sessions take most of the test time and reach no line that the
-# shorter sessions miss. lbist_checker simulates the port checker alone. The model
-# checks and chain_model build no RTL, and the reference cluster tests build only the
-# cluster in dv/, so none of them has coverage to give. attrib_sample runs short
-# sessions around the cluster netlist in a harness of its own without the coverage
-# writer.
-COV_SKIPPED := session_full_settle8 session_full_settle20 lbist_checker \
-  model_cycle_reference chain_model comp_model_reference \
+# lbist_checker simulates the port checker alone. The model checks and chain_model
+# build no RTL, and the reference cluster tests build only the cluster in dv/, so none
+# of them has coverage to give. attrib_sample runs short sessions around the cluster
+# netlist in a harness of its own without the coverage writer.
+COV_SKIPPED := lbist_checker model_cycle_reference chain_model comp_model_reference \
   ref_cluster_netlist ref_cluster_function attrib_sample
-COV_TOP_TESTS := $(filter-out $(COV_SKIPPED),$(TOP_TESTS))
+COV_TOP_TESTS := $(filter-out $(COV_SKIPPED),$(TB_TESTS))
 COV_HYBRID_TESTS := $(filter-out $(COV_SKIPPED),$(HYBRID_TESTS))
 
 # Icarus runs have no coverage, so only the Verilator unit tests count
@@ -46,19 +43,27 @@ COV_UNIT_TESTS := $(filter-out %_icarus $(COV_SKIPPED),$(UNIT_TESTS))
 COV_KNOWN := $(shell sed -n 's/^\([A-Za-z0-9_]*\)[[:space:]].*/\1/p' dv/known_issues.txt 2>/dev/null)
 
 # Unit runs go first, because each builds its own testbench and those builds take
-# longer than any top-level run
+# longer than most top-level runs
 COV_RUNS := $(addprefix coverage-unit-,$(COV_UNIT_TESTS)) \
   $(addprefix coverage-hybrid-,$(COV_HYBRID_TESTS)) $(addprefix coverage-top-,$(COV_TOP_TESTS))
 
-.PHONY: coverage coverage-build coverage-runs coverage-report $(COV_RUNS)
+# make test runs every harness test and every counted unit test once, here, and takes
+# its verdict from the same run. The harness tests without coverage run on the coverage
+# harness too, so that make test builds no other, and their data is not merged.
+COV_CI_TESTS := $(TB_TESTS) $(HYBRID_TESTS) $(COV_UNIT_TESTS)
 
-# The harness is built as for make test, with the coverage counters and the writer
+.PHONY: coverage coverage-build coverage-runs coverage-report coverage-clean \
+  $(COV_RUNS) $(addprefix ci-,$(COV_CI_TESTS))
+
+# The harness is built as for the plain binaries, with the coverage counters and the
+# writer
 $(COV_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_SOURCES) $(TB_HEADERS) \
   $(COV_WAIVERS) $(COV_WRITER) $(COV_WRITER_CPP) dv/tests.mk dv/coverage.mk
 	@mkdir -p $(COV_OBJ)
+	@rm -f $@
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) $(COV_WAIVERS) -O2 -Wno-fatal \
 	  --top-module wkl_lbist_insys --Mdir $(COV_OBJ) -o wkl_tb \
-	  -CFLAGS "-std=c++17 -O2 $(addprefix -I,$(TB_INCLUDES))" \
+	  -CFLAGS "-std=c++17 $(addprefix -I,$(TB_INCLUDES))" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
 	  $(addprefix -f ,$(TB_FILELISTS)) $(TB_CHECKERS) $(COV_WRITER) \
 	  $(abspath $(TB_SOURCES) $(COV_WRITER_CPP))
@@ -67,9 +72,10 @@ $(COV_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_SOURCES) $(TB_HEADERS)
 $(COV_HYBRID_BIN): $(TBH_FILELISTS) $(TBH_RTL) $(TBH_CHECKERS) $(TBH_SOURCES) $(TB_HEADERS) \
   $(COV_WAIVERS) $(COV_WRITER) $(COV_WRITER_CPP) dv/tests.mk dv/coverage.mk
 	@mkdir -p $(COV_HYBRID_OBJ)
+	@rm -f $@
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) $(COV_WAIVERS) -O2 -Wno-fatal \
 	  --top-module wkl_lbist_hybrid --Mdir $(COV_HYBRID_OBJ) -o wkl_tb_hybrid -DWKL_COVERAGE_HYBRID \
-	  -CFLAGS "-std=c++17 -O2 -DWKL_HYBRID $(addprefix -I,$(TB_INCLUDES))" \
+	  -CFLAGS "-std=c++17 -DWKL_HYBRID $(addprefix -I,$(TB_INCLUDES))" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
 	  $(addprefix -f ,$(TBH_FILELISTS)) $(TBH_CHECKERS) $(COV_WRITER) \
 	  $(abspath $(TBH_SOURCES) $(COV_WRITER_CPP))
@@ -77,14 +83,19 @@ $(COV_HYBRID_BIN): $(TBH_FILELISTS) $(TBH_RTL) $(TBH_CHECKERS) $(TBH_SOURCES) $(
 
 coverage-build: $(COV_BIN) $(COV_HYBRID_BIN)
 
-# Every run leaves its log and a verdict, and never stops the others. The verdict is
-# pass, fail, known (a listed test that failed but ended by itself, data kept) or
-# known-incomplete (a listed test that timed out or crashed, data dropped).
+coverage-clean:
+	@rm -rf $(COV_DATA) $(COV_LOGS) $(COV_DIR)/annotated
+	@rm -f $(COV_DIR)/*.dat $(COV_DIR)/*.info $(COV_DIR)/*.txt
+
+# Every run leaves its log, its data in a folder of its own and a verdict, and never
+# stops the others. The verdict is pass, fail, known (a listed test that failed but
+# ended by itself, data kept) or known-incomplete (a listed test that timed out or
+# crashed, data dropped).
 # $(1) run name, $(2) test name, $(3) command
 define coverage_run
 coverage-$(1):
-	@mkdir -p $(COV_DATA) $(COV_LOGS)
-	@rm -f $(COV_DATA)/$(1).dat $(COV_DATA)/$(1)_*.dat
+	@rm -rf $(COV_DATA)/$(1) $(COV_LOGS)/$(1).verdict
+	@mkdir -p $(COV_DATA)/$(1) $(COV_LOGS)
 	@status=0; timeout $(TEST_TIMEOUT) $(3) > $(COV_LOGS)/$(1).log 2>&1 || status=$$$$?; \
 	if [ $$$$status -eq 0 ] && grep -q '^PASS' $(COV_LOGS)/$(1).log && ! grep -q '^FAIL' $(COV_LOGS)/$(1).log; then \
 	  verdict=pass; echo "  ran $(1)"; \
@@ -93,30 +104,49 @@ coverage-$(1):
 	elif [ $$$$status -ne 124 ] && [ $$$$status -lt 128 ] && grep -q '^FAIL' $(COV_LOGS)/$(1).log; then \
 	  verdict=known; echo "  known issue $(1) failed, its data is kept"; \
 	else \
-	  verdict=known-incomplete; rm -f $(COV_DATA)/$(1).dat $(COV_DATA)/$(1)_*.dat; \
+	  verdict=known-incomplete; rm -rf $(COV_DATA)/$(1); \
 	  echo "  known issue $(1) did not complete (exit status $$$$status), its data is dropped"; fi; \
 	echo $$$$verdict > $(COV_LOGS)/$(1).verdict
+
+# The same run as a test of make test: the run's own output, and its verdict as the
+# exit status
+ci-$(2): coverage-$(1)
+	@cat $(COV_LOGS)/$(1).log
+	@test "$$$$(cat $(COV_LOGS)/$(1).verdict)" = pass
 endef
 
-$(foreach name,$(COV_TOP_TESTS),$(eval $(call coverage_run,top-$(name),$(name),\
-  $(COV_BIN) +test=$(name) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS) \
-  +verilator+coverage+file+$(COV_DATA)/top-$(name).dat)))
-$(addprefix coverage-top-,$(COV_TOP_TESTS)): $(COV_BIN)
+# make test builds both harnesses before any run starts (TB_PREBUILT=1)
+ifeq ($(TB_PREBUILT),1)
+COV_TEST_DEPS :=
+COV_HYBRID_TEST_DEPS :=
+else
+COV_TEST_DEPS := $(COV_BIN)
+COV_HYBRID_TEST_DEPS := $(COV_HYBRID_BIN)
+endif
 
-$(foreach name,$(COV_HYBRID_TESTS),$(eval $(call coverage_run,hybrid-$(name),$(name),\
+$(foreach name,$(TB_TESTS),$(eval $(call coverage_run,top-$(name),$(name),\
+  $(COV_BIN) +test=$(name) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS) \
+  +verilator+coverage+file+$(COV_DATA)/top-$(name)/coverage.dat)))
+$(addprefix coverage-top-,$(TB_TESTS)): $(COV_TEST_DEPS)
+
+$(foreach name,$(HYBRID_TESTS),$(eval $(call coverage_run,hybrid-$(name),$(name),\
   $(COV_HYBRID_BIN) +test=$(name) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS) \
-  +verilator+coverage+file+$(COV_DATA)/hybrid-$(name).dat)))
-$(addprefix coverage-hybrid-,$(COV_HYBRID_TESTS)): $(COV_HYBRID_BIN)
+  +verilator+coverage+file+$(COV_DATA)/hybrid-$(name)/coverage.dat)))
+$(addprefix coverage-hybrid-,$(HYBRID_TESTS)): $(COV_HYBRID_TEST_DEPS)
 
 # Unit tests go through their own make rules, with the build folder and the flags
-# overridden, so that each one is built here with the counters on.
+# overridden, so that each one is built here with the counters on. Their simulations
+# take seconds and the C++ compile most of the time, so the C++ is not optimized.
 $(foreach name,$(COV_UNIT_TESTS),$(eval $(call coverage_run,unit-$(name),$(name),\
-  $(MAKE) --no-print-directory BUILD_DIR=$(COV_DIR)/unit \
+  $(MAKE) --no-print-directory BUILD_DIR=$(COV_DIR)/unit OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
   VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS) $(COV_FLAGS) $(COV_WAIVERS)" \
-  VERILATOR_RUN_FLAGS="$(VERILATOR_RUN_FLAGS) +verilator+coverage+file+$(COV_DATA)/unit-$(name).dat" \
+  VERILATOR_RUN_FLAGS="$(VERILATOR_RUN_FLAGS) +verilator+coverage+file+$(COV_DATA)/unit-$(name)/coverage.dat" \
   test-$(name))))
 
 coverage-runs: $(COV_RUNS)
+
+# Only the data of the counted runs is merged
+COV_RUN_DATA := $(foreach run,$(COV_RUNS:coverage-%=%),$(COV_DATA)/$(run)/*.dat)
 
 # Summary per RTL file. Lines come from the lcov file, since its DA records name
 # source lines. Branches come from the v_branch points of the merged data, because the
@@ -203,10 +233,8 @@ export COV_POINTS
 
 # A failed or missing run, a missing file or a figure under the target fails the
 # target, and the figures are printed either way.
-coverage:
+coverage: coverage-clean
 	@mkdir -p $(COV_DIR)
-	@rm -rf $(COV_DATA) $(COV_LOGS) $(COV_DIR)/annotated
-	@rm -f $(COV_DIR)/*.dat $(COV_DIR)/*.info $(COV_DIR)/*.txt
 	@$(MAKE) --no-print-directory -j$(COV_BUILD_JOBS) coverage-build > $(COV_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(COV_DIR)/build.log; echo "FAIL coverage: harness build, log in $(COV_DIR)/build.log"; exit 1; }
 	@$(MAKE) --no-print-directory -j$(COV_JOBS) coverage-runs
@@ -216,11 +244,15 @@ coverage-report:
 	@# A failed run is reported at the end, after the figures of the runs that worked
 	@# Known issues are listed on their own and fail nothing
 	@rm -f $(COV_DIR)/known_runs.txt; touch $(COV_DIR)/known_runs.txt
+	@# A listed test whose run was stopped from outside left no verdict, and counts as
+	@# one that did not complete
 	@for run in $(COV_RUNS:coverage-%=%); do \
 	  verdict=$$(cat $(COV_LOGS)/$$run.verdict 2>/dev/null || echo missing); \
+	  if [ $$verdict = missing ] && [[ " $(COV_KNOWN) " == *" $${run#*-} "* ]]; then \
+	    verdict=known-incomplete; rm -rf $(COV_DATA)/$$run; fi; \
 	  case $$verdict in \
-	    pass) if [ ! -s $(COV_DATA)/$$run.dat ]; then echo "FAIL coverage: run $$run wrote no coverage data"; fi ;; \
-	    known) if [ -s $(COV_DATA)/$$run.dat ]; then echo "known issue $$run failed, data merged"; \
+	    pass) if ! ls $(COV_DATA)/$$run/*.dat > /dev/null 2>&1; then echo "FAIL coverage: run $$run wrote no coverage data"; fi ;; \
+	    known) if ls $(COV_DATA)/$$run/*.dat > /dev/null 2>&1; then echo "known issue $$run failed, data merged"; \
 	      else echo "known issue $$run failed and wrote no data"; fi >> $(COV_DIR)/known_runs.txt ;; \
 	    known-incomplete) echo "known issue $$run did not complete, data not merged" >> $(COV_DIR)/known_runs.txt ;; \
 	    *) echo "FAIL coverage: run $$run $$verdict" ;; \
@@ -233,12 +265,14 @@ coverage-report:
 	    gsub(/^[ \t]+|[ \t]+$$/, "", actual); \
 	    if (line == 0 || actual != text) print "FAIL coverage: waiver " $$0 " no longer matches its line"; line = 0 }' \
 	  $(COV_WAIVERS) >> $(COV_DIR)/run_failures.txt
-	$(VERILATOR_COVERAGE) --write $(COV_MERGED) $(COV_DATA)/*.dat
+	@echo "$(VERILATOR_COVERAGE) --write $(COV_MERGED) with the data of $(words $(COV_RUNS)) runs"
+	@$(VERILATOR_COVERAGE) --write $(COV_MERGED) $$(ls $(COV_RUN_DATA) 2>/dev/null)
 	$(VERILATOR_COVERAGE) --write-info $(COV_INFO) $(COV_MERGED)
 	$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_MERGED) > /dev/null
 	@awk -v missed_file=$(COV_DIR)/missed.txt "$$COV_SUMMARY" $(COV_INFO) $(COV_MERGED) > $(COV_REPORT)
 	@# The top-level tests of both builds alone, for reference only
-	$(VERILATOR_COVERAGE) --write $(COV_DIR)/top_only.dat $$(ls $(COV_DATA)/top-*.dat $(COV_DATA)/hybrid-*.dat)
+	@echo "$(VERILATOR_COVERAGE) --write $(COV_DIR)/top_only.dat with the top-level runs"
+	@$(VERILATOR_COVERAGE) --write $(COV_DIR)/top_only.dat $$(ls $(filter-out $(COV_DATA)/unit-%,$(COV_RUN_DATA)) 2>/dev/null)
 	$(VERILATOR_COVERAGE) --write-info $(COV_DIR)/top_only.info $(COV_DIR)/top_only.dat
 	@awk "$$COV_SUMMARY" $(COV_DIR)/top_only.info $(COV_DIR)/top_only.dat > $(COV_DIR)/report_top_only.txt
 	@awk "$$COV_POINTS" $(COV_MERGED) > $(COV_POINTS_REPORT)

@@ -1,8 +1,10 @@
 # Top-level tests on the C++ harness, included by the Makefile
 #
 # Every WKL_TEST(name) in dv/tests/*.cpp becomes a target test-NAME and an entry of
-# TOP_TESTS. make tb-tests runs all of them in one go, two at a time, with the
-# known-issues list applied. TB_TRACE=1 builds a separate binary that takes +trace.
+# TB_TESTS and TOP_TESTS. make tb-tests runs all of them in one go, two at a time, with
+# the known-issues list applied. TB_TRACE=1 builds a separate binary that takes +trace.
+# make test runs them on the coverage harness instead (dv/coverage.mk), so the binaries
+# here serve runs by hand.
 #
 # The hybrid build has its own binary from the same harness sources, built with
 # WKL_HYBRID. A test file holds either WKL_TEST or WKL_HYBRID_TEST tests, and the files
@@ -36,16 +38,17 @@ TBH_SOURCES := $(sort $(TB_COMMON_SOURCES) $(HYBRID_TEST_SOURCES))
 TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h dv/tests/*.h sw/*.h)
 TB_INCLUDES := $(abspath dv/tb dv/model sw)
 
-TOP_TESTS := $(shell sed -n 's/^WKL_TEST(\([A-Za-z0-9_]*\)).*/\1/p' $(wildcard dv/tests/*.cpp))
+TB_TESTS := $(shell sed -n 's/^WKL_TEST(\([A-Za-z0-9_]*\)).*/\1/p' $(wildcard dv/tests/*.cpp))
 HYBRID_TESTS := $(shell sed -n 's/^WKL_HYBRID_TEST(\([A-Za-z0-9_]*\)).*/\1/p' $(HYBRID_TEST_SOURCES))
+TOP_TESTS := $(TB_TESTS)
 
 TBH_FILELISTS := rtl/wkl_hybrid.f
 TBH_CHECKERS := $(call build_checkers,rtl/wkl_hybrid.f)
 TBH_RTL := $(shell sed -e 's/\/\/.*//' -e 's/\#.*//' $(TBH_FILELISTS) 2>/dev/null | grep -v '^[[:space:]]*[-+]')
 
-# make test builds both binaries before any test starts and passes TB_PREBUILT=1, so
-# that a failed build fails each of its tests at once instead of being retried by every
-# test in parallel. A failed build leaves no binary behind.
+# make test builds its harness binaries before any test starts and passes
+# TB_PREBUILT=1, so that a failed build fails each of its tests at once instead of being
+# retried by every test in parallel. A failed build leaves no binary behind.
 ifeq ($(TB_PREBUILT),1)
 TB_TEST_DEPS :=
 TBH_TEST_DEPS :=
@@ -54,14 +57,18 @@ TB_TEST_DEPS := $(TB_BIN)
 TBH_TEST_DEPS := $(TBH_BIN)
 endif
 
+# C++ optimization of the harness, which the mutant copies turn off
+TB_CXX_OPT ?= -O2
+TB_CXX_OPT_SLOW ?= -O1
+
 # The harness is single-threaded so that two tests can share the two cores.
 $(TB_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_SOURCES) $(TB_HEADERS) dv/tests.mk
 	@mkdir -p $(TB_OBJ)
 	@rm -f $@
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -O2 -Wno-fatal \
 	  --top-module wkl_lbist_insys --Mdir $(TB_OBJ) -o wkl_tb $(TB_TRACE_FLAGS) \
-	  -CFLAGS "-std=c++17 -O2 $(addprefix -I,$(TB_INCLUDES))" \
-	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  -CFLAGS "-std=c++17 $(addprefix -I,$(TB_INCLUDES))" \
+	  -MAKEFLAGS "OPT_FAST=$(TB_CXX_OPT) OPT_SLOW=$(TB_CXX_OPT_SLOW) OPT_GLOBAL=$(TB_CXX_OPT)" \
 	  $(addprefix -f ,$(TB_FILELISTS)) $(TB_CHECKERS) $(abspath $(TB_SOURCES))
 
 $(TBH_BIN): $(TBH_FILELISTS) $(TBH_RTL) $(TBH_CHECKERS) $(TBH_SOURCES) $(TB_HEADERS) dv/tests.mk
@@ -69,8 +76,8 @@ $(TBH_BIN): $(TBH_FILELISTS) $(TBH_RTL) $(TBH_CHECKERS) $(TBH_SOURCES) $(TB_HEAD
 	@rm -f $@
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -O2 -Wno-fatal \
 	  --top-module wkl_lbist_hybrid --Mdir $(TBH_OBJ) -o wkl_tb_hybrid $(TB_TRACE_FLAGS) \
-	  -CFLAGS "-std=c++17 -O2 -DWKL_HYBRID $(addprefix -I,$(TB_INCLUDES))" \
-	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  -CFLAGS "-std=c++17 -DWKL_HYBRID $(addprefix -I,$(TB_INCLUDES))" \
+	  -MAKEFLAGS "OPT_FAST=$(TB_CXX_OPT) OPT_SLOW=$(TB_CXX_OPT_SLOW) OPT_GLOBAL=$(TB_CXX_OPT)" \
 	  $(addprefix -f ,$(TBH_FILELISTS)) $(TBH_CHECKERS) $(abspath $(TBH_SOURCES))
 
 .PHONY: tb-build tb-tests tb-list tbh-build tbh-tests tbh-list
@@ -98,7 +105,7 @@ test-$(1): $(3)
 	@test -x $(2) || { echo "FAIL $(1): $(2) was not built"; exit 1; }
 	$(2) +test=$(1) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS)
 endef
-$(foreach name,$(TOP_TESTS),$(eval $(call tb_test,$(name),$(TB_BIN),$(TB_TEST_DEPS))))
+$(foreach name,$(TB_TESTS),$(eval $(call tb_test,$(name),$(TB_BIN),$(TB_TEST_DEPS))))
 $(foreach name,$(HYBRID_TESTS),$(eval $(call tb_test,$(name),$(TBH_BIN),$(TBH_TEST_DEPS))))
 
 # The port-level checker on its own: every illegal case must trip its assertion and

@@ -12,8 +12,10 @@ import time
 from pathlib import Path
 
 # The unit simulations take seconds and their C++ compile dominates, so we build the
-# copies without compiler optimization. The test and its options are unchanged.
-MAKE_OVERRIDES = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+# copies without compiler optimization, the top-level harness too. The test and its
+# options are unchanged.
+MAKE_OVERRIDES = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0", "TB_CXX_OPT=-O0",
+                  "TB_CXX_OPT_SLOW=-O0"]
 
 
 def read_table(path):
@@ -79,6 +81,9 @@ def run_test(copy, test, timeout):
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES",
                                   "TB_PREBUILT")}
+    # Every copy sits at the same depth in the work folder, so paths relative to it are
+    # the same in all of them and the compiler cache serves one copy from another.
+    environment["CCACHE_BASEDIR"] = str(copy.parent)
     command = ["make", "--no-print-directory", "BUILD_DIR=build", *MAKE_OVERRIDES, f"test-{test}"]
     log_path = copy / "mutant.log"
     with open(log_path, "w") as log:
@@ -109,7 +114,8 @@ def verdict(copy, status, log_text):
 
 def run_one(repository, work, row, timeout):
     start = time.monotonic()
-    copy = work / row["id"]
+    name = row["id"] if row["id"] != "baseline" else f"baseline-{row['test']}"
+    copy = work / name
     copy_tree(repository, copy)
     where = None
     if row["id"] != "baseline":
@@ -118,7 +124,7 @@ def run_one(repository, work, row, timeout):
             return row, "not-run", problem, where, 0
     status, log_text = run_test(copy, row["test"], timeout)
     outcome, reason = verdict(copy, status, log_text)
-    (work / f"{row['id']}.log").write_text(log_text)
+    (work / f"{name}.log").write_text(log_text)
     shutil.rmtree(copy / "build", ignore_errors=True)
     return row, outcome, reason, where, round(time.monotonic() - start)
 
@@ -153,9 +159,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = []
         for job in jobs:
-            job_work = work / "baseline" / job["test"] if job["id"] == "baseline" else work
-            job_work.mkdir(parents=True, exist_ok=True)
-            futures.append(pool.submit(run_one, repository, job_work, job, args.timeout))
+            futures.append(pool.submit(run_one, repository, work, job, args.timeout))
         for future in concurrent.futures.as_completed(futures):
             row, outcome, reason, where, seconds = future.result()
             if row["id"] == "baseline":

@@ -1,8 +1,10 @@
 #!/usr/bin/env bash
 # Run make test targets, a few at a time, and print the summary line
+# An argument --then waits for every test started before it.
 set -uo pipefail
 
 make_command=${MAKE:-make}
+target_prefix=${TEST_TARGET_PREFIX:-test-}
 results_dir=${RESULTS_DIR:-build/results}
 test_timeout=${TEST_TIMEOUT:-900}
 test_jobs=${TEST_JOBS:-2}
@@ -26,7 +28,7 @@ run_one() {
   local log="$results_dir/$name.log"
   local verdict="$results_dir/$name.verdict"
   local start=$SECONDS
-  timeout "$test_timeout" "$make_command" --no-print-directory "${make_args[@]}" "test-$name" >"$log" 2>&1 </dev/null
+  timeout "$test_timeout" "$make_command" --no-print-directory "${make_args[@]}" "$target_prefix$name" >"$log" 2>&1 </dev/null
   local status=$?
   local elapsed=$((SECONDS - start))
 
@@ -59,7 +61,13 @@ run_one() {
   fi
 }
 
+names=()
 for name in "$@"; do
+  if [[ $name == --then ]]; then
+    wait
+    continue
+  fi
+  names+=("$name")
   rm -f "$results_dir/$name.verdict"
   while [[ $(jobs -rp | wc -l) -ge $test_jobs ]]; do
     wait -n
@@ -71,7 +79,7 @@ wait
 passed=0
 failed=0
 known_failed=0
-for name in "$@"; do
+for name in "${names[@]}"; do
   verdict=$(cat "$results_dir/$name.verdict" 2>/dev/null)
   case $verdict in
     pass) passed=$((passed + 1)) ;;
