@@ -188,6 +188,7 @@ endif
 # Coverage and formal rules
 include $(wildcard dv/coverage.mk formal/formal.mk)
 include dv/gls/gls.mk
+include syn/pnr.mk
 
 # Mutants
 # Every row of dv/mutants.tsv is a deliberate one-line RTL bug. The runner applies each

@@ -1,16 +1,40 @@
-# OpenROAD flow configuration of both builds on ASAP7, chosen by WKL_TOP
+# OpenROAD flow configuration on ASAP7, of a whole build (WKL_TOP) or of one layout unit of the hybrid build (WKL_UNIT)
 
 WKL_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 WKL_TOP ?= wkl_lbist_insys
 WKL_FILELIST_wkl_lbist_insys := rtl/wkl_insys.f
 WKL_FILELIST_wkl_lbist_hybrid := rtl/wkl_hybrid.f
-WKL_FILELIST ?= $(WKL_ROOT)/$(WKL_FILELIST_$(WKL_TOP))
+
+# Layout units
+WKL_UNIT ?=
+WKL_UNIT_TOP_occ := wkl_occ
+WKL_UNIT_TOP_tap := wkl_pnr_tap
+WKL_UNIT_TOP_slice := wkl_pnr_slice
+WKL_UNIT_TOP_seq := wkl_seq
+WKL_UNIT_TOP_regs := wkl_pnr_regs
+WKL_UNIT_TOP_cmp := wkl_cmp
+WKL_UNIT_TOP_stimulus := wkl_pnr_stimulus
+WKL_UNIT_TOP_quiesce := wkl_pnr_quiesce
+WKL_UNIT_TOP_tester_io := wkl_tester_io
+
+ifneq ($(WKL_UNIT),)
+  ifeq ($(WKL_UNIT_TOP_$(WKL_UNIT)),)
+    $(error WKL_UNIT '$(WKL_UNIT)' is not a layout unit)
+  endif
+  WKL_DESIGN := $(WKL_UNIT_TOP_$(WKL_UNIT))
+  WKL_FILELIST ?= $(WKL_ROOT)/$(WKL_FILELIST_wkl_lbist_hybrid)
+  WKL_EXTRA_FILES := $(wildcard $(WKL_ROOT)/syn/pnr/*.sv)
+else
+  WKL_DESIGN := $(WKL_TOP)
+  WKL_FILELIST ?= $(WKL_ROOT)/$(WKL_FILELIST_$(WKL_TOP))
+  WKL_EXTRA_FILES :=
+endif
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(WKL_TOP)
-export DESIGN_NICKNAME = $(WKL_TOP)
+export DESIGN_NAME = $(WKL_DESIGN)
+export DESIGN_NICKNAME = $(WKL_DESIGN)
 
-export VERILOG_FILES = $(foreach file,$(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(WKL_FILELIST)),$(if $(filter /%,$(file)),$(file),$(WKL_ROOT)/$(file)))
+export VERILOG_FILES = $(foreach file,$(shell sed -e 's/\#.*//' -e '/^[[:space:]]*$$/d' $(WKL_FILELIST)),$(if $(filter /%,$(file)),$(file),$(WKL_ROOT)/$(file))) $(WKL_EXTRA_FILES)
 export VERILOG_DEFINES = -D WKL_ASAP7
 export SDC_FILE = $(WKL_ROOT)/syn/constraints.sdc
 
@@ -30,7 +54,34 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan for the layout run
+# Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# Layout units
+# The yosys netlist has no buffers to remove, and timing repair at the
+# floorplan would work on the unbuffered reset tree, so it is left to the
+# placement and clock-tree steps.
+ifneq ($(WKL_UNIT),)
+  export REMOVE_ABC_BUFFERS = 1
+endif
+
+# Hold is repaired to 20 ps beyond the constraint, because detailed routing
+# moves the hold slack of the partition controls against their gated clocks by
+# about 10 ps from the global-route estimate the repair works on.
+ifneq ($(WKL_UNIT),)
+  export HOLD_SLACK_MARGIN = 20
+endif
+
+# Units with wide configuration and status ports need a die whose edges hold
+# all their pins, at about ten pins per micron, so their utilization is lower.
+WKL_UNIT_UTILIZATION_occ := 14
+WKL_UNIT_UTILIZATION_slice := 30
+WKL_UNIT_UTILIZATION_seq := 20
+WKL_UNIT_UTILIZATION_regs := 18
+WKL_UNIT_UTILIZATION_stimulus := 17
+WKL_UNIT_UTILIZATION_tester_io := 8
+ifneq ($(WKL_UNIT_UTILIZATION_$(WKL_UNIT)),)
+  export CORE_UTILIZATION = $(WKL_UNIT_UTILIZATION_$(WKL_UNIT))
+endif

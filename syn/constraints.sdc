@@ -1,4 +1,4 @@
-# Timing constraints of both builds, clk_core at 480 MHz and TCK at 50 MHz
+# Timing constraints of both builds and of their layout units, clk_core at 480 MHz and TCK at 50 MHz
 
 set clk_period 2083
 set tck_period 20000
@@ -9,18 +9,26 @@ set shared_chain_base 960
 set shared_chains 64
 
 # Core clock
-create_clock -name clk_core -period $clk_period [get_ports clk_core]
+# A layout unit that is a single RTL module has the clock port clk.
+set core_clock_port [get_ports -quiet clk_core]
+if {[llength $core_clock_port] == 0} {
+  set core_clock_port [get_ports clk]
+}
+create_clock -name clk_core -period $clk_period $core_clock_port
 
 # Partition clocks
 # Each lbist_part_clk[p] is clk_core through its partition's clock gate, so it is
 # declared as a generated clock of the same period and phase. Scan ports of a
 # partition are timed against its own clock.
 for {set p 0} {$p <= $shared_partition} {incr p} {
-  create_generated_clock -name part_clk_$p -source [get_ports clk_core] -divide_by 1 \
-    [get_ports "lbist_part_clk\[$p\]"]
+  set clock_port [get_ports -quiet "lbist_part_clk\[$p\]"]
+  if {[llength $clock_port] > 0} {
+    create_generated_clock -name part_clk_$p -source $core_clock_port -divide_by 1 $clock_port
+  }
 }
 
-set_clock_uncertainty -setup 80 [all_clocks]
+set setup_uncertainty 80
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 set_clock_uncertainty -hold 20 [all_clocks]
 
 # Port budgets
@@ -32,36 +40,58 @@ set output_delay_max [expr {0.30 * $clk_period}]
 set output_delay_min -20
 
 proc constrain_inputs {clock ports} {
+  if {[llength $ports] == 0} {
+    return
+  }
   set_input_delay -clock $clock -max $::input_delay_max $ports
   set_input_delay -clock $clock -min $::input_delay_min $ports
 }
 
 proc constrain_outputs {clock ports} {
+  if {[llength $ports] == 0} {
+    return
+  }
   set_output_delay -clock $clock -max $::output_delay_max $ports
   set_output_delay -clock $clock -min $::output_delay_min $ports
 }
 
 # Core-domain ports
-constrain_inputs clk_core [get_ports {
+# Ports are picked by bus name, because a pattern such as name[*] stops the
+# SDC reader when a layout unit does not have the port.
+proc ports_named {names} {
+  set ports {}
+  foreach port [concat [all_inputs] [all_outputs]] {
+    regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+    if {[lsearch -exact $names $name] >= 0} {
+      lappend ports $port
+    }
+  }
+  return $ports
+}
+
+constrain_inputs clk_core [ports_named {
   rst_core_n pll_lock soc_lbist_abort
-  apb_psel apb_penable apb_pwrite apb_paddr[*] apb_pwdata[*] apb_pstrb[*] apb_pprot[*]
-  acc_lbist_quiesce_ack acc_wrap_out[*] soc_wrap_in[*]
+  apb_psel apb_penable apb_pwrite apb_paddr apb_pwdata apb_pstrb apb_pprot
+  acc_lbist_quiesce_ack acc_wrap_out soc_wrap_in
+  tester_lbist_chan
 }]
-constrain_outputs clk_core [get_ports {
-  apb_pready apb_prdata[*] apb_pslverr
-  lbist_acc_quiesce_req wrap_soc_out[*] wrap_acc_in[*]
-  lbist_soc_busy lbist_soc_fence[*] lbist_soc_irq lbist_soc_alarm[*]
+constrain_outputs clk_core [ports_named {
+  apb_pready apb_prdata apb_pslverr
+  lbist_acc_quiesce_req wrap_soc_out wrap_acc_in
+  lbist_soc_busy lbist_soc_fence lbist_soc_irq lbist_soc_alarm
+  lbist_tester_chan lbist_tester_strobe
 }]
 
 # Partition-facing ports
 # The clock ports themselves carry no delay. Scan-in and scan-out are kept at
-# one cycle, since their registered paths meet it without a multicycle path.
+# one cycle, since their registered paths meet it without a multicycle path. A
+# layout unit without the partition clocks times these ports against clk_core.
 proc chain_ports {name first count} {
   set ports {}
   for {set chain $first} {$chain < $first + $count} {incr chain} {
     lappend ports "$name\[$chain\]"
   }
-  return [get_ports $ports]
+  return [get_ports -quiet $ports]
 }
 
 for {set p 0} {$p <= $shared_partition} {incr p} {
@@ -72,17 +102,21 @@ for {set p 0} {$p <= $shared_partition} {incr p} {
     set first [expr {$p * $cluster_chains}]
     set count $cluster_chains
   }
-  constrain_inputs part_clk_$p [chain_ports chain_lbist_scan_out $first $count]
-  constrain_outputs part_clk_$p [chain_ports lbist_chain_scan_in $first $count]
-  set controls [get_ports [list \
+  set clock part_clk_$p
+  if {[llength [get_clocks -quiet $clock]] == 0} {
+    set clock clk_core
+  }
+  constrain_inputs $clock [chain_ports chain_lbist_scan_out $first $count]
+  constrain_outputs $clock [chain_ports lbist_chain_scan_in $first $count]
+  set controls [get_ports -quiet [list \
     "lbist_part_se\[$p\]" \
     "lbist_part_rst_n\[$p\]" \
     "lbist_part_iso\[$p\]" \
     "lbist_part_macro_hold\[$p\]" \
     "lbist_part_macro_wblock\[$p\]"]]
-  constrain_outputs part_clk_$p $controls
+  constrain_outputs $clock $controls
   if {$p < $clusters} {
-    constrain_outputs part_clk_$p [get_ports "lbist_clu_pe_clk_force\[$p\]"]
+    constrain_outputs $clock [get_ports -quiet "lbist_clu_pe_clk_force\[$p\]"]
   }
 }
 
@@ -91,13 +125,108 @@ for {set p 0} {$p <= $shared_partition} {incr p} {
 # first flop has no timing relation to the pin. rst_core_n reaches the reset
 # synchronizers and the unbuffered reset tree, which is checked only after
 # placement.
-set_false_path -from [get_ports {pll_lock soc_lbist_abort rst_core_n}]
+set async_inputs [get_ports -quiet {pll_lock soc_lbist_abort rst_core_n}]
+if {[llength $async_inputs] > 0} {
+  set_false_path -from $async_inputs
+}
 
-# Hybrid build: tester channels and TAP
+# Ports between layout units
+# A net between two layout units is given an arrival time at the boundary,
+# measured from the clock edge at the unit's flops, since the block's clock
+# tree reaches the flops of both units at about the same time. The driving
+# unit must deliver the net by then and the receiving unit has the rest of the
+# period less the setup uncertainty, which is charged once, on the receiving
+# side. The two budgets of every net therefore add up to one period less the
+# uncertainty, as the block has it on a path through both units. The delays
+# refer to the clock pin of one flop of the unit, so that they follow the clock
+# tree after its synthesis.
+set setup_uncertainty 80
+set default_arrival 400
+set unit_arrival [dict create]
+
+# Nets launched by a flop at the port take clock to output and the wire
+# between units, 400 ps. The TAP crossing's request is given 300 ps, which
+# leaves the register decode behind it more room.
+dict set unit_arrival tap_regs_req 300
+
+# The core reset leaves its synchronizer flop and fans out to every flop of
+# the block, so it gets half the period.
+dict set unit_arrival rst_n 1000
+
+# Register decode outputs depend on the APB or TAP request of the same cycle.
+dict set unit_arrival regs_seq_start 1030
+dict set unit_arrival regs_seq_abort 1030
+dict set unit_arrival regs_seq_parity_error 800
+dict set unit_arrival regs_report_parity_rise 1100
+dict set unit_arrival regs_report_write 1200
+dict set unit_arrival regs_cmp_fifo_pop 1150
+dict set unit_arrival regs_seq_hist_read 950
+dict set unit_arrival regs_seq_hist_master 950
+dict set unit_arrival regs_seq_hist_index 1150
+dict set unit_arrival regs_tap_rsp 1400
+
+# The scheduler start follows a register start or abort of the same cycle.
+dict set unit_arrival report_seq_sched_start 1130
+
+# Sequencer outputs formed in logic after its flops. The start permission in
+# the status and the abort event follow the configuration, the register decode
+# and the scheduler, and the response tag follows the clock controller's
+# sample. The other status and event bits leave flops.
+dict set unit_arrival {seq_regs_status[297]} 960
+dict set unit_arrival seq_start_allowed 960
+dict set unit_arrival {seq_report_event[23]} 1500
+dict set unit_arrival seq_resp_tag 800
+dict set unit_arrival seq_cmp_snapshot 1050
+dict set unit_arrival seq_prpg_load 1000
+dict set unit_arrival seq_prpg_seed 700
+dict set unit_arrival seq_session_clear 600
+
+# Comparator busy is decoded from the push pipeline. Its status leaves flops,
+# the fail FIFO head included.
+dict set unit_arrival cmp_seq_busy 700
+
+# The clock controller passes the decompressor's advance through a mux, and
+# the decompressor qualifies its outputs with the configuration.
+dict set unit_arrival occ_prpg_advance 600
+dict set unit_arrival decomp_synced 600
+dict set unit_arrival decomp_xctl_stream 600
+
+set block_port_pattern {^(clk|clk_core|rst_core_n|pll_lock|soc_lbist_abort|apb_.*|acc_.*|soc_wrap_in|wrap_.*|lbist_.*|chain_lbist_scan_out|tester_lbist_chan|tck|trst_n|tms|tdi|tdo|tdo_en)$}
+
+proc unit_port_arrival {port} {
+  set name [get_full_name $port]
+  regsub {\[[0-9]+\]$} $name {} net
+  if {[regexp $::block_port_pattern $net]} {
+    return -1
+  }
+  if {[dict exists $::unit_arrival $name]} {
+    return [dict get $::unit_arrival $name]
+  }
+  if {[dict exists $::unit_arrival $net]} {
+    return [dict get $::unit_arrival $net]
+  }
+  return $::default_arrival
+}
+
+set unit_reference [lindex [all_registers -clock clk_core -clock_pins] 0]
+foreach port [all_inputs] {
+  set arrival [unit_port_arrival $port]
+  if {$arrival >= 0} {
+    set_input_delay -clock clk_core -reference_pin $unit_reference -max $arrival $port
+    set_input_delay -clock clk_core -reference_pin $unit_reference -min $input_delay_min $port
+  }
+}
+foreach port [all_outputs] {
+  set arrival [unit_port_arrival $port]
+  if {$arrival >= 0} {
+    set_output_delay -clock clk_core -reference_pin $unit_reference \
+      -max [expr {$clk_period - $arrival - $setup_uncertainty}] $port
+    set_output_delay -clock clk_core -reference_pin $unit_reference -min $output_delay_min $port
+  }
+}
+
+# Hybrid build: TAP
 if {[llength [get_ports -quiet tck]] > 0} {
-  constrain_inputs clk_core [get_ports {tester_lbist_chan[*]}]
-  constrain_outputs clk_core [get_ports {lbist_tester_chan[*] lbist_tester_strobe}]
-
   create_clock -name tck -period $tck_period [get_ports tck]
 
   # TMS and TDI are launched by the tester on the falling edge of TCK and
@@ -119,7 +248,7 @@ if {[llength [get_ports -quiet tck]] > 0} {
   # core period, which keeps the skew between the bits of a word below the
   # synchronizer latency. The groups are declared with -allow_paths so that the
   # maximum delays still apply, and hold is not checked across them.
-  set core_clocks [get_clocks {clk_core part_clk_*}]
+  set core_clocks [get_clocks -quiet {clk_core part_clk_*}]
   set_clock_groups -asynchronous -allow_paths -group $core_clocks -group [get_clocks tck]
   set_max_delay -ignore_clock_latency -from [get_clocks tck] -to $core_clocks $clk_period
   set_max_delay -ignore_clock_latency -from $core_clocks -to [get_clocks tck] $clk_period

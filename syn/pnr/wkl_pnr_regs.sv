@@ -1,0 +1,121 @@
+// Layout unit: APB slave, register file and the core reset and input synchronizers
+
+module wkl_pnr_regs
+  import wkl_pkg::*;
+(
+    input  logic                                    clk_core,
+    input  logic                                    rst_core_n,
+    input  logic                                    pll_lock,
+    input  logic                                    soc_lbist_abort,
+    output logic                                    rst_n,
+    output logic                                    sync_pll_lock,
+    output logic                                    sync_abort_pin,
+    input  logic                                    apb_psel,
+    input  logic                                    apb_penable,
+    input  logic                                    apb_pwrite,
+    input  logic             [  REG_ADDR_WIDTH-1:0] apb_paddr,
+    input  logic             [  REG_DATA_WIDTH-1:0] apb_pwdata,
+    input  logic             [  REG_STRB_WIDTH-1:0] apb_pstrb,
+    input  logic             [                 2:0] apb_pprot,
+    output logic                                    apb_pready,
+    output logic             [  REG_DATA_WIDTH-1:0] apb_prdata,
+    output logic                                    apb_pslverr,
+    input  reg_req_t                                tap_regs_req,
+    output reg_rsp_t                                regs_tap_rsp,
+    input  logic                                    report_seq_sched_start,
+    input  seq_status_t                             seq_regs_status,
+    input  cmp_status_t                             cmp_regs_status,
+    input  report_status_t                          report_regs_status,
+    input  signature_t       [  NUM_PARTITIONS-1:0] misr_signature,
+    output cfg_t                                    regs_cfg,
+    output logic                                    regs_seq_start,
+    output logic                                    regs_seq_abort,
+    output logic                                    regs_seq_parity_error,
+    output logic                                    regs_seq_hist_read,
+    output logic             [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
+    output master_e                                 regs_seq_hist_master,
+    output logic                                    regs_cmp_fifo_pop,
+    output report_write_t                           regs_report_write,
+    output logic                                    regs_report_parity_rise,
+    output tap_core_status_t                        regs_cdc_status
+);
+
+  reg_req_t apb_regs_req;
+  reg_rsp_t regs_apb_rsp;
+
+  // Core reset and asynchronous inputs
+  wkl_reset_sync u_reset_sync (
+      .clk        (clk_core),
+      .rst_async_n(rst_core_n),
+      .rst_sync_n (rst_n)
+  );
+
+  wkl_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_sync_pll_lock (
+      .clk     (clk_core),
+      .rst_n   (rst_n),
+      .async_in(pll_lock),
+      .sync_out(sync_pll_lock)
+  );
+
+  wkl_sync #(
+      .WIDTH      (1),
+      .STAGES     (2),
+      .RESET_VALUE(1'b0)
+  ) u_sync_abort_pin (
+      .clk     (clk_core),
+      .rst_n   (rst_n),
+      .async_in(soc_lbist_abort),
+      .sync_out(sync_abort_pin)
+  );
+
+  wkl_apb u_apb (
+      .clk         (clk_core),
+      .rst_n       (rst_n),
+      .apb_psel    (apb_psel),
+      .apb_penable (apb_penable),
+      .apb_pwrite  (apb_pwrite),
+      .apb_paddr   (apb_paddr),
+      .apb_pwdata  (apb_pwdata),
+      .apb_pstrb   (apb_pstrb),
+      .apb_pprot   (apb_pprot),
+      .apb_pready  (apb_pready),
+      .apb_prdata  (apb_prdata),
+      .apb_pslverr (apb_pslverr),
+      .apb_regs_req(apb_regs_req),
+      .regs_apb_rsp(regs_apb_rsp)
+  );
+
+  wkl_regs #(
+      .HYBRID(1'b1)
+  ) u_regs (
+      .clk                    (clk_core),
+      .rst_n                  (rst_n),
+      .apb_regs_req           (apb_regs_req),
+      .regs_apb_rsp           (regs_apb_rsp),
+      .tap_regs_req           (tap_regs_req),
+      .regs_tap_rsp           (regs_tap_rsp),
+      .sync_abort_pin         (sync_abort_pin),
+      .sync_pll_lock          (sync_pll_lock),
+      .report_regs_sched_start(report_seq_sched_start),
+      .seq_regs_status        (seq_regs_status),
+      .cmp_regs_status        (cmp_regs_status),
+      .report_regs_status     (report_regs_status),
+      .misr_regs_signature    (misr_signature),
+      .regs_cfg               (regs_cfg),
+      .regs_seq_start         (regs_seq_start),
+      .regs_seq_abort         (regs_seq_abort),
+      .regs_seq_parity_error  (regs_seq_parity_error),
+      .regs_seq_hist_read     (regs_seq_hist_read),
+      .regs_seq_hist_index    (regs_seq_hist_index),
+      .regs_seq_hist_master   (regs_seq_hist_master),
+      .regs_cmp_fifo_pop      (regs_cmp_fifo_pop),
+      .regs_report_write      (regs_report_write),
+      .regs_report_parity_rise(regs_report_parity_rise),
+      .regs_cdc_status        (regs_cdc_status)
+  );
+
+endmodule
