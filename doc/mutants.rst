@@ -169,7 +169,7 @@ M31   wkl_regs.sv:473           datapath  index + 1                 unit_regs   
 M32   wkl_decomp.sv:169         control   index + 1                 unit_decomp                   does not build
 M33   wkl_tap_cdc.sv:101        control   replace 1'b1 with 1'b0    unit_tap_cdc                  killed
 M34   wkl_decomp.sv:183         control   swap && and ||            unit_decomp                   killed
-M35   wkl_tap_cdc.sv:129        control   replace 1'b1 with 1'b0    tap_trst_long_after_update    killed
+M35   wkl_tap_cdc.sv:129        control   replace 1'b1 with 1'b0    unit_tap_cdc_ack_reset        killed
 M36   wkl_decomp.sv:121         datapath  swap && and ||            unit_decomp                   killed
 M37   wkl_decomp.sv:111         datapath  invert if condition       unit_decomp                   killed
 M38   wkl_tap_cdc.sv:195        datapath  invert if condition       unit_tap_cdc                  killed
@@ -252,9 +252,18 @@ and M40 was drawn in its place::
 M35 changes ``orphan_ack_q <= 1'b1`` to ``orphan_ack_q <= 1'b0`` in ``wkl_tap_cdc``
 (line 129). It survived ``unit_tap_cdc``, whose testbench never holds ``trst_n`` low
 while the acknowledge arrives. The top-level test ``tap_trst_long_after_update`` does
-that, and it is the row's test now. It killed M35 in 47 s::
+that, and it killed M35 in 47 s::
 
    scripts/run_mutants.py M35 M40
+
+A later change to the crossing added falling-edge orphan flags, which cover a TAP reset
+in the high phase of ``tck``. ``tap_trst_long_after_update`` holds ``trst_n`` low
+across whole phases, so both flags see it, and M35 survived that test (239 s). It
+still changes the outcome of a ``trst_n`` that falls in the low phase just before the
+acknowledge is taken, which ``unit_tap_cdc_ack_reset`` sweeps, and that test is the
+row's test now. It killed M35 in 45 s::
+
+   scripts/run_mutants.py --work build/mutants/m35 M35
 
 M40 changes ``sync_seen_q && !active`` to ``sync_seen_q || !active`` in the enable of
 the start-word flag in ``wkl_decomp`` (line 62), and it is equivalent in the block. The
