@@ -11,8 +11,8 @@ coverage_off -file "*rtl/wkl_regs.sv" -lines 47-49
 
 // phase_q only ever takes the eleven named phases, and the default arm covers the five
 // unused codes of the 4-bit field.
-// at 428: default: phase_next = PHASE_IDLE;
-coverage_off -file "*rtl/wkl_seq.sv" -lines 428
+// at 433: default: phase_next = PHASE_IDLE;
+coverage_off -file "*rtl/wkl_seq.sv" -lines 433
 
 // The sixteen TAP states fill the 4-bit state code, so the default arm has no code
 // left to decode.
