@@ -4,9 +4,10 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through it and reported the faults they could show. A second
 reading of the plan added cases R2-1 to R2-5, and a review of the hybrid build added the
-H cases. Each row gives the failing case, its severity, the fix now in the
-specification, and the test or run that covers it. Test names refer to the top-level
-tests (``make test``).
+H cases. The V cases were found while closing the first release, by the proofs, by new
+tests and by reading the RTL. Each row gives the failing case, its severity, the fix now
+in the specification, and the test or run that covers it. Test names refer to the
+tests of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -182,7 +183,9 @@ tests (``make test``).
      - TRST and Test-Logic-Reset leave an outstanding request and its data alone. The
        TCK side drops it once acknowledged, discards the response and reports
        DISCARDED.
-     - ``tap_trst_after_update``, ``tap_trst_long_after_update``, ``tap_trst_mid_traffic``
+     - ``tap_trst_after_update``, ``tap_trst_long_after_update``, ``tap_trst_mid_traffic``,
+       and the proof ``tap_cdc_access`` with ``trst_n`` and ``rst_core_n`` free in
+       every step
    * - H-03
      - APB and the TAP interleave FAIL_ENTRY_LO and FAIL_ENTRY_HI reads, so one master
        gets another entry's HI half and pops an entry nobody read. A HIST_INDEX
@@ -208,3 +211,61 @@ tests (``make test``).
        also rules them out in compressed mode.
      - ``check_gf2.py`` in ``make test`` checks both modes, and ``make encode``
        encodes 1,000 of 1,000 random cubes (986 with the earlier tables).
+   * - V-01
+     - With ``QUIESCE_TIMEOUT`` below 16, the release wait times out an accelerator
+       that drops its acknowledge within the 16 cycles that the integration rules
+       allow. At 4, an acknowledge that falls on edge R + 16 ends a good session
+       aborted with ERROR.WATCHDOG.
+     - medium
+     - The release wait uses max(``QUIESCE_TIMEOUT``, 16). The QUIESCE wait keeps
+       the register value.
+     - ``unit_seq``, ``release_wait_small_timeout``, ``release_wait_timeout_fenced``,
+       ``release_wait_quiesce_timeout``, ``hybrid_release_wait_small_timeout``
+   * - V-02
+     - At settle 1, an abort while scan enable is high asserts the partition resets
+       on the edge on which scan enable falls.
+     - medium
+     - The clock controller leaves scan mode only after at least one quiet cycle.
+     - ``release_abort_early_settle``, ``release_stress``, ``hybrid_release_stress``
+   * - V-03
+     - A core reset clears the TCK request side at any time. A REG_ACCESS capture on
+       that edge can take a mix of PENDING and the stored status, and an orphan's
+       DISCARDED can settle into a mix of status bits.
+     - medium
+     - The TAP reads the request side through a copy taken on the falling edge of
+       ``tck``, and DISCARDED from an orphan is kept in a flop of its own.
+     - Found by reading. Two-state simulation cannot show a mix of bits, so no test
+       reproduces the failure. ``unit_tap_cdc`` and the TAP tests run on the fixed
+       design.
+   * - V-04
+     - A TAP reset orphans an access, the core serves it, and a core reset falls
+       before the TCK side sees the acknowledge. REG_ACCESS reads NONE, then PENDING,
+       then DISCARDED, and an Update-DR in that window can complete with the old read
+       data.
+     - high
+     - The result side takes an acknowledge only while the falling-edge copy of the
+       request side is busy, and that copy also holds off new accesses.
+     - proof ``tap_cdc_status``, ``unit_tap_cdc``
+   * - V-05
+     - A core reset within about two TCK periods after the serve leaves OK or ERROR
+       for an access whose effect the reset has removed.
+     - high
+     - PENDING is held two rising edges of ``tck`` past the handshake, and a core
+       reset seen during the hold turns the outcome into CORE_RESET.
+     - proof ``tap_cdc_status``, ``unit_tap_cdc_seed9``, ``tap_core_reset_seen``
+   * - V-06
+     - A TAP reset after the TCK side took the acknowledge, while REG_ACCESS still
+       reads PENDING, leaves NONE where DISCARDED is specified.
+     - medium
+     - Orphan flags are raised on both ``tck`` edges against the acknowledge and the
+       hold, and PENDING lasts until a flag has been taken.
+     - ``unit_tap_cdc_ack_reset``, ``tap_trst_on_acknowledge``
+   * - V-07
+     - Before clock-tree synthesis, ``make synth`` shows hold slack of -21.9 ps at the
+       fast corner on the history RAM's write data and the macro hold outputs.
+     - medium
+     - The layout flow repairs hold after clock-tree synthesis, with a 20 ps margin
+       for the change that detailed routing makes.
+     - ``make pnr-occ`` meets hold at both corners (+10.7 ps at BC). ``make
+       pnr-seq`` still misses by 8.5 ps at BC on the write data after detailed
+       routing, in a run made before the margin was set.

@@ -813,7 +813,8 @@ TAP
 The TAP follows IEEE 1149.1 with a 4-bit instruction register. ``trst_n`` resets it
 asynchronously, and five TCK cycles with TMS high reach Test-Logic-Reset from any state.
 TDI and TMS are sampled on the rising edge of ``tck``, and ``tdo`` changes on the
-falling edge. ``tdo_en`` is high while the controller is in Shift-IR or Shift-DR.
+falling edge. ``tdo_en`` is high while the controller is in Shift-IR or Shift-DR, and it
+changes with ``tdo`` on the falling edge of ``tck``.
 Capture-IR loads 0b0001. Registers shift least significant bit first.
 
 =============  ==========  ==========================================================

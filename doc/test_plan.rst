@@ -551,6 +551,104 @@ require the defined one before and after it.
        results must fit one of the two orders), and history reads through each
        master's own HIST_INDEX, also beside a HIST_INDEX write by the other master.
      - Register access from the TAP
+   * - tap_core_reset_seen
+     - An outstanding TAP write meets a short or held core reset at every core edge of
+       a TCK period, and a capture on the fifth rising edge reads CORE_RESET. The
+       STATUS TDR shows CORE_RESET there and reads 0 in bits 11 to 0 once aged. After
+       the release, a write issued on edge 3 completes with CORE_RESET and one issued
+       on edge 6 or 7 is executed.
+     - Resets in the hybrid build, TAP
+   * - tap_status_snapshot_age
+     - 500 STATUS TDR captures while APB writes change START_ALLOWED and
+       ERROR.PARITY 1 to 16 TCK periods apart. Each bit shows a value held within the
+       8 TCK periods before the capture edge.
+     - TAP
+   * - tap_tdo_edges
+     - A random walk over the TAP states with core resets and ``trst_n`` pulses.
+       ``tdo_en`` is high after a falling edge exactly in Shift-IR and Shift-DR, and
+       neither ``tdo`` nor ``tdo_en`` changes at a rising edge or a core edge.
+     - TAP
+   * - tap_apb_same_cycle
+     - APB and TAP writes and reads of IRQ_ENABLE swept around the cycle in which the
+       TAP access arrives. A TAP access that meets an APB access is served in the next
+       cycle, and the results follow that order.
+     - Register access from the TAP
+   * - tap_trst_on_acknowledge
+     - ``trst_n`` falls on each of the eight rising edges after the issuing edge of a
+       write, beside captures that show whether the write is still PENDING there. A
+       reset while PENDING ends DISCARDED, and the write takes effect exactly once.
+     - Resets in the hybrid build
+   * - tap_core_reset_mid_traffic
+     - A core reset alone during a session, with APB reads in flight and an IDCODE
+       shift in progress. The shift and the last REG_ACCESS outcome survive, held reads
+       complete in the first cycle after the reset, and a session through the TAP
+       passes afterwards.
+     - Resets, Resets in the hybrid build
+   * - unit_tap_cdc_ack_reset
+     - The crossing alone: ``trst_n`` within 200 ps of each of the 14 ``tck`` edges
+       after the register file serves an access, and Test-Logic-Reset on rising edges
+       1 to 7. The access is served exactly once, and the status is DISCARDED whenever
+       the crossing still reported PENDING when the reset began.
+     - Resets in the hybrid build
+
+The proofs ``tap_cdc_access`` and ``tap_cdc_status`` (``make formal``) check the
+crossing with both clocks and both resets free in every solver step: no access is lost
+or served twice, every outcome is one that the reset table allows, and an outcome once
+read holds. The section "TAP crossing" of the formal report lists each property and its
+assertion in the bound checker.
+
+Release wait and release stress
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it shows
+     - specification section
+   * - release_wait_small_timeout, hybrid_release_wait_small_timeout
+     - With QUIESCE_TIMEOUT from 0 to 17 and the acknowledge one edge after the
+       request, an acknowledge that falls on edge R + T_R ends the session without a
+       release timeout, and one that falls on R + T_R + 1 ends it on R + T_R + 2,
+       aborted with ERROR.WATCHDOG and ERROR.ABORT. Below 3 the session times out in
+       QUIESCE and its release wait follows the same rule.
+     - Phases
+   * - release_wait_timeout_fenced
+     - At QUIESCE_TIMEOUT 3 a cluster fault followed by the release timeout fences
+       the cluster without COUNT_FAIL or ERROR.SIGNATURE. Aborts in SHIFT with the
+       acknowledge falling on R + 16 and R + 17 end without and with ERROR.WATCHDOG,
+       and every other output is functional within 192 cycles.
+     - Phases, Abort
+   * - release_wait_quiesce_timeout
+     - The QUIESCE wait uses the register value. An acknowledge sampled by Q + T - 2
+       gets through, one a cycle later makes the block withdraw the request T edges
+       after it rose, and at 0 the session ends aborted with only the request moved.
+     - Phases
+   * - release_abort_early_settle
+     - Aborts by CTRL.ABORT and by a parity error from QUIESCE into SHIFT at settle 1
+       to 3 in both capture modes reach the functional-safe state within 192 cycles
+       and never assert a partition reset on the edge where scan enable falls (V-02).
+     - Phases, Abort
+   * - release_stress, hybrid_release_stress
+     - 700 (hybrid 300) back-to-back short sessions on a fixed seed, with random
+       configuration, faults, acknowledge delays and holds inside and beyond the
+       16-cycle rule, aborts from every source, core resets and register traffic.
+       Each is checked against the model and the release and abort bounds and the
+       start rules.
+     - Phases, Abort, Starting a session, Resets
+
+Synthesized netlist
+-------------------
+
+``make gls`` (outside CI) synthesizes both builds as ``make synth`` does and runs two
+checks on each netlist with the ASAP7 cell models and the register-file macro model.
+``gls_reset_wkl_lbist_insys`` and ``gls_reset_wkl_lbist_hybrid`` start the netlist
+from unknown values in Icarus and require every output at its reset value at the end
+of reset and known in both clock phases for 64 cycles after it, with each partition
+clock equal to ``clk_core``. ``gls_sim_wkl_lbist_insys`` and
+``gls_sim_wkl_lbist_hybrid`` run ``compare_one_fault`` of the harness on the netlist in
+Verilator.
 
 Cases for the hybrid build
 --------------------------
