@@ -87,7 +87,9 @@ There are two builds over one core (`wkl_lbist`):
 
 The test command is `make ci`, which runs `make lint`, `make elab` and `make test`.
 `.ci/run` installs what the run needs (the Python packages into `build/venv` from
-`scripts/requirements.txt`, and Debian's `openocd` when it is missing) and calls it.
+`scripts/requirements.txt`, and Debian's `openocd` and `ccache` when they are missing)
+and calls it. The Verilator builds use ccache when it is installed, with the cache in
+`build/ccache`.
 The EDA tools (Verilator 5, Yosys with slang, Icarus Verilog, SymbiYosys) are expected
 on `PATH`.
 
@@ -95,13 +97,15 @@ on `PATH`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds and on the reference cluster |
 | `make elab` | Yosys elaboration of both builds with checks for latches, loops, undriven and multiply driven nets |
-| `make test` | GF(2) checks, unit tests, top-level tests of both builds (one of them through OpenOCD), the reference-cluster checks and an attribution sample, the formal proofs, coverage and the mutants, ending with `N passed, N failed` |
+| `make test` | GF(2) checks, unit tests, top-level tests of both builds (one of them through OpenOCD), the reference-cluster checks and an attribution sample, the formal proofs, the mutants (one test `mutants_NAME` for each test that the rows name) and the coverage report, ending with `N passed, N failed`. Every top-level test and Verilator unit test runs once, on the coverage build, and gives both its verdict and its coverage data |
 | `make tables` | regenerates the constant tables and the encoded cube test cases |
-| `make encode` | encodes 1,000 random cubes of 1,500 specified bits through the decompressor and fails below the target (outside CI, about two minutes) |
+| `make encode` | encodes 1,000 random cubes of 1,500 specified bits through the decompressor with galois, checks every cube against the packed elimination, and fails below the target or on a disagreement (outside CI, `ENCODE_JOBS` workers, about 23 CPU minutes) |
 | `make mutants` | runs every row of the mutant table (deliberate test bugs, each applied to a copy) against its test |
 | `make synth` | synthesizes both builds for ASAP7 and times them at 480 MHz before placement (outside CI) |
-| `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller and comparator push rules (also run by `make test`) |
-| `make coverage` | line and branch coverage of the RTL of both builds over their top-level and unit tests (also run by `make test`) |
+| `make pnr` | lays out the nine layout units of the hybrid build on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
+| `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller, comparator push rules and the TAP crossing (also run by `make test`) |
+| `make coverage` | line and branch coverage of the RTL of both builds over their top-level and unit tests (`make test` runs the same runs as its own tests, then only the report) |
+| `make gls` | synthesizes both builds, then runs `compare_one_fault` of the harness on each netlist in Verilator and a reset check from unknown values on each netlist in Icarus (outside CI: synthesis takes 7 to 15 minutes a build and the netlist's Verilator build over an hour) |
 | `make fault-coverage` | stuck-at and launch-on-capture coverage of the reference cluster netlist with kyupy, outside CI |
 | `make attribution` | forces 2,000 of the detected stuck-at faults, one at a time, on the reference cluster netlist in a random cluster slot and checks the cluster and interval that the block names (outside CI, about 40 minutes with the default two shards, or 16 with `ATTRIB_SHARDS=6` on eight cores) |
 
@@ -117,51 +121,93 @@ measured it.
 | --- | --- | --- | --- |
 | 4,096 patterns at L = 256 with quiesce and restore, settle 8 | at most 4,400,000 core cycles | 4,256,938 | `make test` (`session_full_settle8`) |
 | the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
-| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +522.2 ps in-system, +522.6 ps hybrid | `make synth` |
-| worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met) | `make synth` |
-| cells and area after synthesis | | 63,989 cells, 9,366.3 um2 in-system; 66,366 cells, 9,931.8 um2 hybrid | `make synth` |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +530.9 ps in-system, +473.0 ps hybrid | `make synth` |
+| worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` |
+| cells and area after synthesis | | 63,110 cells, 9,376.3 um2 in-system; 67,403 cells, 10,030.7 um2 hybrid | `make synth` |
 | replicated stimulus output registers kept by synthesis | 17 of 17 | 17 of 17 in both builds | `make synth` |
-| RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 99.9% of lines, 99.5% of branches | `make coverage` |
+| RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 99.9% of lines, 99.7% of branches | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
-| formal proofs (unbounded, at small sizes) | | 6 of 6 proved | `make formal` |
-| mutants killed | every one, at most two waived | 36 of 38 live rows killed, M22 and M40 waived as equivalent by written arguments | `make mutants` (M35 and M40 by `scripts/run_mutants.py M35 M40`) |
+| formal proofs (unbounded, at small sizes) | | 8 of 8 proved | `make formal` |
+| mutants killed | every one, at most two waived | 36 of 38 live rows killed, M22 and M40 waived as equivalent by written arguments | `make test` (`mutants_NAME`), `make mutants` |
 | ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, no linear dependency of four or fewer outputs within 32 shift cycles, 124 distinct weight-3 compactor columns, and within each partition no column times x^t equal to another in the MISR for t from 1 to 16,384 (so no shifted copies) | | all hold | `make test` (`check_gf2`) |
 | stuck-at coverage, 4,096 patterns on the reference cluster | at least 90% | 93.72% of 127,500 pin faults | `make fault-coverage` |
 | launch-on-capture transition coverage, the same patterns | at least 75% | 82.67% of 127,500 pin faults | `make fault-coverage` |
-| cubes of 1,500 specified bits that encode for 16 channels, 4 init cycles | at least 95% | 100.0% (1,000 of 1,000) | `make encode` |
+| cubes of 1,500 specified bits that encode for 16 channels, 4 init cycles, solved by galois | at least 95% | 100.0% (1,000 of 1,000; the packed elimination agrees on 1,000 of 1,000) | `make encode` |
 | detected faults attributed to the right cluster and interval | at least 98% | 100.00% (2,000 of a fixed random sample of 2,000 of the 119,489 detected faults) | `make attribution` |
 | the same, faults first detected in intervals 0 to 3 | at least 98% | 12 of 12 | `make test` (`attrib_sample`) |
+| synthesized netlists started from unknown values in Icarus, every output known after reset | every output | all known and at their reset values, both builds | `make gls` |
+| synthesized netlist passes one top-level test (`compare_one_fault`) | pass | in-system fails (a race in Verilator's flop models, see Known issues), hybrid not run | `make gls` |
 
-`.ci/run` on a clean clone with an empty HOME (lint, elab and the 120 tests of `make test`,
-four at a time) passed in 717 s on an eight-core machine. Coverage (432 s), the mutants
-(409 s), the two full-size sessions (about 230 s each) and the attribution sample
-(about 200 s) take most of it, so a two-core machine will take well over the half hour
-that CI aims at.
+`.ci/run` on a clean clone with an empty HOME (lint, elab and the 145 tests of
+`make test`, one per core) passed in 1,061 s on an eight-core machine that layout and
+synthesis runs kept busy beside it. Every top-level and Verilator unit test runs once,
+on the coverage build. On two cores of the same machine (`taskset -c 0,1`), with other
+work keeping the load average at 16 to 29, an earlier version of this flow took about
+49 minutes to its last test, over the half hour that CI aims at. The longest tests
+there were `attrib_sample` (841 s, most of it building its own netlist harness), the
+two full-size sessions (about 300 s each) and the twelve mutant tests (1,414 s
+together). The two-core figure has not been measured on an idle machine.
 
 Synthesis runs the stock OpenROAD flow's Yosys step on ASAP7 and times the netlist with
-OpenROAD at the slow and fast corners with ideal clocks. Layout (`make pnr`) has not
-been run.
+OpenROAD at the slow and fast corners with ideal clocks.
+
+Both builds synthesize to well over 40,000 cells, so `make pnr` lays out the hybrid
+build unit by unit. Every unit that holds a flop goes through the stock OpenROAD flow on
+its own, from the one `syn/config.mk` (`WKL_UNIT`) and `syn/constraints.sdc`, whose port
+budgets between units add up to one clock period on every path that crosses them. The
+units are the clock controller with its clock gates (`occ`), the TAP with its crossing
+(`tap`), one cluster partition's X-control, compactor and MISR (`slice`, standing for
+all 17), the sequencer with the history macro (`seq`), the register file with APB and
+the core synchronizers (`regs`), the comparator (`cmp`), PRPG, phase shifter and
+decompressor (`stimulus`), quiesce with reporting (`quiesce`) and the tester outputs
+(`tester_io`). The runs below were made on a heavily loaded machine, two cores each,
+on the final RTL and configuration except `seq`, `regs`, `cmp` and `slice`, which ran
+on earlier versions of the SDC and without the 20 ps hold margin. The `cmp` and `slice`
+figures use global-route parasitics, because their detailed routing did not finish.
+
+| unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result (`make pnr-UNIT`) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `tap` | 1,616 | 228.8 | 44.2% | +110.1 / +216.4 | +18.5 / +10.9 | 0 | 0 | pass |
+| `occ` | 1,692 | 215.3 | 17.7% | +121.3 / +164.3 | +22.5 / +10.7 | 0 | 0 | pass |
+| `quiesce` | 2,475 | 286.6 | 50.2% | +4.6 / +54.7 | +8.3 / +5.5 | 0 | 0 | pass |
+| `tester_io` | 1,436 | 181.4 | 10.0% | +797.8 / +901.1 | +36.4 / +18.2 | 0 | 0 | pass |
+| `seq` | 9,115 | 1,377.5 | 23.7% | +6.0 / +89.4 | +8.3 / -8.5 | 0 | 0 | fails hold at BC |
+| `regs` | | | | -237.8 after clock-tree synthesis | | | | fails setup, stopped |
+| `cmp` | 28,057 | 3,940.3 | 42.3% | +14.0 / +203.2 at global route | +25.7 / +16.9 at global route | | | detailed route not finished |
+| `slice` | 6,243 | 698.1 | 35.0% | +193.0 / +301.5 at global route | +16.2 / +6.9 at global route | | | detailed route not finished |
+| `stimulus` | 7,931 | 1,046.9 | 20.3% | +15.7 / +112.2 | +29.6 / +17.9 | 0 | 0 | pass |
 
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make test`
 reports them without failing. Missing features, unmet targets and known weaknesses:
 
-- The hold slack before clock-tree synthesis is negative on the history RAM's write
-  data and some output ports. It is expected to close with placement and clock-tree
-  buffering, which have not been run.
-- `make pnr` does not exist yet, so no layout has been run, and the synthesized netlist
-  has not been simulated from unknown values in Icarus.
-- The PENDING view of the TAP's REG_ACCESS register reads request-side flops that a
-  core reset clears asynchronously, so a Capture-DR on the TCK edge where a core reset
-  lands can capture a mix of PENDING and the stored status. The next poll reads the
-  settled value, and no test reaches that edge.
-- No test checks that CORE_RESET appears within four TCK edges of a core reset, the age
-  of the STATUS register's snapshot, the edge on which `tdo_en` changes (it is checked
-  in the low phase of TCK only), or which master is served first when APB and TAP
-  accesses reach the register file in the same cycle.
-- The TAP crossing's unit test never starts a TAP reset on the TCK edge on which the
-  acknowledge is seen.
+- The synthesized in-system netlist fails `compare_one_fault` in Verilator with the
+  ASAP7 cell models. Verilator 5.052 turns the flops' UDPs into blocking updates in no
+  fixed order within a clock edge, so one flop can take its neighbour's new value on
+  the same edge and the session never ends. The clock controller's netlist matches its
+  RTL over 40,000 random cycles when its flops are modelled with nonblocking
+  assignments, and in Icarus with the platform's models, so the fault is in the
+  simulation of the cell models and not in that netlist. The hybrid netlist's test has
+  not been run to the end. The reset check from unknown values passes on both.
+- `make pnr` does not pass. Five units pass every check. The sequencer misses hold at
+  the fast corner by 8.5 ps on the history RAM's write data after detailed routing
+  (the flow's hold repair had fixed it at global route, and the unit has not been run
+  again with the 20 ps hold margin now in `syn/config.mk`). The register file misses
+  setup by 237.8 ps after clock-tree synthesis on the path from the configuration's
+  parity check through the sequencer's start permission to `apb_pslverr`, which crosses
+  three units in one cycle. It needs an RTL change, such as registering the parity
+  error or the start permission, and with it a rule in the specification for the
+  cycle after a configuration write. The comparator and the slice had not finished
+  detailed routing. The slice stands for all 17 partitions, so the shared partition's
+  64-chain compactor is not laid out on its own.
+- The STATUS register's bits 11 to 0 captured through the TAP on the TCK edge where a
+  core reset lands are undefined, as the specification says. The next capture reads
+  them settled.
+- The proof of the TAP crossing models no metastability. The two acknowledge
+  synchronizers could resolve one edge apart in silicon, which moves the boundary
+  between DISCARDED and NONE by one edge when a TAP reset meets the end of an access.
+  Its progress bound allows 18 TCK edges from the issue of an access to its outcome.
 - The kyupy grading covers the default capture settings only (launch-capture pair, PE
   clocks forced on, macro outputs held). Single-pulse capture, `MACRO_BOUND` clear and
   clock-network faults are not graded. The stuck-at figure counts 5,971 faults on the
@@ -169,5 +215,3 @@ reports them without failing. Missing features, unmet targets and known weakness
 - Of the 2,000 faults of `make attribution`, 1,934 are first detected in interval 0, so
   the figure says little about later intervals. The sample in `make test` spreads over
   intervals 0 to 3.
-- `QUIESCE_TIMEOUT` also bounds the wait for the acknowledge to fall, so a value below
-  16 can time out an accelerator that keeps the 16-cycle rule.
