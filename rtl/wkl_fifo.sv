@@ -84,7 +84,7 @@ module wkl_fifo #(
     if (!rst_n) begin
       read_pointer_q <= '0;
     end else if (clear || pop_accept) begin
-      read_pointer_q <= (clear || read_pointer_q == LastSlot) ? '0 : read_pointer_q + 1'b1;
+      read_pointer_q <= clear ? '0 : read_pointer_after_pop;
     end
   end
 

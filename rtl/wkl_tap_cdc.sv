@@ -87,12 +87,13 @@ module wkl_tap_cdc
   logic [HoldWidth-1:0] request_hold_q;
   logic [HoldWidth-1:0] result_hold_q;
   logic request_busy_q;
+  logic request_pending;
+  logic view_in_flight;
   logic in_flight;
   logic issue;
   logic issue_in_reset;
 
-  assign in_flight = tck_req_q || sync_ack_request || request_hold_q != '0 || request_busy_q
-      || wait_q || result_hold_q != '0;
+  assign in_flight = request_pending || view_in_flight;
   assign issue = tap_cdc_access.valid && !in_flight && sync_core_up;
   assign issue_in_reset = tap_cdc_access.valid && !in_flight && !sync_core_up;
 
@@ -103,7 +104,6 @@ module wkl_tap_cdc
   logic [REG_ADDR_WIDTH-1:0] tck_addr_q;
   logic [REG_DATA_WIDTH-1:0] tck_data_q;
   logic request_acked;
-  logic request_pending;
 
   always_ff @(posedge tck or negedge tck_rst_n) begin
     if (!tck_rst_n) begin
@@ -211,7 +211,6 @@ module wkl_tap_cdc
   logic orphan;
   logic kill;
   logic reset_seen_late;
-  logic view_in_flight;
   tap_status_e status_q;
   logic [REG_DATA_WIDTH-1:0] rdata_q;
 
