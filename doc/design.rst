@@ -275,6 +275,16 @@ same write sets ``ABORT``. The scheduler's start is qualified in the reporting u
 the same way (allowed, and no APB or TAP start or abort in that cycle), and the register
 file locks configuration writes in that cycle too.
 
+The start permission must leave flops, because the refusal it feeds reaches
+``apb_pslverr`` in the same cycle through the sequencer. The parity check over the 18
+protected words and the compare rule (three clusters, golden check or compressed) are
+therefore formed in the register file from the values that the words take at the coming
+edge and kept in one flop, ``regs_seq_config_ok``. In simulation it always equals the same
+check on the stored words, and the bound checker asserts this. Only an upset that changes
+a stored word without a write reaches it a cycle late, and the parity abort level,
+which stays combinational, stops a session started in that cycle. The sequencer ANDs the
+flop with its phase, the synchronized pins and the stale-acknowledge flag.
+
 The TAP request (``tap_regs_req``, held valid until ``ready``) goes through the same
 decode, lock and response as an APB request. Only the fail-entry and history registers
 depend on the master served. Each master has a holding register with the PATTERN of the

@@ -353,6 +353,11 @@ seed that goes bad between sessions raises the alarm and not only ``COUNT_SKIP``
 (section "Errors, interrupt and alarms"). A standing error also refuses every start and
 aborts a session (section "Abort").
 
+A start in the cycle after a write to a protected word or to ``ERR_INJECT`` already sees
+the parity that the write leaves. A word or parity bit that changes without a write, such
+as an upset of its storage, refuses starts from the cycle after ``PARITY_STATUS`` shows
+it. A start accepted in that one cycle is aborted in the next with ``ERROR.PARITY``.
+
 Locking
 ~~~~~~~
 

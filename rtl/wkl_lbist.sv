@@ -132,6 +132,7 @@ module wkl_lbist
   logic regs_seq_start;
   logic regs_seq_abort;
   logic regs_seq_parity_error;
+  logic regs_seq_config_ok;
   logic regs_seq_hist_read;
   logic [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index;
   master_e regs_seq_hist_master;
@@ -164,6 +165,7 @@ module wkl_lbist
       .regs_seq_start         (regs_seq_start),
       .regs_seq_abort         (regs_seq_abort),
       .regs_seq_parity_error  (regs_seq_parity_error),
+      .regs_seq_config_ok     (regs_seq_config_ok),
       .regs_seq_hist_read     (regs_seq_hist_read),
       .regs_seq_hist_index    (regs_seq_hist_index),
       .regs_seq_hist_master   (regs_seq_hist_master),
@@ -201,6 +203,7 @@ module wkl_lbist
       .sync_abort_pin        (sync_abort_pin),
       .sync_pll_lock         (sync_pll_lock),
       .regs_seq_parity_error (regs_seq_parity_error),
+      .regs_seq_config_ok    (regs_seq_config_ok),
       .seq_occ               (seq_occ),
       .occ_seq               (occ_seq),
       .occ_sample            (occ_sample),

@@ -30,6 +30,7 @@ module wkl_regs
     output logic                                    regs_seq_start,
     output logic                                    regs_seq_abort,
     output logic                                    regs_seq_parity_error,
+    output logic                                    regs_seq_config_ok,
     output logic                                    regs_seq_hist_read,
     output logic             [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
     output master_e                                 regs_seq_hist_master,
@@ -154,6 +155,28 @@ module wkl_regs
   localparam word_t ChanClusterEnableReset = 32'h0000_FFFF;
   localparam logic [MASK_ENTRIES_WIDTH-1:0] MaskEntriesMax = MASK_ENTRIES_WIDTH'(MASK_ENTRIES_MAX);
   localparam logic [INIT_CYCLES_WIDTH-1:0] InitCyclesMin = INIT_CYCLES_WIDTH'(INIT_CYCLES_MIN);
+
+  // Compare rule
+  // A majority needs three compared clusters, unless the golden check or a compressed
+  // session stands in for the compare.
+  localparam int unsigned ClusterCountWidth = $clog2(NUM_CLUSTERS + 1);
+  localparam logic [ClusterCountWidth-1:0] MinCompareClusters = 3;
+
+  function automatic logic compare_rule_met(logic [NUM_CLUSTERS-1:0] compare_enable,
+                                            logic golden_enable, logic compressed);
+    logic [ClusterCountWidth-1:0] count;
+    count = '0;
+    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
+      count += ClusterCountWidth'(compare_enable[cluster]);
+    end
+    return compressed || golden_enable || (count >= MinCompareClusters);
+  endfunction
+
+  localparam logic ConfigOkReset = compare_rule_met(
+      SettingsReset[SettingCompare][NUM_CLUSTERS-1:0],
+      SettingsReset[SettingCheck][0],
+      CompCfgReset[CompCompressedBit]
+  );
 
   function automatic word_t merge_bytes(word_t old_value, word_t new_value, word_t byte_mask);
     return (old_value & ~byte_mask) | (new_value & byte_mask);
@@ -358,6 +381,7 @@ module wkl_regs
   word_t [NUM_PROTECTED_WORDS-1:0] protected_word_q;
   logic [NUM_PROTECTED_WORDS-1:0] protected_parity_q;
   logic [NUM_PROTECTED_WORDS-1:0] parity_status;
+  logic [NUM_PROTECTED_WORDS-1:0] parity_status_next;
   logic inject_write;
   logic inject_flip;
   logic [PROTECTED_INDEX_WIDTH-1:0] inject_index;
@@ -395,6 +419,9 @@ module wkl_regs
 
     // Continuous check
     assign parity_status[index] = ^{protected_word_q[index], protected_parity_q[index]};
+
+    // Status after this edge: a write stores matching parity and a flip inverts it
+    assign parity_status_next[index] = !word_write && (parity_flip ^ parity_status[index]);
   end
 
   assign regs_seq_parity_error = |parity_status;
@@ -416,6 +443,7 @@ module wkl_regs
   // Compressed configuration
   word_t comp_cfg;
   word_t chan_cluster_enable;
+  logic  compressed_next;
 
   if (HYBRID) begin : g_comp_cfg
     logic comp_cfg_write;
@@ -462,10 +490,42 @@ module wkl_regs
 
     assign comp_cfg = comp_cfg_q;
     assign chan_cluster_enable = chan_cluster_enable_q;
+    assign compressed_next = comp_cfg_write ? comp_cfg_next[CompCompressedBit] :
+        comp_cfg_q[CompCompressedBit];
   end else begin : g_no_comp_cfg
     assign comp_cfg = CompCfgReset;
     assign chan_cluster_enable = ChanClusterEnableReset;
+    assign compressed_next = CompCfgReset[CompCompressedBit];
   end
+
+  // Start permission of the configuration
+  // The parity check and the compare rule are registered from the values the words take
+  // at this edge, so the start permission leaves a flop and still sees a write of the
+  // cycle before. Only an upset of a stored word reaches it a cycle late, and the parity
+  // abort level stops a session started in that cycle.
+  logic [NUM_CLUSTERS-1:0] compare_enable_next;
+  logic golden_enable_next;
+  logic config_ok_next;
+  logic config_ok_q;
+
+  assign compare_enable_next = settings_write[SettingCompare] ?
+      settings_next[SettingCompare][NUM_CLUSTERS-1:0] :
+      settings_q[SettingCompare][NUM_CLUSTERS-1:0];
+  assign golden_enable_next = settings_write[SettingCheck] ? settings_next[SettingCheck][0] :
+      settings_q[SettingCheck][0];
+  assign config_ok_next = !(|parity_status_next) && compare_rule_met(
+      compare_enable_next, golden_enable_next, compressed_next
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      config_ok_q <= ConfigOkReset;
+    end else begin
+      config_ok_q <= config_ok_next;
+    end
+  end
+
+  assign regs_seq_config_ok = config_ok_q;
 
   // Configuration out
   always_comb begin

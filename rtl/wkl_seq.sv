@@ -20,6 +20,7 @@ module wkl_seq
     input  logic                                  sync_abort_pin,
     input  logic                                  sync_pll_lock,
     input  logic                                  regs_seq_parity_error,
+    input  logic                                  regs_seq_config_ok,
     output seq_occ_t                              seq_occ,
     input  occ_seq_t                              occ_seq,
     input  sample_t                               occ_sample,
@@ -49,8 +50,6 @@ module wkl_seq
   localparam logic [CheckIndexWidth-1:0] LastCheckIndex = CheckIndexWidth'(SHARED_PARTITION);
   localparam int unsigned IntervalBits = $clog2(INTERVAL_PATTERNS);
   localparam logic [IntervalBits-1:0] IntervalLastPattern = IntervalBits'(INTERVAL_PATTERNS - 1);
-  localparam int unsigned ClusterCountWidth = $clog2(NUM_CLUSTERS + 1);
-  localparam logic [ClusterCountWidth-1:0] MinCompareClusters = 3;
 
   typedef enum logic [1:0] {
     CHECK_DRAIN,
@@ -75,25 +74,14 @@ module wkl_seq
   assign compressed = regs_cfg.compressed;
 
   // Start qualification
-  logic [ClusterCountWidth-1:0] compare_cluster_count;
-  logic compare_rule_met;
+  // The register file's flop covers the parity check and the compare rule. A stale
+  // acknowledge refuses the start, so a session never begins with a handshake that the
+  // accelerator has not finished.
   logic start_allowed;
   logic start_accept;
 
-  always_comb begin
-    compare_cluster_count = '0;
-    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      compare_cluster_count += ClusterCountWidth'(regs_cfg.compare_enable[cluster]);
-    end
-  end
-
-  assign compare_rule_met = compressed || regs_cfg.golden_enable ||
-      (compare_cluster_count >= MinCompareClusters);
-
-  // A stale acknowledge refuses the start, so a session never begins with a handshake
-  // that the accelerator has not finished.
   assign start_allowed = (phase_q == PHASE_IDLE) && !sync_abort_pin && sync_pll_lock &&
-      !regs_seq_parity_error && !quiesce_seq.ack_stale && compare_rule_met;
+      regs_seq_config_ok && !quiesce_seq.ack_stale;
   assign start_accept = (regs_seq_start || report_seq_sched_start) && start_allowed &&
       !regs_seq_abort;
 

@@ -169,11 +169,12 @@ dict set unit_arrival regs_tap_rsp 1400
 dict set unit_arrival report_seq_sched_start 1130
 
 # Sequencer outputs formed in logic after its flops. The start permission in
-# the status and the abort event follow the configuration, the register decode
-# and the scheduler, and the response tag follows the clock controller's
-# sample. The other status and event bits leave flops.
-dict set unit_arrival {seq_regs_status[297]} 960
-dict set unit_arrival seq_start_allowed 960
+# the status is a gate over flops of the sequencer, the register file and
+# quiesce, the abort event follows the register decode and the scheduler, and
+# the response tag follows the clock controller's sample. The other status and
+# event bits leave flops.
+dict set unit_arrival {seq_regs_status[297]} 600
+dict set unit_arrival seq_start_allowed 600
 dict set unit_arrival {seq_report_event[23]} 1500
 dict set unit_arrival seq_resp_tag 800
 dict set unit_arrival seq_cmp_snapshot 1050

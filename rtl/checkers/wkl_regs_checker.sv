@@ -23,6 +23,7 @@ module wkl_regs_checker
     input logic                                       access_error,
     input logic                                       report_write_any,
     input logic             [NUM_PROTECTED_WORDS-1:0] parity_status,
+    input logic                                       regs_seq_config_ok,
     input logic                                       regs_report_parity_rise,
     input logic                                       fail_hi_read,
     input logic                                       served_copy_valid,
@@ -125,6 +126,19 @@ module wkl_regs_checker
       fail_hi_read && fifo_count != '0 && !(served_copy_valid && served_copy_stale) |->
       regs_cmp_fifo_pop);
 
+  // Start permission flop
+  // Nothing in simulation changes a protected word but a write, so the flop must always
+  // equal the parity check and the compare rule on the stored configuration.
+  int   compare_count;
+  logic config_ok_expected;
+
+  assign compare_count = $countones(regs_cfg.compare_enable);
+  assign config_ok_expected = (parity_status == '0) &&
+      (regs_cfg.compressed || regs_cfg.golden_enable || (compare_count >= 3));
+
+  config_ok_a :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_seq_config_ok == config_ok_expected);
+
   // TAP status, one cycle behind
   cdc_status_a :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 regs_cdc_status == $past(
@@ -154,6 +168,7 @@ bind wkl_regs wkl_regs_checker #(
     .access_write(access_write),
     .access_error(access_error),
     .parity_status(parity_status),
+    .regs_seq_config_ok(regs_seq_config_ok),
     .regs_report_parity_rise(regs_report_parity_rise),
     .fail_hi_read(fail_hi_read),
     .served_copy_valid(u_copies.served_copy_valid),

@@ -24,6 +24,7 @@ module wkl_regs_reset_tb;
   logic regs_seq_start;
   logic regs_seq_abort;
   logic regs_seq_parity_error;
+  logic regs_seq_config_ok;
   logic regs_seq_hist_read;
   logic [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index;
   master_e regs_seq_hist_master;
@@ -91,6 +92,7 @@ module wkl_regs_reset_tb;
       .regs_seq_start         (regs_seq_start),
       .regs_seq_abort         (regs_seq_abort),
       .regs_seq_parity_error  (regs_seq_parity_error),
+      .regs_seq_config_ok     (regs_seq_config_ok),
       .regs_seq_hist_read     (regs_seq_hist_read),
       .regs_seq_hist_index    (regs_seq_hist_index),
       .regs_seq_hist_master   (regs_seq_hist_master),
@@ -131,7 +133,7 @@ module wkl_regs_reset_tb;
     check_known("regs_cfg seeds", 1024'(regs_cfg[$bits(cfg_t)-1:1024]));
     check_known(
         "session controls", 1024'({
-        regs_seq_start, regs_seq_abort, regs_seq_parity_error, regs_seq_hist_read, regs_cmp_fifo_pop
+        regs_seq_start, regs_seq_abort, regs_seq_parity_error, regs_seq_config_ok, regs_seq_hist_read, regs_cmp_fifo_pop
         }));
     check_known("parity rise and history master", 1024'({
                 regs_report_parity_rise, regs_seq_hist_master}));

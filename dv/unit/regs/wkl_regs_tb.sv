@@ -88,6 +88,7 @@ module wkl_regs_tb
   logic regs_seq_start;
   logic regs_seq_abort;
   logic regs_seq_parity_error;
+  logic regs_seq_config_ok;
   logic regs_seq_hist_read;
   logic [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index;
   master_e regs_seq_hist_master;
@@ -138,6 +139,7 @@ module wkl_regs_tb
       .regs_seq_start         (regs_seq_start),
       .regs_seq_abort         (regs_seq_abort),
       .regs_seq_parity_error  (regs_seq_parity_error),
+      .regs_seq_config_ok     (regs_seq_config_ok),
       .regs_seq_hist_read     (regs_seq_hist_read),
       .regs_seq_hist_index    (regs_seq_hist_index),
       .regs_seq_hist_master   (regs_seq_hist_master),
@@ -207,7 +209,7 @@ module wkl_regs_tb
     seq_regs_status.busy = busy_q || lock_override;
     seq_regs_status.result = last_result;
     seq_regs_status.start_allowed = start_permit && !busy_q && !lock_override &&
-        !sync_abort_pin && sync_pll_lock && !regs_seq_parity_error;
+        !sync_abort_pin && sync_pll_lock && regs_seq_config_ok;
     seq_regs_status.load_pattern = status_load_pattern;
     seq_regs_status.intervals_voted = status_intervals_voted;
     seq_regs_status.hist_count = status_hist_count;

@@ -23,6 +23,7 @@ module wkl_seq_tb;
   logic sync_abort_pin;
   logic sync_pll_lock;
   logic regs_seq_parity_error;
+  logic regs_seq_config_ok;
   seq_occ_t seq_occ;
   occ_seq_t occ_seq;
   sample_t occ_sample;
@@ -56,6 +57,7 @@ module wkl_seq_tb;
       .sync_abort_pin        (sync_abort_pin),
       .sync_pll_lock         (sync_pll_lock),
       .regs_seq_parity_error (regs_seq_parity_error),
+      .regs_seq_config_ok    (regs_seq_config_ok),
       .seq_occ               (seq_occ),
       .occ_seq               (occ_seq),
       .occ_sample            (occ_sample),
@@ -79,6 +81,10 @@ module wkl_seq_tb;
       .seq_report_event      (seq_report_event),
       .lbist_soc_busy        (lbist_soc_busy)
   );
+
+  // Register file stand-in for the start permission: parity check and compare rule
+  assign regs_seq_config_ok = !regs_seq_parity_error &&
+      (cfg.compressed || cfg.golden_enable || $countones(cfg.compare_enable) >= 3);
 
   int errors = 0;
   longint cycle = 0;
