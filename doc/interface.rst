@@ -353,10 +353,9 @@ seed that goes bad between sessions raises the alarm and not only ``COUNT_SKIP``
 (section "Errors, interrupt and alarms"). A standing error also refuses every start and
 aborts a session (section "Abort").
 
-A start in the cycle after a write to a protected word or to ``ERR_INJECT`` already sees
-the parity that the write leaves. A word or parity bit that changes without a write, such
-as an upset of its storage, refuses starts from the cycle after ``PARITY_STATUS`` shows
-it. A start accepted in that one cycle is aborted in the next with ``ERROR.PARITY``.
+A word or parity bit that changes without a write, such as an upset of its storage,
+refuses starts from the cycle after ``PARITY_STATUS`` shows it. A start accepted in that
+one cycle is aborted in the next with ``ERROR.PARITY``.
 
 Locking
 ~~~~~~~
@@ -365,7 +364,8 @@ Registers marked L are locked from the cycle a session starts until the session 
 in IDLE. A write to a locked register during that time fails with ``apb_pslverr`` and
 has no effect. A write that lands in the same cycle as a start from another source (the
 scheduler or the TAP) is locked in the same way, so the session always uses the values
-that were there before it started.
+that were there before it started. A scheduler attempt that is refused starts nothing and
+locks nothing.
 
 Session
 -------
@@ -383,6 +383,10 @@ by a TAP register write. A start is accepted only when all of these hold, and
 * ``acc_lbist_quiesce_ack`` was low in the cycle before,
 * ``CHECK_CFG.GOLDEN_ENABLE`` is set or at least three clusters are set in
   ``COMPARE_ENABLE`` (LBIST sessions only).
+
+A start is decided on the register values at its own cycle, so a start in the cycle
+right after a write to ``COMPARE_ENABLE``, ``CHECK_CFG``, ``COMP_CFG``, a protected word
+or ``ERR_INJECT`` already sees the values and the parity that the write leaves.
 
 The acknowledge condition only matters when the accelerator holds its acknowledge high
 outside the handshake, for example after a release timeout (section "Phases"). A

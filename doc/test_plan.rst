@@ -226,6 +226,28 @@ ordered reset, isolation and macro write block at every test pulse).
      - The scheduler fires during sessions and counts its skipped attempts, and
        COUNTER_CLEAR clears the counters.
      - Scheduler, Counters
+   * - sched_after_config_write
+     - A scheduler attempt with an APB write ending 3 edges before it to 2 edges
+       after it, one session per offset. The writes clear or set GOLDEN_ENABLE, move
+       COMPARE_ENABLE across three clusters with the golden check off, flip a seed
+       parity bit through ERR_INJECT, and clear that error by a second flip or by
+       rewriting the word. A write before the attempt decides it (a session or a
+       counted skip), a locked write in the attempt's cycle or later fails once a
+       session has started, and a flip in that cycle or later aborts the session with
+       the parity class within 192 cycles. The parity alarm rises on the edge after
+       the flip, and started sessions match the model.
+     - Starting a session, Locking, Scheduler, Protected words and parity
+   * - start_apb_after_config_write
+     - The same writes with CTRL.START on the first APB access after them, one and two
+       cycles later, and on the accesses before them. A START_ALLOWED read on the
+       first access after the write already follows it.
+     - Starting a session, Locking, Protected words and parity
+   * - start_after_ack_fall
+     - A release timeout leaves the acknowledge high, and an APB start or a scheduler
+       attempt is served 2 edges before to 2 edges after the first edge that samples
+       it low again. Only the starts served after that edge are accepted, and their
+       sessions pass.
+     - Starting a session, Phases
    * - reset_every_phase
      - A core reset at every cycle of a short session returns every partition-facing
        output to its reset value, an access in the first cycle after reset works, and
@@ -545,6 +567,33 @@ require the defined one before and after it.
        the scheduler. An OK write is used by the session, and an ERROR write changes
        nothing and the session uses the old value.
      - Register access from the TAP, Locking
+   * - start_after_compare_write
+     - A TAP write of CTRL.START beside an APB write of COMPARE_ENABLE (golden check
+       off) ending 2 edges before to 2 edges after the edge on which the start alone
+       is served. When the two meet, the start is served in the next cycle and sees
+       the write, so a write to two clusters ends it with ERROR and no BUSY, and one to
+       three clusters starts a session that matches the model. A later write is locked
+       when the session has started.
+     - Starting a session, Register access from the TAP, Locking
+   * - start_after_parity_inject
+     - The same with an ERR_INJECT flip of a seed parity bit, which refuses the start
+       served after it and aborts a session started before it, and with the error
+       cleared by rewriting the word or by a second flip, after which the start is
+       accepted and the session passes.
+     - Starting a session, Protected words and parity, Register access from the TAP
+   * - start_after_rule_terms
+     - The other terms of the compare rule: GOLDEN_ENABLE beside a TAP start, and
+       COMP_CFG.COMPRESSED with two clusters and the golden check off beside a TAP
+       start, a scheduler attempt and an APB start. A compressed session that starts
+       is seen in SYNC and aborted there.
+     - Starting a session, Compressed configuration, Locking
+   * - start_apb_after_tap_write
+     - The masters the other way round: TAP writes of COMPARE_ENABLE in both
+       directions, an ERR_INJECT flip and a rewrite of the flipped word beside an APB
+       CTRL.START at the same offsets. A TAP write served in the cycle before the
+       start decides it, and one that meets the start is served after it and is locked
+       once the session has started.
+     - Starting a session, Register access from the TAP, Locking
    * - tap_fifo_two_masters
      - H-03: the case of the review and 200 random LO and HI reads by the two masters
        in turn against the two-master rules, then 160 pairs of reads that meet (the
