@@ -697,7 +697,10 @@ from unknown values in Icarus and require every output at its reset value at the
 of reset and known in both clock phases for 64 cycles after it, with each partition
 clock equal to ``clk_core``. ``gls_sim_wkl_lbist_insys`` and
 ``gls_sim_wkl_lbist_hybrid`` run ``compare_one_fault`` of the harness on the netlist in
-Verilator.
+Verilator. There the flops and clock gates use the project's functional models
+(``dv/gls/asap7_seq_models.v``) and the combinational cells the library's models,
+because Verilator turns the library's flop tables into blocking updates in no fixed
+order, so flop-to-flop paths would race.
 
 Cases for the hybrid build
 --------------------------

@@ -2,12 +2,20 @@
 #
 # make gls synthesizes both builds one after the other (make synth-BUILD), then runs
 # compare_one_fault of the C++ harness on each netlist in Verilator and the reset check
-# from unknown values on each netlist in Icarus. It runs outside CI because synthesis,
-# the C++ build of each netlist and the netlist run take far longer than CI allows.
+# from unknown values on each netlist in Icarus. It runs outside CI because both builds
+# must be synthesized first, which takes far longer than CI allows.
 
 GLS_DIR := $(BUILD_DIR)/gls
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS = $(sort $(wildcard $(GLS_CELL_DIR)/*RVT*.v)) $(GLS_CELL_DIR)/empty.v
+
+# Verilator takes our own models of the flops and clock gates in place of the library's
+# sequential file. It turns the library's UDP tables into blocking updates in no fixed
+# order within a clock edge, so one flop can see its neighbour's new value. Icarus keeps
+# the library models. A netlist with a sequential cell that our file lacks fails the
+# Verilator build on the unknown module, and the cell must then be added there.
+GLS_SEQ_MODELS := dv/gls/asap7_seq_models.v
+GLS_VERILATOR_CELLS = $(filter-out $(wildcard $(GLS_CELL_DIR)/*_SEQ_RVT_*.v),$(GLS_CELLS)) $(GLS_SEQ_MODELS)
 GLS_MACROS := dv/models/fakeregfile_128x64.v
 
 # The harness test and its source file, built alone into each netlist binary
@@ -16,11 +24,12 @@ GLS_TEST_SOURCES := dv/tests/compare_tests.cpp
 GLS_HARNESS_SOURCES := $(sort $(wildcard dv/tb/*.cpp dv/model/*.cpp) $(GLS_TEST_SOURCES))
 
 # The cell models trip many style and timing warnings that say nothing about the design.
-# The C++ of the netlist is compiled without optimization and one generated file at a
-# time, because its functions are very long. gcc took minutes per file at -O1 and -O2,
-# and more than an hour on one of the grouped files that -j otherwise makes.
+# The generated C++ is compiled without optimization. Its functions run to about ten
+# thousand lines each, gcc takes several times longer on them at -O1, and the test runs
+# for seconds either way.
 GLS_VERILATOR_FLAGS := -O2 -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
-  -x-initial unique -x-assign unique -j 2 --output-groups 0
+  -x-initial unique -x-assign unique -j 2
+GLS_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
 GLS_CFLAGS_wkl_lbist_insys :=
 GLS_CFLAGS_wkl_lbist_hybrid := -DWKL_HYBRID
 GLS_IVERILOG_FLAGS_wkl_lbist_insys :=
@@ -59,15 +68,15 @@ $$(GLS_NETLIST_$(1)):
 	@echo "FAIL gls $(1): no netlist at $$@, run make synth-$(1) or make gls"
 	@exit 1
 
-$$(GLS_BIN_$(1)): $$(GLS_NETLIST_$(1)) $(GLS_MACROS) $(GLS_HARNESS_SOURCES) $(TB_HEADERS) dv/gls/gls.mk \
+$$(GLS_BIN_$(1)): $$(GLS_NETLIST_$(1)) $(GLS_MACROS) $(GLS_SEQ_MODELS) $(GLS_HARNESS_SOURCES) $(TB_HEADERS) dv/gls/gls.mk \
   | gls-check-cells
 	@mkdir -p $(GLS_DIR)/$(1)/obj
 	@rm -f $$@
 	$(VERILATOR) --cc --exe --build $(GLS_VERILATOR_FLAGS) \
 	  --top-module $(1) --Mdir $(GLS_DIR)/$(1)/obj -o wkl_gls_tb \
 	  -CFLAGS "-std=c++17 $(GLS_CFLAGS_$(1)) $(addprefix -I,$(TB_INCLUDES))" \
-	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
-	  $$(GLS_NETLIST_$(1)) $(GLS_MACROS) $$(GLS_CELLS) $(abspath $(GLS_HARNESS_SOURCES)) \
+	  -MAKEFLAGS "$(GLS_CXX_OPT)" \
+	  $$(GLS_NETLIST_$(1)) $(GLS_MACROS) $$(GLS_VERILATOR_CELLS) $(abspath $(GLS_HARNESS_SOURCES)) \
 	  > $(GLS_DIR)/$(1)/build.log 2>&1 \
 	  || { grep -E '^%Error' $(GLS_DIR)/$(1)/build.log | head -n 20; tail -n 20 $(GLS_DIR)/$(1)/build.log; \
 	       echo "FAIL gls $(1): Verilator build, log in $(GLS_DIR)/$(1)/build.log"; exit 1; }
