@@ -285,6 +285,13 @@ a stored word without a write reaches it a cycle late, and the parity abort leve
 which stays combinational, stops a session started in that cycle. The sequencer ANDs the
 flop with its phase, the synchronized pins and the stale-acknowledge flag.
 
+The lock of configuration writes in the cycle of a scheduler start comes from the
+reporting unit's ``report_regs_sched_allowed``, the scheduler's attempt qualified by the
+start permission alone. The scheduler start itself also yields to an APB or TAP start
+or abort of the same cycle, which the register file decodes late in the cycle. A cycle
+in which that happens serves a ``CTRL`` write, which the lock does not touch, so the
+lock can leave the decode out and ``apb_pslverr`` does not wait for it.
+
 The TAP request (``tap_regs_req``, held valid until ``ready``) goes through the same
 decode, lock and response as an APB request. Only the fail-entry and history registers
 depend on the master served. Each master has a holding register with the PATTERN of the

@@ -143,36 +143,37 @@ module wkl_lbist
   cmp_status_t cmp_regs_status;
   report_status_t report_regs_status;
   logic report_seq_sched_start;
+  logic report_regs_sched_allowed;
   signature_t [NUM_PARTITIONS-1:0] misr_signature;
 
   wkl_regs #(
       .HYBRID(HYBRID)
   ) u_regs (
-      .clk                    (clk_core),
-      .rst_n                  (rst_n),
-      .apb_regs_req           (apb_regs_req),
-      .regs_apb_rsp           (regs_apb_rsp),
-      .tap_regs_req           (tap_regs_req),
-      .regs_tap_rsp           (regs_tap_rsp),
-      .sync_abort_pin         (sync_abort_pin),
-      .sync_pll_lock          (sync_pll_lock),
-      .report_regs_sched_start(report_seq_sched_start),
-      .seq_regs_status        (seq_regs_status),
-      .cmp_regs_status        (cmp_regs_status),
-      .report_regs_status     (report_regs_status),
-      .misr_regs_signature    (misr_signature),
-      .regs_cfg               (regs_cfg),
-      .regs_seq_start         (regs_seq_start),
-      .regs_seq_abort         (regs_seq_abort),
-      .regs_seq_parity_error  (regs_seq_parity_error),
-      .regs_seq_config_ok     (regs_seq_config_ok),
-      .regs_seq_hist_read     (regs_seq_hist_read),
-      .regs_seq_hist_index    (regs_seq_hist_index),
-      .regs_seq_hist_master   (regs_seq_hist_master),
-      .regs_cmp_fifo_pop      (regs_cmp_fifo_pop),
-      .regs_report_write      (regs_report_write),
-      .regs_report_parity_rise(regs_report_parity_rise),
-      .regs_cdc_status        (regs_cdc_status)
+      .clk                      (clk_core),
+      .rst_n                    (rst_n),
+      .apb_regs_req             (apb_regs_req),
+      .regs_apb_rsp             (regs_apb_rsp),
+      .tap_regs_req             (tap_regs_req),
+      .regs_tap_rsp             (regs_tap_rsp),
+      .sync_abort_pin           (sync_abort_pin),
+      .sync_pll_lock            (sync_pll_lock),
+      .report_regs_sched_allowed(report_regs_sched_allowed),
+      .seq_regs_status          (seq_regs_status),
+      .cmp_regs_status          (cmp_regs_status),
+      .report_regs_status       (report_regs_status),
+      .misr_regs_signature      (misr_signature),
+      .regs_cfg                 (regs_cfg),
+      .regs_seq_start           (regs_seq_start),
+      .regs_seq_abort           (regs_seq_abort),
+      .regs_seq_parity_error    (regs_seq_parity_error),
+      .regs_seq_config_ok       (regs_seq_config_ok),
+      .regs_seq_hist_read       (regs_seq_hist_read),
+      .regs_seq_hist_index      (regs_seq_hist_index),
+      .regs_seq_hist_master     (regs_seq_hist_master),
+      .regs_cmp_fifo_pop        (regs_cmp_fifo_pop),
+      .regs_report_write        (regs_report_write),
+      .regs_report_parity_rise  (regs_report_parity_rise),
+      .regs_cdc_status          (regs_cdc_status)
   );
 
   // Session sequencer
@@ -389,19 +390,20 @@ module wkl_lbist
 
   // Reporting and scheduler
   wkl_report u_report (
-      .clk                    (clk_core),
-      .rst_n                  (rst_n),
-      .seq_report_event       (seq_report_event),
-      .seq_start_allowed      (seq_regs_status.start_allowed),
-      .regs_seq_start         (regs_seq_start),
-      .regs_seq_abort         (regs_seq_abort),
-      .regs_report_write      (regs_report_write),
-      .regs_report_parity_rise(regs_report_parity_rise),
-      .report_seq_sched_start (report_seq_sched_start),
-      .report_regs_status     (report_regs_status),
-      .lbist_soc_irq          (lbist_soc_irq),
-      .lbist_soc_alarm        (lbist_soc_alarm),
-      .lbist_soc_fence        (lbist_soc_fence)
+      .clk                      (clk_core),
+      .rst_n                    (rst_n),
+      .seq_report_event         (seq_report_event),
+      .seq_start_allowed        (seq_regs_status.start_allowed),
+      .regs_seq_start           (regs_seq_start),
+      .regs_seq_abort           (regs_seq_abort),
+      .regs_report_write        (regs_report_write),
+      .regs_report_parity_rise  (regs_report_parity_rise),
+      .report_regs_sched_allowed(report_regs_sched_allowed),
+      .report_seq_sched_start   (report_seq_sched_start),
+      .report_regs_status       (report_regs_status),
+      .lbist_soc_irq            (lbist_soc_irq),
+      .lbist_soc_alarm          (lbist_soc_alarm),
+      .lbist_soc_fence          (lbist_soc_fence)
   );
 
   // Hybrid build: TAP, decompressor control and tester channels

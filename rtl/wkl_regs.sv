@@ -21,7 +21,7 @@ module wkl_regs
     output reg_rsp_t                                regs_tap_rsp,
     input  logic                                    sync_abort_pin,
     input  logic                                    sync_pll_lock,
-    input  logic                                    report_regs_sched_start,
+    input  logic                                    report_regs_sched_allowed,
     input  seq_status_t                             seq_regs_status,
     input  cmp_status_t                             cmp_regs_status,
     input  report_status_t                          report_regs_status,
@@ -274,7 +274,9 @@ module wkl_regs
   end
 
   // Locking and start refusal
-  // A scheduler start in this cycle locks too, so the session sees the old settings.
+  // A scheduler attempt that the start rule allows locks too, so the session sees the old
+  // settings. When an APB or TAP start takes the cycle instead, the request served is a
+  // CTRL write, which the lock does not touch.
   logic config_lock;
   logic ctrl_write;
   logic ctrl_start;
@@ -284,7 +286,7 @@ module wkl_regs
   logic write_valid;
   logic locked_write;
 
-  assign config_lock = seq_regs_status.busy || report_regs_sched_start;
+  assign config_lock = seq_regs_status.busy || report_regs_sched_allowed;
 
   assign ctrl_write = access_valid && access_write && (word_addr == AddrCtrl);
   assign ctrl_start = write_data[0] && write_strobe[0];

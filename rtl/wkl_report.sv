@@ -17,6 +17,7 @@ module wkl_report
     input  logic                                   regs_seq_abort,
     input  report_write_t                          regs_report_write,
     input  logic                                   regs_report_parity_rise,
+    output logic                                   report_regs_sched_allowed,
     output logic                                   report_seq_sched_start,
     output report_status_t                         report_regs_status,
     output logic                                   lbist_soc_irq,
@@ -143,9 +144,11 @@ module wkl_report
     end
   end
 
-  // An APB or TAP start or abort in the same cycle takes precedence
-  assign report_seq_sched_start = attempt_q && seq_start_allowed && !regs_seq_start &&
-      !regs_seq_abort;
+  // An APB or TAP start or abort in the same cycle takes precedence. The register file
+  // locks on the attempt before that precedence, which keeps its lock off the path from
+  // its own decode, and the two differ only in a cycle that serves a CTRL write.
+  assign report_regs_sched_allowed = attempt_q && seq_start_allowed;
+  assign report_seq_sched_start = report_regs_sched_allowed && !regs_seq_start && !regs_seq_abort;
   assign sched_skip = attempt_q && !report_seq_sched_start;
 
   // Counters

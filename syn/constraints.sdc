@@ -165,8 +165,10 @@ dict set unit_arrival regs_seq_hist_master 950
 dict set unit_arrival regs_seq_hist_index 1150
 dict set unit_arrival regs_tap_rsp 1400
 
-# The scheduler start follows a register start or abort of the same cycle.
+# The scheduler start follows a register start or abort of the same cycle. The
+# attempt that locks the register file follows the start permission only.
 dict set unit_arrival report_seq_sched_start 1130
+dict set unit_arrival report_regs_sched_allowed 750
 
 # Sequencer outputs formed in logic after its flops. The start permission in
 # the status is a gate over flops of the sequencer, the register file and

@@ -10,7 +10,7 @@ module wkl_regs_checker
     input logic                                       apb_granted,
     input reg_req_t                                   tap_regs_req,
     input logic                                       tap_granted,
-    input logic                                       report_regs_sched_start,
+    input logic                                       report_regs_sched_allowed,
     input logic                                       session_busy,
     input logic                                       start_allowed,
     input logic             [   FAIL_COUNT_WIDTH-1:0] fifo_count,
@@ -34,7 +34,7 @@ module wkl_regs_checker
 
   logic config_lock;
 
-  assign config_lock = session_busy || report_regs_sched_start;
+  assign config_lock = session_busy || report_regs_sched_allowed;
 
   // Register bus grants
   one_grant_a :
@@ -156,7 +156,7 @@ bind wkl_regs wkl_regs_checker #(
     .apb_granted(regs_apb_rsp.ready),
     .tap_regs_req(tap_regs_req),
     .tap_granted(regs_tap_rsp.ready),
-    .report_regs_sched_start(report_regs_sched_start),
+    .report_regs_sched_allowed(report_regs_sched_allowed),
     .session_busy(seq_regs_status.busy),
     .start_allowed(seq_regs_status.start_allowed),
     .fifo_count(cmp_regs_status.count),

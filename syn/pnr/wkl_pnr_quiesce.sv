@@ -25,6 +25,7 @@ module wkl_pnr_quiesce
     input  logic                                   regs_seq_abort,
     input  report_write_t                          regs_report_write,
     input  logic                                   regs_report_parity_rise,
+    output logic                                   report_regs_sched_allowed,
     output logic                                   report_seq_sched_start,
     output report_status_t                         report_regs_status,
     output logic                                   lbist_soc_irq,
@@ -52,19 +53,20 @@ module wkl_pnr_quiesce
   );
 
   wkl_report u_report (
-      .clk                    (clk_core),
-      .rst_n                  (rst_n),
-      .seq_report_event       (seq_report_event),
-      .seq_start_allowed      (seq_start_allowed),
-      .regs_seq_start         (regs_seq_start),
-      .regs_seq_abort         (regs_seq_abort),
-      .regs_report_write      (regs_report_write),
-      .regs_report_parity_rise(regs_report_parity_rise),
-      .report_seq_sched_start (report_seq_sched_start),
-      .report_regs_status     (report_regs_status),
-      .lbist_soc_irq          (lbist_soc_irq),
-      .lbist_soc_alarm        (lbist_soc_alarm),
-      .lbist_soc_fence        (lbist_soc_fence)
+      .clk                      (clk_core),
+      .rst_n                    (rst_n),
+      .seq_report_event         (seq_report_event),
+      .seq_start_allowed        (seq_start_allowed),
+      .regs_seq_start           (regs_seq_start),
+      .regs_seq_abort           (regs_seq_abort),
+      .regs_report_write        (regs_report_write),
+      .regs_report_parity_rise  (regs_report_parity_rise),
+      .report_regs_sched_allowed(report_regs_sched_allowed),
+      .report_seq_sched_start   (report_seq_sched_start),
+      .report_regs_status       (report_regs_status),
+      .lbist_soc_irq            (lbist_soc_irq),
+      .lbist_soc_alarm          (lbist_soc_alarm),
+      .lbist_soc_fence          (lbist_soc_fence)
   );
 
 endmodule

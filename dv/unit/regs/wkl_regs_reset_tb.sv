@@ -34,6 +34,7 @@ module wkl_regs_reset_tb;
   tap_core_status_t regs_cdc_status;
   report_status_t report_regs_status;
   logic report_seq_sched_start;
+  logic report_regs_sched_allowed;
   logic lbist_soc_irq;
   logic [NUM_ERROR_CLASSES-1:0] lbist_soc_alarm;
   logic [NUM_CLUSTERS-1:0] lbist_soc_fence;
@@ -83,7 +84,7 @@ module wkl_regs_reset_tb;
       .regs_tap_rsp           (regs_tap_rsp),
       .sync_abort_pin         (1'b0),
       .sync_pll_lock          (1'b1),
-      .report_regs_sched_start(report_seq_sched_start),
+      .report_regs_sched_allowed(report_regs_sched_allowed),
       .seq_regs_status        (seq_regs_status),
       .cmp_regs_status        ('0),
       .report_regs_status     (report_regs_status),
@@ -111,6 +112,7 @@ module wkl_regs_reset_tb;
       .regs_seq_abort         (regs_seq_abort),
       .regs_report_write      (regs_report_write),
       .regs_report_parity_rise(regs_report_parity_rise),
+      .report_regs_sched_allowed(report_regs_sched_allowed),
       .report_seq_sched_start (report_seq_sched_start),
       .report_regs_status     (report_regs_status),
       .lbist_soc_irq          (lbist_soc_irq),
@@ -149,7 +151,7 @@ module wkl_regs_reset_tb;
                 regs_report_write.counter_clear
                 }));
     check_known("report status", 1024'(report_regs_status));
-    check_known("scheduler start", 1024'(report_seq_sched_start));
+    check_known("scheduler start", 1024'({report_seq_sched_start, report_regs_sched_allowed}));
     check_known("irq, alarm and fence", 1024'({lbist_soc_irq, lbist_soc_alarm, lbist_soc_fence}));
   endtask
 

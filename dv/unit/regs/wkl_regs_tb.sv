@@ -97,6 +97,7 @@ module wkl_regs_tb
   logic regs_report_parity_rise;
   tap_core_status_t regs_cdc_status;
   logic report_seq_sched_start;
+  logic report_regs_sched_allowed;
   session_event_t seq_report_event;
   logic lbist_soc_irq;
   logic [NUM_ERROR_CLASSES-1:0] lbist_soc_alarm;
@@ -130,7 +131,7 @@ module wkl_regs_tb
       .regs_tap_rsp           (regs_tap_rsp),
       .sync_abort_pin         (sync_abort_pin),
       .sync_pll_lock          (sync_pll_lock),
-      .report_regs_sched_start(report_seq_sched_start),
+      .report_regs_sched_allowed(report_regs_sched_allowed),
       .seq_regs_status        (seq_regs_status),
       .cmp_regs_status        (cmp_regs_status),
       .report_regs_status     (report_regs_status),
@@ -158,6 +159,7 @@ module wkl_regs_tb
       .regs_seq_abort         (regs_seq_abort),
       .regs_report_write      (regs_report_write),
       .regs_report_parity_rise(regs_report_parity_rise),
+      .report_regs_sched_allowed(report_regs_sched_allowed),
       .report_seq_sched_start (report_seq_sched_start),
       .report_regs_status     (report_regs_status),
       .lbist_soc_irq          (lbist_soc_irq),
