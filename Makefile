@@ -27,10 +27,16 @@ LINT_WAIVERS := rtl/lint/verilator_waivers.vlt
 CHECKER_FILES := $(sort $(wildcard rtl/checkers/*.sv))
 
 # Checkers whose bind target is in the file list $(1), so that a hybrid-only
-# checker does not break the in-system build
-build_checkers = $(shell for checker in $(CHECKER_FILES); do \
-  target=$$(sed -n 's/^bind \([A-Za-z0-9_]*\).*/\1/p' $$checker | head -n 1); \
-  if [ -z "$$target" ] || grep -qx "rtl/$$target.sv" $(1); then echo $$checker; fi; done)
+# checker does not break the in-system build. One awk reads them all, because every
+# make run of a test expands this, and three processes per checker took most of a second.
+build_checkers = $(shell awk -v list=$(1) ' \
+  BEGIN { while ((getline line < list) > 0) listed[line] = 1 } \
+  FNR == 1 && NR > 1 { keep(checker, target) } \
+  FNR == 1 { checker = FILENAME; target = "" } \
+  target == "" && match($$0, /^bind [A-Za-z0-9_]*/) { target = substr($$0, 6, RLENGTH - 5) } \
+  END { if (NR > 0) keep(checker, target) } \
+  function keep(file, name) { if (name == "" || ("rtl/" name ".sv") in listed) print file }' \
+  $(CHECKER_FILES))
 
 # Verilator settings for every simulation
 # Tests start from random flop and memory contents. The C++ build uses two jobs
@@ -196,7 +202,8 @@ include syn/pnr.mk
 # runs every row, and make test-mutants every row but the proven equivalent ones. make
 # test runs those rows as one test for each test that they name (mutants_NAME), each
 # with its own unmutated run, so that the time-out bounds a few builds and not all.
-MUTANT_RUNNER := $(PYTHON3) scripts/run_mutants.py --jobs 2 --timeout 300
+MUTANT_RUNNER = $(PYTHON3) scripts/run_mutants.py --jobs $(MUTANT_JOBS) --timeout 300
+MUTANT_JOBS := 2
 MUTANT_EQUIVALENT := M22 M40
 MUTANT_ROWS := $(shell awk -F '\t' '$$1 ~ /^M[0-9]+$$/ { print $$1 ":" $$8 }' dv/mutants.tsv)
 MUTANT_CI_ROWS := $(filter-out $(addsuffix :%,$(MUTANT_EQUIVALENT)),$(MUTANT_ROWS))
@@ -224,20 +231,26 @@ ci-%: test-% ;
 ci-coverage:
 	@$(MAKE) --no-print-directory coverage-report
 
-# The longest runs start first
-LONG_TESTS := $(filter session_full_%,$(TOP_TESTS)) $(MUTANT_TESTS) $(filter attrib_%,$(UNIT_TESTS)) \
-  $(FORMAL_TESTS)
-ALL_TESTS := $(LONG_TESTS) $(GF2_TESTS) $(filter-out $(LONG_TESTS),$(TOP_TESTS) $(HYBRID_TESTS) $(UNIT_TESTS))
+# The longest runs start first, roughly in the order of their CPU time, then the other
+# unit tests, which build their own testbench, and the short harness runs last, so that
+# every core stays busy to the end
+LONG_TESTS := $(filter session_full_%,$(TOP_TESTS)) $(filter attrib_%,$(UNIT_TESTS)) $(FORMAL_TESTS) \
+  $(filter ref_cluster_netlist,$(UNIT_TESTS)) $(MUTANT_TESTS) \
+  $(filter unit_datapath unit_tap_cdc unit_tap_cdc_seed9,$(UNIT_TESTS)) $(GF2_TESTS)
+ALL_TESTS := $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(UNIT_TESTS) $(TOP_TESTS) $(HYBRID_TESTS))
 
 # The top-level tests share the harness binaries, the coverage ones once dv/coverage.mk
 # is there, so they are built before the tests start in parallel, one test per core.
+# The reference cluster netlist and its pattern exporter are built there too, because
+# ref_cluster_netlist and attrib_sample both read them.
 TEST_BUILD := $(if $(COVERAGE_TESTS),coverage-build,tb-build)
+TEST_SHARED_BUILD := $(REF_NETLIST) $(REF_PATTERNS)
 TEST_JOBS ?= $(shell nproc)
 
 test:
 	@mkdir -p $(BUILD_DIR)
 	@if [ -n "$(filter-out top_level_tests,$(TOP_TESTS))" ]; then \
-	  $(MAKE) --no-print-directory -k -j2 $(TEST_BUILD) >$(BUILD_DIR)/tb-build.log 2>&1 \
+	  $(MAKE) --no-print-directory -k -j2 $(TEST_BUILD) $(TEST_SHARED_BUILD) >$(BUILD_DIR)/tb-build.log 2>&1 \
 	    || { tail -n 30 $(BUILD_DIR)/tb-build.log; echo "FAIL tb-build"; }; fi
 	@$(if $(COVERAGE_TESTS),$(MAKE) --no-print-directory coverage-clean)
 	@MAKE="$(MAKE)" TEST_MAKE_ARGS="TB_PREBUILT=1" TEST_TARGET_PREFIX=ci- RESULTS_DIR=$(RESULTS_DIR) \
@@ -297,6 +310,9 @@ test-mutants:
 	@test -n "$(MUTANT_CI_IDS)" || { echo "FAIL mutants: no rows in dv/mutants.tsv"; exit 1; }
 	$(MUTANT_RUNNER) --work $(BUILD_DIR)/mutants/ci $(MUTANT_CI_IDS)
 
+# make test runs one copy at a time. The unmutated copy then fills the compiler cache
+# before the first mutant builds, and every mutant recompiles only what its line changed.
+test-mutants_%: MUTANT_JOBS := 1
 test-mutants_%:
 	@test -n "$(call mutant_ids,$*)" || { echo "FAIL mutants_$*: no live row names $*"; exit 1; }
 	$(MUTANT_RUNNER) --work $(BUILD_DIR)/mutants/ci/$* $(call mutant_ids,$*)

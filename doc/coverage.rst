@@ -12,8 +12,9 @@ How it is measured
 
 ``make coverage`` builds both top-level harnesses in ``build/coverage/``, ``wkl_tb``
 around ``wkl_lbist_insys`` and ``wkl_tb_hybrid`` around ``wkl_lbist_hybrid``, with
-``--coverage-line --coverage-user`` and the same assertion, random-reset and
-optimization options as the plain harness binaries of ``dv/tests.mk``. Verilator places a line point on
+``--coverage-line --coverage-user`` and the same assertion and random-reset options as
+the plain harness binaries of ``dv/tests.mk``. Their slow code, which sets up the coverage
+points once at start-up, is compiled without optimization. Verilator places a line point on
 every procedural block and a branch point on each arm of every ``if`` and ``?:``,
 including the ``?:`` of continuous assignments. A line is a source line inside a block that has a point, and
 it is hit when its block ran at least once. A file with only instances and plain
@@ -457,7 +458,8 @@ source with its counts. Each run's log and verdict are in ``build/coverage/logs/
 
 Within ``make test`` the runs are spread over the test pool with the other tests, and
 the test ``coverage`` only merges and reports. The unit tests are compiled without C++
-optimization, because their simulations take seconds. ``make coverage`` on its own has
+optimization, because their simulations take seconds, except ``unit_tap_cdc`` and
+``unit_tap_cdc_seed9``, which simulate for over a minute and are compiled at -O1. ``make coverage`` on its own has
 not been timed since the two full-size sessions joined it, and in the two-core run of
 ``.ci/run`` that the README gives, each of them took about five minutes on the coverage
 harness.

@@ -121,6 +121,9 @@ test they name, as one test ``mutants_NAME`` for each (``mutants_unit_regs`` run
 eight ``unit_regs`` rows), with its own unmutated run and its own work folder in
 ``build/mutants/ci/``. The split keeps each test well inside the 900 s limit that
 ``make test`` sets for one test, which all the rows together overran on two cores.
+Within ``make test`` each ``mutants_NAME`` runs its copies one at a time, so that the
+unmutated copy fills the compiler cache before the first mutant builds. ``make mutants``
+and ``make test-mutants`` still run two at a time.
 
 Results
 -------

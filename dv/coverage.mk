@@ -56,7 +56,8 @@ COV_CI_TESTS := $(TB_TESTS) $(HYBRID_TESTS) $(COV_UNIT_TESTS)
   $(COV_RUNS) $(addprefix ci-,$(COV_CI_TESTS))
 
 # The harness is built as for the plain binaries, with the coverage counters and the
-# writer
+# writer. The slow code runs once, at start-up, and holds the set-up of every coverage
+# point, which takes minutes to compile at -O1, so it is built without optimization.
 $(COV_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_SOURCES) $(TB_HEADERS) \
   $(COV_WAIVERS) $(COV_WRITER) $(COV_WRITER_CPP) dv/tests.mk dv/coverage.mk
 	@mkdir -p $(COV_OBJ)
@@ -64,7 +65,7 @@ $(COV_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_SOURCES) $(TB_HEADERS)
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) $(COV_WAIVERS) -O2 -Wno-fatal \
 	  --top-module wkl_lbist_insys --Mdir $(COV_OBJ) -o wkl_tb \
 	  -CFLAGS "-std=c++17 $(addprefix -I,$(TB_INCLUDES))" \
-	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
 	  $(addprefix -f ,$(TB_FILELISTS)) $(TB_CHECKERS) $(COV_WRITER) \
 	  $(abspath $(TB_SOURCES) $(COV_WRITER_CPP))
 	@touch $@
@@ -76,7 +77,7 @@ $(COV_HYBRID_BIN): $(TBH_FILELISTS) $(TBH_RTL) $(TBH_CHECKERS) $(TBH_SOURCES) $(
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) $(COV_WAIVERS) -O2 -Wno-fatal \
 	  --top-module wkl_lbist_hybrid --Mdir $(COV_HYBRID_OBJ) -o wkl_tb_hybrid -DWKL_COVERAGE_HYBRID \
 	  -CFLAGS "-std=c++17 -DWKL_HYBRID $(addprefix -I,$(TB_INCLUDES))" \
-	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
 	  $(addprefix -f ,$(TBH_FILELISTS)) $(TBH_CHECKERS) $(COV_WRITER) \
 	  $(abspath $(TBH_SOURCES) $(COV_WRITER_CPP))
 	@touch $@
@@ -135,10 +136,16 @@ $(foreach name,$(HYBRID_TESTS),$(eval $(call coverage_run,hybrid-$(name),$(name)
 $(addprefix coverage-hybrid-,$(HYBRID_TESTS)): $(COV_HYBRID_TEST_DEPS)
 
 # Unit tests go through their own make rules, with the build folder and the flags
-# overridden, so that each one is built here with the counters on. Their simulations
-# take seconds and the C++ compile most of the time, so the C++ is not optimized.
+# overridden, so that each one is built here with the counters on. Most of their
+# simulations take seconds and the C++ compile most of the time, so the C++ is not
+# optimized. The TAP crossing's random runs simulate for a minute or more at -O0, and
+# -O1 saves more there than it adds to the compile.
+COV_UNIT_OPTIMIZED := unit_tap_cdc unit_tap_cdc_seed9
+cov_unit_opt = $(if $(filter $(1),$(COV_UNIT_OPTIMIZED)),-O1,-O0)
+
 $(foreach name,$(COV_UNIT_TESTS),$(eval $(call coverage_run,unit-$(name),$(name),\
-  $(MAKE) --no-print-directory BUILD_DIR=$(COV_DIR)/unit OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+  $(MAKE) --no-print-directory BUILD_DIR=$(COV_DIR)/unit OPT_FAST=$(call cov_unit_opt,$(name)) \
+  OPT_SLOW=$(call cov_unit_opt,$(name)) OPT_GLOBAL=$(call cov_unit_opt,$(name)) \
   VERILATOR_SIM_FLAGS="$(VERILATOR_SIM_FLAGS) $(COV_FLAGS) $(COV_WAIVERS)" \
   VERILATOR_RUN_FLAGS="$(VERILATOR_RUN_FLAGS) +verilator+coverage+file+$(COV_DATA)/unit-$(name)/coverage.dat" \
   test-$(name))))

@@ -2,7 +2,9 @@
 mode prove
 
 [engines]
-abc pdr
+# Signal correspondence first merges the flops that provably track each other,
+# which shortens the PDR run
+abc scorr; pdr
 
 [script]
 read_slang --top wkl_occ_formal wkl_pkg.sv wkl_clock_gate.sv wkl_occ.sv wkl_occ_formal.sv

@@ -3,7 +3,9 @@ mode prove
 multiclock on
 
 [engines]
-abc pdr
+# Signal correspondence first merges the flops that provably track each other,
+# which shortens the PDR run
+abc scorr; pdr
 
 [script]
 read_slang --top wkl_tap_cdc_formal wkl_pkg.sv wkl_sync.sv wkl_reset_sync.sv wkl_tap_cdc.sv wkl_tap_cdc_formal.sv

@@ -19,6 +19,9 @@ ATTRIB_TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h dv/tests/session_util.h s
 ATTRIB_TB_INCLUDES := $(abspath dv/tb dv/model dv/tests dv/ref_cluster sw)
 ATTRIB_RTL := $(shell sed -e 's/\/\/.*//' -e 's/\#.*//' rtl/wkl_insys.f 2>/dev/null | grep -v '^[[:space:]]*[-+]')
 
+# The slow code only sets up the netlist's state, once, so it is built without
+# optimization. An -O in CFLAGS would override OPT_SLOW, since it comes later on the
+# compiler's command line.
 # $(1) folder holding wkl_attrib_cluster.v
 define attrib_harness
 $(1)/obj/wkl_attrib_tb: $(1)/wkl_attrib_cluster.v dv/attrib/wkl_attrib_top.sv $(ATTRIB_MODELS) rtl/wkl_insys.f \
@@ -27,8 +30,8 @@ $(1)/obj/wkl_attrib_tb: $(1)/wkl_attrib_cluster.v dv/attrib/wkl_attrib_top.sv $(
 	@rm -f $$@
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -O2 -Wno-fatal \
 	  --top-module wkl_attrib_top --prefix Vwkl_lbist_insys --Mdir $(1)/obj -o wkl_attrib_tb \
-	  -CFLAGS "-std=c++17 -O2 $(addprefix -I,$(ATTRIB_TB_INCLUDES))" \
-	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  -CFLAGS "-std=c++17 $(addprefix -I,$(ATTRIB_TB_INCLUDES))" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
 	  -f rtl/wkl_insys.f $(call build_checkers,rtl/wkl_insys.f) $(ATTRIB_MODELS) $(ATTRIB_GATE_MODELS) \
 	  $(1)/wkl_attrib_cluster.v dv/attrib/wkl_attrib_top.sv $(abspath $(ATTRIB_TB_SOURCES)) \
 	  > $(1)/obj/build.log 2>&1 || { tail -n 30 $(1)/obj/build.log; echo "FAIL attribution harness build"; exit 1; }
@@ -36,25 +39,18 @@ endef
 
 # Sample for make test
 # Twelve faults first detected within 256 patterns, three per interval, graded here
-# with the coverage run's kernel. The netlist and patterns are built in this folder so
-# that the test races no other test for them.
+# with the coverage run's kernel. The netlist and the pattern exporter are those of the
+# reference cluster tests. make test builds them before any test starts, so that this
+# test and ref_cluster_netlist never build them side by side.
 ATTRIB_CI := $(ATTRIB_DIR)/ci
 
-$(ATTRIB_CI)/wkl_ref_cluster.v: $(REF_FILELIST) $(REF_RTL) dv/ref_cluster/ref_netlist.tcl
+$(ATTRIB_CI)/patterns.bin: $(REF_EXPORTER)
 	@mkdir -p $(ATTRIB_CI)
-	REF_NETLIST=$@ REF_SIM_NETLIST=$(ATTRIB_CI)/wkl_ref_cluster_sim.v TMPDIR=/tmp \
-	  $(YOSYS) -q -l $(ATTRIB_CI)/netlist.log -c dv/ref_cluster/ref_netlist.tcl \
-	  > /dev/null || { tail -n 30 $(ATTRIB_CI)/netlist.log; echo "FAIL attribution netlist"; exit 1; }
-
-$(ATTRIB_CI)/patterns.bin: $(REF_EXPORTER_SOURCES) dv/ref_cluster/wkl_ref_chains.h $(wildcard dv/model/*.h dv/tb/env.h)
-	@mkdir -p $(ATTRIB_CI)
-	$(CXX) -std=c++17 -O2 -Idv/tb -Idv/model -Idv/ref_cluster -o $(ATTRIB_CI)/wkl_ref_patterns \
-	  $(REF_EXPORTER_SOURCES)
-	$(ATTRIB_CI)/wkl_ref_patterns --out $@ --patterns 320 --reseed 0
+	$(REF_EXPORTER) --out $@ --patterns 320 --reseed 0
 
 $(ATTRIB_CI)/wkl_attrib_cluster.v: dv/attrib/attrib_faults.py dv/ref_cluster/ref_faultsim.py \
-  dv/ref_cluster/wkl_ref_chains.h $(ATTRIB_CI)/wkl_ref_cluster.v $(ATTRIB_CI)/patterns.bin | venv
-	$(ATTRIB_SETUP) --netlist $(ATTRIB_CI)/wkl_ref_cluster.v --sim-netlist $(ATTRIB_CI)/wkl_ref_cluster_sim.v \
+  dv/ref_cluster/wkl_ref_chains.h $(REF_NETLIST) $(REF_SIM_NETLIST) $(ATTRIB_CI)/patterns.bin | venv
+	$(ATTRIB_SETUP) --netlist $(REF_NETLIST) --sim-netlist $(REF_SIM_NETLIST) \
 	  --patterns $(ATTRIB_CI)/patterns.bin --out $(ATTRIB_CI) --grade 256 --faults 12
 
 $(eval $(call attrib_harness,$(ATTRIB_CI)))
