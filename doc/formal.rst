@@ -24,14 +24,10 @@ Results
 Every proof below is unbounded. The ``abc pdr`` proofs find their own inductive
 invariant, and the ``smtbmc yices`` proofs close by k-induction at the stated depth,
 helped by invariants on the pointers and the storage that the harness asserts as well.
-The ``tap_cdc_status`` proof fails on the present RTL, and its counterexamples are
-listed in the TAP crossing section.
-The times are from one ``make formal`` run on a machine shared with other jobs, which
-took 1 minute and 35 seconds in all and ended with ``6 passed, 0 failed``. The occ time is from a
-later ``make formal-occ`` run, after compressed sessions joined the harness. The two TAP
-crossing times are from a later ``make formal`` run with all eight proofs, on a more
-heavily loaded machine, which took 3 minutes and 10 seconds in all (occ alone took 116
-seconds) and ended with ``7 passed, 1 failed``.
+The clock controller and TAP status proofs first merge the flops that provably track
+each other (``abc scorr``), which shortens their PDR runs. The times are from the
+``formal`` test of one ``.ci/run`` on two cores of a loaded machine, which ended with
+``8 passed, 0 failed``.
 
 ==============  =========================================  ====================  =======  ======
 proof           unit and size                              engine                result   time
@@ -39,13 +35,13 @@ proof           unit and size                              engine               
 fifo4           ``wkl_fifo``, DEPTH 4, WIDTH 4             abc pdr               PASS     1 s
 fifo5           ``wkl_fifo``, DEPTH 5, WIDTH 3             smtbmc yices, k = 2   PASS     under 1 s
 fifo64          ``wkl_fifo``, DEPTH 64, WIDTH 45           smtbmc yices, k = 2   PASS     1 s
-quiesce         ``wkl_quiesce``, one wrapper bit each way  abc pdr               PASS     under 1 s
-occ             ``wkl_occ``, settle 1 to 3, L up to 3,     abc pdr               PASS     36 s
+quiesce         ``wkl_quiesce``, one wrapper bit each way  abc pdr               PASS     1 s
+occ             ``wkl_occ``, settle 1 to 3, L up to 3,     abc scorr, pdr        PASS     57 s
                 LBIST and compressed sessions
-cmp_push        ``wkl_cmp`` without the interval vote      abc pdr               PASS     8 s
-tap_cdc_access  ``wkl_tap_cdc``, free TCK and core clock,  abc pdr               PASS     18 s
+cmp_push        ``wkl_cmp`` without the interval vote      abc pdr               PASS     15 s
+tap_cdc_access  ``wkl_tap_cdc``, free TCK and core clock,  abc pdr               PASS     22 s
                 free ``trst_n`` and ``rst_core_n``
-tap_cdc_status  the same harness with the status           abc pdr               FAIL     6 s
+tap_cdc_status  the same harness with the status           abc scorr, pdr        PASS     285 s
                 properties
 ==============  =========================================  ====================  =======  ======
 
@@ -281,9 +277,8 @@ run showed that a serve, a read completing OK with its data, ERROR, DISCARDED, a
 CORE_RESET after a serve are all reached, within 25 steps. These runs are not part of
 ``make formal``.
 
-``tap_cdc_status`` passes too, but close to the time limit. One run of
-``make formal-tap_cdc_status`` took 178 of its 240 seconds (126 seconds of processor
-time) on a loaded machine.
+``tap_cdc_status`` passes too, and is the longest proof. It took 285 of the 600 seconds
+that ``FORMAL_TIMEOUT`` allows one proof in the run above, on two loaded cores.
 
 The proof used to fail in three cases, and the crossing was changed for each.
 

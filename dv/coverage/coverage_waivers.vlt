@@ -6,13 +6,13 @@
 
 // word_at is a constant function for the register offsets and runs only at
 // elaboration.
-// at 47: function automatic word_addr_t word_at(logic [REG_ADDR_WIDTH-1:0] offset);
-coverage_off -file "*rtl/wkl_regs.sv" -lines 47-49
+// at 48: function automatic word_addr_t word_at(logic [REG_ADDR_WIDTH-1:0] offset);
+coverage_off -file "*rtl/wkl_regs.sv" -lines 48-50
 
 // phase_q only ever takes the eleven named phases, and the default arm covers the five
 // unused codes of the 4-bit field.
-// at 433: default: phase_next = PHASE_IDLE;
-coverage_off -file "*rtl/wkl_seq.sv" -lines 433
+// at 421: default: phase_next = PHASE_IDLE;
+coverage_off -file "*rtl/wkl_seq.sv" -lines 421
 
 // The sixteen TAP states fill the 4-bit state code, so the default arm has no code
 // left to decode.
