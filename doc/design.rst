@@ -281,9 +281,11 @@ protected words and the compare rule (three clusters, golden check or compressed
 therefore formed in the register file from the values that the words take at the coming
 edge and kept in one flop, ``regs_seq_config_ok``. In simulation it always equals the same
 check on the stored words, and the bound checker asserts this. Only an upset that changes
-a stored word without a write reaches it a cycle late, and the parity abort level,
-which stays combinational, stops a session started in that cycle. The sequencer ANDs the
-flop with its phase, the synchronized pins and the stale-acknowledge flag.
+a stored word without a write reaches it a cycle late. For a protected word or its
+parity bit the parity abort level, which stays combinational, stops a session started in
+that cycle. The compare-rule settings carry no parity, so an upset of one of them is not
+detected at all, and a start in the cycle after it still sees the old rule. The sequencer
+ANDs the flop with its phase, the synchronized pins and the stale-acknowledge flag.
 
 The lock of configuration writes in the cycle of a scheduler start comes from the
 reporting unit's ``report_regs_sched_allowed``, the scheduler's attempt qualified by the

@@ -362,9 +362,8 @@ Locking
 
 Registers marked L are locked from the cycle a session starts until the session is back
 in IDLE. A write to a locked register during that time fails with ``apb_pslverr`` and
-has no effect. A write that lands in the same cycle as a start from another source (the
-scheduler or the TAP) is locked in the same way, so the session always uses the values
-that were there before it started. A scheduler attempt that is refused starts nothing and
+has no effect. A write that lands in the same cycle as a scheduler start is locked in the
+same way, so the session always uses the values that were there before it started. A scheduler attempt that is refused starts nothing and
 locks nothing.
 
 Session
@@ -379,7 +378,8 @@ by a TAP register write. A start is accepted only when all of these hold, and
 
 * the phase is IDLE,
 * the synchronized abort pin is low and the synchronized ``pll_lock`` is high,
-* there is no standing parity error,
+* there is no standing parity error (for an upset of a stored word, see section
+  "Protected words and parity"),
 * ``acc_lbist_quiesce_ack`` was low in the cycle before,
 * ``CHECK_CFG.GOLDEN_ENABLE`` is set or at least three clusters are set in
   ``COMPARE_ENABLE`` (LBIST sessions only).

@@ -275,8 +275,8 @@ module wkl_regs
 
   // Locking and start refusal
   // A scheduler attempt that the start rule allows locks too, so the session sees the old
-  // settings. When an APB or TAP start takes the cycle instead, the request served is a
-  // CTRL write, which the lock does not touch.
+  // settings. When an APB or TAP start or abort takes the cycle instead, the request
+  // served is a CTRL write, which the lock does not touch.
   logic config_lock;
   logic ctrl_write;
   logic ctrl_start;
@@ -503,8 +503,8 @@ module wkl_regs
   // Start permission of the configuration
   // The parity check and the compare rule are registered from the values the words take
   // at this edge, so the start permission leaves a flop and still sees a write of the
-  // cycle before. Only an upset of a stored word reaches it a cycle late, and the parity
-  // abort level stops a session started in that cycle.
+  // cycle before. Only an upset of a stored word reaches it a cycle late. For a protected
+  // word the parity abort level stops a session started in that cycle.
   logic [NUM_CLUSTERS-1:0] compare_enable_next;
   logic golden_enable_next;
   logic config_ok_next;

@@ -201,8 +201,6 @@ struct Expectation {
   bool started = false;
   RuleState session;
   bool write_fails = false;
-  // A locked write in the cycle of a refused scheduler attempt
-  bool write_open = false;
   bool parity_abort = false;
 };
 
@@ -211,12 +209,9 @@ inline Expectation expect(const RuleEdit& edit, WriteLands lands) {
   const RuleState& seen = lands == WriteLands::kBefore ? edit.after : edit.before;
   result.started = start_allowed(seen);
   result.session = seen;
-  if (lands != WriteLands::kBefore && edit.locked) {
-    if (result.started)
-      result.write_fails = true;
-    else if (lands == WriteLands::kSameCycle)
-      result.write_open = true;
-  }
+  // A write in the cycle of a start, or during the session, is locked. A refused
+  // scheduler attempt locks nothing (section "Locking").
+  result.write_fails = lands != WriteLands::kBefore && edit.locked && result.started;
   result.parity_abort = result.started && lands != WriteLands::kBefore && !edit.locked && edit.after.parity_error;
   return result;
 }
@@ -237,16 +232,10 @@ inline void check_case(TestContext& test, Harness& harness, Findings& findings, 
   else
     findings.check(busy.rise() == 0, what + ": BUSY rose after a refused start");
 
-  bool write_took = !write_error;
-  if (expected.write_open) {
-    findings.gap(edit.name + ": locked write in the cycle of a refused scheduler attempt " +
-                 (write_error ? "failed" : "was accepted"));
-  } else {
-    findings.check(write_error == expected.write_fails, what + ": the write " +
-                                                            (write_error ? "failed" : "was accepted") + ", expected " +
-                                                            (expected.write_fails ? "to fail" : "to be accepted"));
-    write_took = !expected.write_fails;
-  }
+  findings.check(write_error == expected.write_fails, what + ": the write " +
+                                                          (write_error ? "failed" : "was accepted") + ", expected " +
+                                                          (expected.write_fails ? "to fail" : "to be accepted"));
+  const bool write_took = !expected.write_fails;
 
   findings.run(what, [&]() {
     if (busy.rise() != 0) {

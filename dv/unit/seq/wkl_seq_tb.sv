@@ -82,7 +82,7 @@ module wkl_seq_tb;
       .lbist_soc_busy        (lbist_soc_busy)
   );
 
-  // Register file stand-in for the start permission: parity check and compare rule
+  // Register file stand-in for the start permission
   assign regs_seq_config_ok = !regs_seq_parity_error &&
       (cfg.compressed || cfg.golden_enable || $countones(cfg.compare_enable) >= 3);
 
