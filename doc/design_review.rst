@@ -5,9 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 worked concrete cases through it and reported the faults they could show. A second
 reading of the plan added cases R2-1 to R2-5, and a review of the hybrid build added the
 H cases. The V cases were found while closing the first release, by the proofs, by new
-tests and by reading the RTL. Each row gives the failing case, its severity, the fix now
-in the specification, and the test or run that covers it. Test names refer to the
-tests of ``make test``.
+tests, by the layout runs and by reading the RTL. Each row gives the failing case, its
+severity, the fix now in the specification, and the test or run that covers it. Test
+names refer to the tests of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -269,3 +269,29 @@ tests of ``make test``.
      - ``make pnr-occ`` meets hold at both corners (+10.7 ps at BC). ``make
        pnr-seq`` still misses by 8.5 ps at BC on the write data after detailed
        routing, in a run made before the margin was set.
+   * - V-08
+     - After clock-tree synthesis the register file missed setup by 237.8 ps on a
+       one-cycle path from the parity check of the protected words through the
+       sequencer's start permission and the start refusal to ``apb_pslverr``. With
+       that path fixed it missed by 245.6 ps from the scheduler start, which waits
+       for the register decode, through the configuration lock to ``apb_pslverr``.
+     - medium
+     - The parity check and the compare rule are registered in the register file
+       from the values that the words take at the coming edge
+       (``regs_seq_config_ok``), and the lock takes the scheduler's attempt as the
+       start permission allows it, before an APB or TAP start of the same cycle
+       takes precedence (``report_regs_sched_allowed``). Neither changes an outcome
+       at the ports.
+     - ``make pnr-regs`` (still misses, see the README), bound checker assertion
+       ``config_ok_a``, ``sched_after_config_write``, ``start_after_compare_write``,
+       ``start_after_parity_inject``, ``start_after_rule_terms``,
+       ``start_apb_after_config_write``, ``start_apb_after_tap_write``
+   * - V-09
+     - A configuration write in the cycle of a refused scheduler attempt was not
+       specified, and a lock that ignored the start permission refused it without
+       any test failing.
+     - low
+     - The specification says that a refused scheduler attempt locks nothing, and
+       the test expects the write to be accepted.
+     - ``sched_after_config_write``, which fails on a copy whose lock ignores the
+       start permission

@@ -1,5 +1,7 @@
 # Wakatipu-LBIST
 
+Version 1.0.0
+
 Wakatipu-LBIST is a logic BIST and scan-compression subsystem for the PE array of an
 edge inference accelerator. It drives 1,024 scan chains (16 identical PE clusters of 60
 chains and a shared partition of 64), runs pseudo-random sessions in the field between
@@ -105,7 +107,7 @@ on `PATH`.
 | `make pnr` | lays out the nine layout units of the hybrid build on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
 | `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller, comparator push rules and the TAP crossing (also run by `make test`) |
 | `make coverage` | line and branch coverage of the RTL of both builds over their top-level and unit tests (`make test` runs the same runs as its own tests, then only the report) |
-| `make gls` | synthesizes both builds, then runs `compare_one_fault` of the harness on each netlist in Verilator and a reset check from unknown values on each netlist in Icarus (outside CI: synthesis takes 7 to 15 minutes a build and the netlist's Verilator build over an hour) |
+| `make gls` | synthesizes both builds, then runs `compare_one_fault` of the harness on each netlist in Verilator and a reset check from unknown values on each netlist in Icarus (outside CI: synthesis takes 7 to 15 minutes a build, the Verilator build of each netlist 2 to 4 minutes on two cores). In Verilator the netlists' flops and clock gates use functional models of the three ASAP7 sequential cells in `dv/gls/`, because Verilator turns the library's flop tables into blocking updates in no fixed order |
 | `make fault-coverage` | stuck-at and launch-on-capture coverage of the reference cluster netlist with kyupy, outside CI |
 | `make attribution` | forces 2,000 of the detected stuck-at faults, one at a time, on the reference cluster netlist in a random cluster slot and checks the cluster and interval that the block names (outside CI, about 40 minutes with the default two shards, or 16 with `ATTRIB_SHARDS=6` on eight cores) |
 
@@ -121,9 +123,9 @@ measured it.
 | --- | --- | --- | --- |
 | 4,096 patterns at L = 256 with quiesce and restore, settle 8 | at most 4,400,000 core cycles | 4,256,938 | `make test` (`session_full_settle8`) |
 | the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
-| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +530.9 ps in-system, +473.0 ps hybrid | `make synth` |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +598.1 ps in-system, +438.4 ps hybrid | `make synth` |
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` |
-| cells and area after synthesis | | 63,110 cells, 9,376.3 um2 in-system; 67,403 cells, 10,030.7 um2 hybrid | `make synth` |
+| cells and area after synthesis | | 63,018 cells, 9,359.6 um2 in-system; 67,217 cells, 10,014.9 um2 hybrid | `make synth` |
 | replicated stimulus output registers kept by synthesis | 17 of 17 | 17 of 17 in both builds | `make synth` |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 99.9% of lines, 99.7% of branches | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
@@ -136,17 +138,18 @@ measured it.
 | detected faults attributed to the right cluster and interval | at least 98% | 100.00% (2,000 of a fixed random sample of 2,000 of the 119,489 detected faults) | `make attribution` |
 | the same, faults first detected in intervals 0 to 3 | at least 98% | 12 of 12 | `make test` (`attrib_sample`) |
 | synthesized netlists started from unknown values in Icarus, every output known after reset | every output | all known and at their reset values, both builds | `make gls` |
-| synthesized netlist passes one top-level test (`compare_one_fault`) | pass | in-system fails (a race in Verilator's flop models, see Known issues), hybrid not run | `make gls` |
+| synthesized netlist passes one top-level test (`compare_one_fault`) | pass | pass on both builds | `make gls` |
 
-`.ci/run` on a clean clone with an empty HOME (lint, elab and the 145 tests of
-`make test`, one per core) passed in 1,061 s on an eight-core machine that layout and
-synthesis runs kept busy beside it. Every top-level and Verilator unit test runs once,
-on the coverage build. On two cores of the same machine (`taskset -c 0,1`), with other
-work keeping the load average at 16 to 29, an earlier version of this flow took about
-49 minutes to its last test, over the half hour that CI aims at. The longest tests
-there were `attrib_sample` (841 s, most of it building its own netlist harness), the
-two full-size sessions (about 300 s each) and the twelve mutant tests (1,414 s
-together). The two-core figure has not been measured on an idle machine.
+`.ci/run` on a clean clone with an empty HOME (lint, elab and the 152 tests of
+`make test`, one per core), pinned to two cores of an eight-core machine (`taskset -c
+0,1`), passed in 2,144 s (36 minutes), over the half hour that CI aims at. Layout and
+simulation runs on the other six cores kept the load average, where sampled, at 12 to 26, and
+the two-core figure has not been measured on an idle machine. Every top-level and
+Verilator unit test runs once, on the coverage build, and every mutant row still runs.
+The longest tests were `attrib_sample` (450 s), `formal` (395 s), the two full-size
+sessions (about 225 s each), `ref_cluster_netlist` (204 s) and the mutant tests of the
+comparator, the datapath and the register file (160 to 180 s each). The same flow
+before its build and ordering changes took 2,809 s on the same two cores.
 
 Synthesis runs the stock OpenROAD flow's Yosys step on ASAP7 and times the netlist with
 OpenROAD at the slow and fast corners with ideal clocks.
@@ -160,47 +163,47 @@ units are the clock controller with its clock gates (`occ`), the TAP with its cr
 all 17), the sequencer with the history macro (`seq`), the register file with APB and
 the core synchronizers (`regs`), the comparator (`cmp`), PRPG, phase shifter and
 decompressor (`stimulus`), quiesce with reporting (`quiesce`) and the tester outputs
-(`tester_io`). The runs below were made on a heavily loaded machine, two cores each,
-on the final RTL and configuration except `seq`, `regs`, `cmp` and `slice`, which ran
-on earlier versions of the SDC and without the 20 ps hold margin. The `cmp` and `slice`
-figures use global-route parasitics, because their detailed routing did not finish.
+(`tester_io`). The runs below were made on a heavily loaded machine, two cores each.
+`tap`, `occ`, `tester_io` and `stimulus` ran on an earlier version of the RTL and SDC in
+which nothing that those units contain or face has changed since. The others ran on the
+final RTL and SDC. The `seq`, `cmp` and `slice` figures use global-route parasitics,
+because their detailed routing had not finished when this was written, and the `regs`
+figure is from clock-tree synthesis.
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result (`make pnr-UNIT`) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tap` | 1,616 | 228.8 | 44.2% | +110.1 / +216.4 | +18.5 / +10.9 | 0 | 0 | pass |
 | `occ` | 1,692 | 215.3 | 17.7% | +121.3 / +164.3 | +22.5 / +10.7 | 0 | 0 | pass |
-| `quiesce` | 2,475 | 286.6 | 50.2% | +4.6 / +54.7 | +8.3 / +5.5 | 0 | 0 | pass |
+| `quiesce` | 2,580 | 294.7 | 50.9% | +3.8 / +54.4 | +18.9 / +18.1 | 0 | 0 | pass |
 | `tester_io` | 1,436 | 181.4 | 10.0% | +797.8 / +901.1 | +36.4 / +18.2 | 0 | 0 | pass |
-| `seq` | 9,115 | 1,377.5 | 23.7% | +6.0 / +89.4 | +8.3 / -8.5 | 0 | 0 | fails hold at BC |
-| `regs` | | | | -237.8 after clock-tree synthesis | | | | fails setup, stopped |
-| `cmp` | 28,057 | 3,940.3 | 42.3% | +14.0 / +203.2 at global route | +25.7 / +16.9 at global route | | | detailed route not finished |
-| `slice` | 6,243 | 698.1 | 35.0% | +193.0 / +301.5 at global route | +16.2 / +6.9 at global route | | | detailed route not finished |
 | `stimulus` | 7,931 | 1,046.9 | 20.3% | +15.7 / +112.2 | +29.6 / +17.9 | 0 | 0 | pass |
+| `seq` | 10,149 | 1,411.6 | 24.3% | +3.7 / +119.2 at global route | +27.1 / +20.0 at global route | | | detailed route not finished |
+| `regs` | | | | -62.5 at WC after clock-tree synthesis | | | | fails setup |
+| `cmp` | 28,385 | 3,960.3 | 42.4% | +0.8 / +197.2 at global route | +30.4 / +20.1 at global route | | | detailed route not finished |
+| `slice` | 6,448 | 713.1 | 35.8% | +193.0 / +301.5 at global route | +35.2 / +22.0 at global route | | | detailed route not finished |
 
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make test`
 reports them without failing. Missing features, unmet targets and known weaknesses:
 
-- The synthesized in-system netlist fails `compare_one_fault` in Verilator with the
-  ASAP7 cell models. Verilator 5.052 turns the flops' UDPs into blocking updates in no
-  fixed order within a clock edge, so one flop can take its neighbour's new value on
-  the same edge and the session never ends. The clock controller's netlist matches its
-  RTL over 40,000 random cycles when its flops are modelled with nonblocking
-  assignments, and in Icarus with the platform's models, so the fault is in the
-  simulation of the cell models and not in that netlist. The hybrid netlist's test has
-  not been run to the end. The reset check from unknown values passes on both.
-- `make pnr` does not pass. Five units pass every check. The sequencer misses hold at
-  the fast corner by 8.5 ps on the history RAM's write data after detailed routing
-  (the flow's hold repair had fixed it at global route, and the unit has not been run
-  again with the 20 ps hold margin now in `syn/config.mk`). The register file misses
-  setup by 237.8 ps after clock-tree synthesis on the path from the configuration's
-  parity check through the sequencer's start permission to `apb_pslverr`, which crosses
-  three units in one cycle. It needs an RTL change, such as registering the parity
-  error or the start permission, and with it a rule in the specification for the
-  cycle after a configuration write. The comparator and the slice had not finished
-  detailed routing. The slice stands for all 17 partitions, so the shared partition's
-  64-chain compactor is not laid out on its own.
+- `make pnr` does not pass, and after two attempts at each failing unit the misses are
+  listed here with their best figures. Five units pass every check. The register file
+  misses setup at the slow corner by 62.5 ps after clock-tree synthesis, on the path
+  from the TAP request through the shared register read mux to `apb_prdata`. That path
+  is false whenever APB is served, because the mux then selects the APB address, but
+  the SDC does not say so, and the block's ports are timed against the ideal clock
+  while the flops sit about 250 ps down the clock tree. The two earlier misses of this
+  unit (237.8 ps and 245.6 ps, both to `apb_pslverr`) were fixed in the RTL. The
+  sequencer, the comparator and the slice met setup and hold at both corners at global
+  route but had not finished detailed routing: the router was still clearing its
+  violations (1,214 in the slice after three passes, 2,233 in the sequencer after one).
+  The earlier sequencer run, which did finish, missed hold at the fast corner by 8.5 ps
+  on the history RAM's write data, before the 20 ps hold margin was set. The slice
+  stands for all 17 partitions, so the shared partition's 64-chain compactor is not
+  laid out on its own.
+- `.ci/run` took 36 minutes on two cores of a loaded machine, over the half hour aimed
+  at (see Building and testing). It has not been measured on an idle two-core machine.
 - The STATUS register's bits 11 to 0 captured through the TAP on the TCK edge where a
   core reset lands are undefined, as the specification says. The next capture reads
   them settled.
