@@ -143,13 +143,14 @@ measured it.
 `.ci/run` on a clean clone with an empty HOME (lint, elab and the 152 tests of
 `make test`, one per core), pinned to two cores of an eight-core machine (`taskset -c
 0,1`), passed in 2,144 s (36 minutes), over the half hour that CI aims at. Layout and
-simulation runs on the other six cores kept the load average, where sampled, at 12 to 26, and
-the two-core figure has not been measured on an idle machine. Every top-level and
+simulation runs on the other six cores kept the load average, where sampled, at 12 to
+26, and the two-core figure has not been measured on an idle machine. Every top-level and
 Verilator unit test runs once, on the coverage build, and every mutant row still runs.
 The longest tests were `attrib_sample` (450 s), `formal` (395 s), the two full-size
 sessions (about 225 s each), `ref_cluster_netlist` (204 s) and the mutant tests of the
 comparator, the datapath and the register file (160 to 180 s each). The same flow
-before its build and ordering changes took 2,809 s on the same two cores.
+before its build and ordering changes took 2,809 s on the same two cores, with a
+heavier load beside it for part of that run.
 
 Synthesis runs the stock OpenROAD flow's Yosys step on ASAP7 and times the netlist with
 OpenROAD at the slow and fast corners with ideal clocks.
@@ -204,6 +205,13 @@ reports them without failing. Missing features, unmet targets and known weakness
   laid out on its own.
 - `.ci/run` took 36 minutes on two cores of a loaded machine, over the half hour aimed
   at (see Building and testing). It has not been measured on an idle two-core machine.
+- With some random power-up values (Verilator `+verilator+seed+4` and `+7`, not the seed
+  that CI uses) the TAP crossing's bound checker fires at the first TCK edges of a
+  hybrid test, before any TAP access. The TCK side's core-reset synchronizer can power
+  up already low, so the simulator sees no falling edge on it and the flops that it
+  resets asynchronously keep random values until a TCK edge arrives while it is low.
+  Silicon clears them on the level. The harness applies the power-on reset without
+  running TCK, and running TCK during it, as a tester does, clears them.
 - The STATUS register's bits 11 to 0 captured through the TAP on the TCK edge where a
   core reset lands are undefined, as the specification says. The next capture reads
   them settled.
