@@ -130,11 +130,8 @@ class Findings {
     auto found = seen_.find(bucket);
     return found == seen_.end() ? 0 : found->second;
   }
-  void gap(const std::string& text) { gaps_[text]++; }
 
   void finish() {
-    for (const auto& [text, count] : gaps_)
-      test_.note("not given by the specification, seen " + std::to_string(count) + " times: " + text);
     for (size_t index = 0; index < failures_.size() && index < 40; ++index) test_.note("mismatch: " + failures_[index]);
     if (!failures_.empty())
       test_.fail(std::to_string(failures_.size()) + " mismatches, the first: " + failures_.front());
@@ -144,7 +141,6 @@ class Findings {
   TestContext& test_;
   std::vector<std::string> failures_;
   std::map<std::string, int> seen_;
-  std::map<std::string, int> gaps_;
 };
 
 // Watches lbist_soc_busy and the parity alarm from the moment it is armed
