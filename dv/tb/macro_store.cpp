@@ -1,0 +1,169 @@
+// Behavioural macro words and faults
+#include "macro_store.h"
+
+#include <random>
+#include <stdexcept>
+#include <string>
+
+namespace wkl::macro {
+
+namespace {
+
+std::map<int, Macro>& store() {
+  static std::map<int, Macro> macros;
+  return macros;
+}
+
+uint64_t& store_seed() {
+  static uint64_t seed = 1;
+  return seed;
+}
+
+uint64_t bit_of(int bit) { return uint64_t{1} << bit; }
+
+}  // namespace
+
+Macro::Macro(int depth, int width, bool single_port, uint64_t seed)
+    : depth_(depth),
+      width_(width),
+      single_port_(single_port),
+      word_mask_(width >= 64 ? ~uint64_t{0} : (uint64_t{1} << width) - 1),
+      words_(static_cast<size_t>(depth)) {
+  // No reset on the array: power-up contents are random
+  std::mt19937_64 random(seed);
+  for (uint64_t& word : words_) word = random() & word_mask_;
+}
+
+int Macro::decode(int address) const {
+  if (address < 0 || address >= depth_) return -1;
+  for (const Armed& armed : faults_) {
+    if (armed.fault.address != address) continue;
+    if (armed.fault.kind == FaultKind::kDecoderNone) return -1;
+    if (armed.fault.kind == FaultKind::kDecoderAlias) return armed.fault.alias_address;
+  }
+  return address;
+}
+
+uint64_t Macro::apply_stuck(int word, uint64_t data) const {
+  for (const Armed& armed : faults_) {
+    const Fault& fault = armed.fault;
+    if (fault.kind != FaultKind::kStuckAt || fault.address != word) continue;
+    data = fault.value ? (data | bit_of(fault.bit)) : (data & ~bit_of(fault.bit));
+  }
+  return data;
+}
+
+uint64_t Macro::read(int address) {
+  ++reads_;
+  const int word = decode(address);
+  uint64_t data = word < 0 ? 0 : apply_stuck(word, words_[word]);
+  for (Armed& armed : faults_) {
+    const Fault& fault = armed.fault;
+    if (fault.kind != FaultKind::kTransient || armed.spent) continue;
+    if (fault.address >= 0 && fault.address != address) continue;
+    if (armed.skip_left > 0) {
+      --armed.skip_left;
+      continue;
+    }
+    armed.spent = true;
+    data ^= fault.mask & word_mask_;
+  }
+  return data;
+}
+
+void Macro::write(int address, uint64_t data) {
+  ++writes_;
+  const int word = decode(address);
+  if (word < 0) return;
+  const uint64_t old_word = words_[word];
+  uint64_t new_word = data & word_mask_;
+
+  // Cells that can't make a transition keep their old value
+  for (const Armed& armed : faults_) {
+    const Fault& fault = armed.fault;
+    if (fault.kind != FaultKind::kTransition || fault.address != word) continue;
+    const uint64_t bit = bit_of(fault.bit);
+    const bool before = old_word & bit;
+    const bool after = new_word & bit;
+    if (before != after && after == (fault.value != 0)) new_word = (new_word & ~bit) | (old_word & bit);
+  }
+  new_word = apply_stuck(word, new_word);
+  words_[word] = new_word;
+
+  // Couplings from the cells that this write moved
+  for (const Armed& armed : faults_) {
+    const Fault& fault = armed.fault;
+    if (fault.kind != FaultKind::kCoupling || fault.aggressor_address != word) continue;
+    const uint64_t bit = bit_of(fault.aggressor_bit);
+    const bool before = old_word & bit;
+    const bool after = new_word & bit;
+    if (before == after) continue;
+    if (fault.aggressor_edge == Edge::kRise && !after) continue;
+    if (fault.aggressor_edge == Edge::kFall && after) continue;
+    uint64_t& victim = words_[fault.address];
+    const uint64_t victim_bit = bit_of(fault.bit);
+    if (fault.flip)
+      victim ^= victim_bit;
+    else
+      victim = fault.value ? (victim | victim_bit) : (victim & ~victim_bit);
+    victim = apply_stuck(fault.address, victim);
+  }
+}
+
+void Macro::add_fault(const Fault& fault) {
+  auto in_range = [this](int address) { return address >= 0 && address < depth_; };
+  const bool address_ok = fault.kind == FaultKind::kTransient ? fault.address < depth_ : in_range(fault.address);
+  if (!address_ok || fault.bit < 0 || fault.bit >= width_ ||
+      (fault.kind == FaultKind::kCoupling &&
+       (!in_range(fault.aggressor_address) || fault.aggressor_bit < 0 || fault.aggressor_bit >= width_)) ||
+      (fault.kind == FaultKind::kDecoderAlias && !in_range(fault.alias_address)))
+    throw std::invalid_argument("macro fault outside the macro");
+  Armed armed;
+  armed.fault = fault;
+  armed.skip_left = fault.skip;
+  faults_.push_back(armed);
+}
+
+int Macro::pending_transients() const {
+  int count = 0;
+  for (const Armed& armed : faults_)
+    if (armed.fault.kind == FaultKind::kTransient && !armed.spent) ++count;
+  return count;
+}
+
+void reset_store(uint64_t seed) {
+  store().clear();
+  store_seed() = seed;
+}
+
+bool exists(int id) { return store().count(id) != 0; }
+
+Macro& get(int id) {
+  auto found = store().find(id);
+  if (found == store().end()) throw std::out_of_range("no macro with id " + std::to_string(id));
+  return found->second;
+}
+
+const std::map<int, Macro>& all() { return store(); }
+
+}  // namespace wkl::macro
+
+// DPI entry points of dv/models/wkl_tb_macro_pkg.sv
+extern "C" {
+
+void wkl_macro_register(int id, int depth, int width, int single_port) {
+  using wkl::macro::store;
+  const uint64_t seed = wkl::macro::store_seed() * 0x9E3779B97F4A7C15ull + static_cast<uint64_t>(id);
+  store().erase(id);
+  store().emplace(id, wkl::macro::Macro(depth, width, single_port != 0, seed));
+}
+
+unsigned long long wkl_macro_read(int id, int address) {
+  return wkl::macro::get(id).read(address);
+}
+
+void wkl_macro_write(int id, int address, unsigned long long data) {
+  wkl::macro::get(id).write(address, data);
+}
+
+}
