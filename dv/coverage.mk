@@ -25,12 +25,12 @@ COV_WAIVERS := dv/coverage/coverage_waivers.vlt
 COV_WRITER := dv/coverage/wkl_coverage_writer.sv
 COV_WRITER_CPP := dv/coverage/wkl_coverage_writer.cpp
 
-# lbist_checker simulates the port checker alone. The model checks, chain_model and macro_model_faults
-# build no RTL, and the reference cluster tests build only the cluster in dv/, so none
-# of them has coverage to give. attrib_sample runs short sessions around the cluster
-# netlist in a harness of its own without the coverage writer.
+# lbist_checker simulates the port checker alone. The model checks, chain_model and
+# macro_model_faults build no RTL, and the reference cluster tests build only the cluster
+# in dv/, so none of them has coverage to give. attrib_sample runs short sessions around
+# the cluster netlist in a harness of its own without the coverage writer.
 COV_SKIPPED := lbist_checker model_cycle_reference chain_model comp_model_reference macro_model_faults \
-  ref_cluster_netlist ref_cluster_function attrib_sample
+  mbist_model_reference ref_cluster_netlist ref_cluster_function attrib_sample
 COV_TOP_TESTS := $(filter-out $(COV_SKIPPED),$(TB_TESTS))
 COV_HYBRID_TESTS := $(filter-out $(COV_SKIPPED),$(HYBRID_TESTS))
 
@@ -58,27 +58,27 @@ COV_CI_TESTS := $(TB_TESTS) $(HYBRID_TESTS) $(COV_UNIT_TESTS)
 # The harness is built as for the plain binaries, with the coverage counters and the
 # writer. The slow code runs once, at start-up, and holds the set-up of every coverage
 # point, which takes minutes to compile at -O1, so it is built without optimization.
-$(COV_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_SOURCES) $(TB_HEADERS) \
+$(COV_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_HARNESS_SV) $(TB_SOURCES) $(TB_HEADERS) \
   $(COV_WAIVERS) $(COV_WRITER) $(COV_WRITER_CPP) dv/tests.mk dv/coverage.mk
 	@mkdir -p $(COV_OBJ)
 	@rm -f $@
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) $(COV_WAIVERS) -O2 -Wno-fatal \
-	  --top-module wkl_lbist_insys --Mdir $(COV_OBJ) -o wkl_tb \
-	  -CFLAGS "-std=c++17 $(addprefix -I,$(TB_INCLUDES))" \
+	  --top-module wkl_tb_insys --prefix Vwkl_lbist_insys --Mdir $(COV_OBJ) -o wkl_tb \
+	  -CFLAGS "-std=c++17 -DWKL_MBIST_TB $(addprefix -I,$(TB_INCLUDES))" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
-	  $(addprefix -f ,$(TB_FILELISTS)) $(TB_CHECKERS) $(COV_WRITER) \
+	  $(addprefix -f ,$(TB_FILELISTS)) $(TB_CHECKERS) $(TB_HARNESS_SV) $(COV_WRITER) \
 	  $(abspath $(TB_SOURCES) $(COV_WRITER_CPP))
 	@touch $@
 
-$(COV_HYBRID_BIN): $(TBH_FILELISTS) $(TBH_RTL) $(TBH_CHECKERS) $(TBH_SOURCES) $(TB_HEADERS) \
+$(COV_HYBRID_BIN): $(TBH_FILELISTS) $(TBH_RTL) $(TBH_CHECKERS) $(TBH_HARNESS_SV) $(TBH_SOURCES) $(TB_HEADERS) \
   $(COV_WAIVERS) $(COV_WRITER) $(COV_WRITER_CPP) dv/tests.mk dv/coverage.mk
 	@mkdir -p $(COV_HYBRID_OBJ)
 	@rm -f $@
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) $(COV_WAIVERS) -O2 -Wno-fatal \
-	  --top-module wkl_lbist_hybrid --Mdir $(COV_HYBRID_OBJ) -o wkl_tb_hybrid -DWKL_COVERAGE_HYBRID \
-	  -CFLAGS "-std=c++17 -DWKL_HYBRID $(addprefix -I,$(TB_INCLUDES))" \
+	  --top-module wkl_tb_hybrid --prefix Vwkl_lbist_hybrid --Mdir $(COV_HYBRID_OBJ) -o wkl_tb_hybrid \
+	  -DWKL_COVERAGE_HYBRID -CFLAGS "-std=c++17 -DWKL_HYBRID -DWKL_MBIST_TB $(addprefix -I,$(TB_INCLUDES))" \
 	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
-	  $(addprefix -f ,$(TBH_FILELISTS)) $(TBH_CHECKERS) $(COV_WRITER) \
+	  $(addprefix -f ,$(TBH_FILELISTS)) $(TBH_CHECKERS) $(TBH_HARNESS_SV) $(COV_WRITER) \
 	  $(abspath $(TBH_SOURCES) $(COV_WRITER_CPP))
 	@touch $@
 
