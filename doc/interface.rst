@@ -66,7 +66,8 @@ wkl_lbist_insys
 Parameters: ``ACC_OUT_WIDTH`` (default 32) and ``ACC_IN_WIDTH`` (default 32) size the
 wrapper cells. ``ACC_OUT_CONTROL_MASK`` marks the accelerator outputs that are control
 bits, ``ACC_OUT_SAFE_VALUE`` gives their value while held, and ``ACC_IN_IDLE_VALUE``
-gives the values forced on the accelerator's inputs while held.
+gives the values forced on the accelerator's inputs while held. ``MBIST_STAGES`` (0 to 8,
+default 2) is the number of register stages on each collar path (section "Command path").
 
 ================================  =====  ======  ===============  ==============================================
 port                              dir    width   reset value      meaning
@@ -103,7 +104,12 @@ wrap_acc_in                       out    IN      soc_wrap_in      wrapped inputs
 lbist_soc_busy                    out    1       0                a session is in progress
 lbist_soc_fence                   out    16      0                cluster fence mask (register FENCE)
 lbist_soc_irq                     out    1       0                interrupt, level
-lbist_soc_alarm                   out    4       0                one per error class, bit order as ERROR
+lbist_soc_alarm                   out    5       0                one per error class, bit order as ERROR
+lbist_mem_active                  out    17x32   0                MBIST-active level, bit [p][j] to the collar at position j of partition p
+lbist_mem_cmd                     out    17x20   0                collar command per partition, ``mem_cmd_t``
+mem_lbist_fail                    in     17x32                    collar fail bits per partition, bit j from position j
+lbist_mem_chain                   out    17x4    0                repair-chain control per partition, ``mem_chain_t``
+mem_lbist_chain                   in     17                       repair-chain output per partition
 ================================  =====  ======  ===============  ==============================================
 
 The partition clocks leave through latch-based clock gates on ``clk_core``. A rising
@@ -185,11 +191,11 @@ offset   name                  access  L    reset          fields
 =======  ====================  ======  ===  =============  ================================================
 0x000    ID                    RO           0x574B4C01     block identifier
 0x004    BUILD                 RO           see fields     [0] hybrid build, [15:8] partitions (17), [31:16] chains (1024)
-0x008    CTRL                  WO                          [0] START, [1] ABORT
+0x008    CTRL                  WO                          [0] START, [1] ABORT, [2] MBIST_START
 0x00C    STATUS                RO           0x0            see below
-0x010    ERROR                 W1C          0x0            [0] SIGNATURE, [1] PARITY, [2] WATCHDOG, [3] ABORT
+0x010    ERROR                 W1C          0x0            [0] SIGNATURE, [1] PARITY, [2] WATCHDOG, [3] ABORT, [4] MEMORY
 0x014    IRQ_STATUS            W1C          0x0            [0] DONE
-0x018    IRQ_ENABLE            RW           0x0            [3:0] error classes as ERROR, [4] DONE
+0x018    IRQ_ENABLE            RW           0x0            [3:0] error classes as ERROR, [4] DONE, [5] MEMORY
 0x01C    FENCE                 W1C          0x0            [15:0] fenced clusters
 0x020    PATTERNS              RW      L    0x00000FFF     [15:0] number of patterns N minus 1
 0x024    SHIFT_LENGTH          RW      L    0x000000FF     [7:0] shift length L minus 1
@@ -202,7 +208,8 @@ offset   name                  access  L    reset          fields
 0x040    QUIESCE_TIMEOUT       RW      L    0x00001000     [19:0] core cycles to wait for the acknowledge
 0x044    WATCHDOG_LIMIT        RW      L    0x00001000     [19:0] core cycles without progress, 0 disables
 0x048    SCHED_PERIOD          RW           0x0            [31:0] scheduler period in core cycles, 0 disables
-0x050    COUNTER_CLEAR         WO                          [0] RUN, [1] FAIL, [2] ABORT, [3] SKIP
+0x050    COUNTER_CLEAR         WO                          [0] RUN, [1] FAIL, [2] ABORT, [3] SKIP, [4] MBIST, [5] REPAIR,
+                                                           [6] TRANSIENT
 0x054    COUNT_RUN             RO           0x0            sessions started
 0x058    COUNT_FAIL            RO           0x0            sessions ended with result fail
 0x05C    COUNT_ABORT           RO           0x0            sessions ended with result aborted
@@ -227,6 +234,24 @@ offset   name                  access  L    reset          fields
 0x300    STATIC_MASK_CLU0..1   RW      L    0x0            cluster-class chains 0 to 31, 32 to 59 ([27:0])
 0x308    STATIC_MASK_SHR0..1   RW      L    0x0            shared chains 0 to 31, 32 to 63
 0x340    WINDOW0..15           RW      L    0x0            16 mask window entries, see below
+0x400    MBIST_FAIL_MAP0..16   RO           0x0            17 registers, bit j of register p: position j of partition p failed
+0x444    MEM_FAIL_STATUS       RO           0x0            [6:0] FIFO entries, [31:16] entries dropped (saturating)
+0x448    MEM_FAIL_ENTRY        RO           0x0            head entry, a read pops (section "Memory fail FIFO")
+0x44C    MBIST_STATUS          RO           0x0            [2:0] RESULT, [3] PASS2
+0x450    MBIST_CFG             RW      L    0x00000011     [0] REPAIR, [1] FRESH, [7:4] BACKGROUNDS
+0x454    MBIST_SCHED           RW           0x0            [7:0] EVERY, scheduler session type
+0x458    MBIST_DEPTH           RW      L    0x0FFF0FFF     [11:0] cluster-class depth minus 1, [27:16] shared depth minus 1
+0x45C    MBIST_POS_CLU         RW      L    0xFFFFFFFF     [31:0] cluster-class positions tested
+0x460    MBIST_POS_SHR         RW      L    0xFFFFFFFF     [31:0] shared-partition positions tested
+0x464    MARCH_LENGTH          RW      L    0x00000006     [3:0] march elements M, 1 to 8
+0x468    PAUSE_LENGTH          RW      L    0x0            [19:0] retention pause in core cycles
+0x470    MARCH_ELEM0..7        RW      L    March C-       8 march elements (section "March table")
+0x490    COUNT_MBIST           RO           0x0            MBIST sessions started
+0x494    COUNT_REPAIR          RO           0x0            spare words newly committed
+0x498    COUNT_TRANSIENT       RO           0x0            spare words released as transient
+0x4A0    CHAIN_SELECT          RW           0x0            [4:0] partition of the repair-chain accesses
+0x4A4    CHAIN_CTRL            WO                          [0] CAPTURE, [1] UPDATE
+0x4A8    CHAIN_DATA            RW           0x0            a write shifts 32 bits, a read returns the bits shifted out
 =======  ====================  ======  ===  =============  ================================================
 
 The hybrid build adds ``COMP_CFG`` at 0x0A0 and ``CHAN_CLUSTER_ENABLE`` at 0x0A4 (section
@@ -248,6 +273,8 @@ bits     field             meaning
 [12]     NO_MAJORITY       a no-majority cycle or interval occurred in the current or last session
 [13]     UNRECORDED        an interval of 128 or more occurred in the current or last session
 [14]     START_ALLOWED     a start would be accepted now
+[15]     MBIST             the current or last session is an MBIST session
+[16]     CHAIN_BUSY        a repair-chain operation is running (section "Repair chain")
 =======  ================  ==============================================================
 
 ``pll_lock`` and ``soc_lbist_abort`` pass two-flop synchronizers that restart low with a
@@ -276,6 +303,9 @@ code   phase     what happens
 8      RESTORE   scan enable falls, functional clocks resume, ordered functional reset
 9      RELEASE   wrappers and isolation released, request dropped, waiting for the acknowledge to fall
 10     SYNC      compressed session only, waiting for the tester's start word
+11     MARCH     MBIST session, march passes and their drain
+12     COLLECT   MBIST session, status queries to the collars
+13     COMMIT    MBIST session, COMMIT or DISCARD sent, waiting for the MBIST-active level to fall
 =====  ========  ===================================================================
 
 Fail entry
@@ -382,7 +412,8 @@ by a TAP register write. A start is accepted only when all of these hold, and
   "Protected words and parity"),
 * ``acc_lbist_quiesce_ack`` was low in the cycle before,
 * ``CHECK_CFG.GOLDEN_ENABLE`` is set or at least three clusters are set in
-  ``COMPARE_ENABLE`` (LBIST sessions only).
+  ``COMPARE_ENABLE`` (LBIST sessions only),
+* no repair-chain operation is running (``STATUS.CHAIN_BUSY`` low).
 
 A start is decided on the register values at its own cycle, so a start in the cycle
 right after a write to ``COMPARE_ENABLE``, ``CHECK_CFG``, ``COMP_CFG``, a protected word
@@ -398,6 +429,8 @@ in the same cycle. A start accepted in cycle t shows ``BUSY`` from cycle t+1 on 
 increments ``COUNT_RUN``. When a TAP or APB start and a scheduler start meet in one cycle,
 the session starts once and the scheduler's attempt counts as skipped.
 
+``CTRL.MBIST_START`` starts an MBIST session under the same rules (section "Memory
+BIST"). A write with both ``START`` and ``MBIST_START`` set fails and starts nothing.
 ``CTRL.ABORT`` while idle does nothing. ``CTRL.START`` while busy (including during
 RESTORE and RELEASE) fails and changes nothing, except that the ``ABORT`` bit of the same
 write still aborts the running session.
@@ -652,7 +685,7 @@ access ends at edge E, ``PARITY_STATUS`` shows the bit from E on, and
 comes back. A session aborted by a parity error also reports ``ERROR.PARITY`` with its
 result, as any aborted session reports its classes.
 ``lbist_soc_irq`` is high while any bit of ``ERROR`` or ``IRQ_STATUS`` is set whose
-``IRQ_ENABLE`` bit is set. Fail-FIFO overflow, no majority and an unrecorded interval are
+``IRQ_ENABLE`` bit is set, where ``ERROR.MEMORY`` is enabled by ``IRQ_ENABLE.MEMORY``. Fail-FIFO overflow, no majority and an unrecorded interval are
 status, not errors.
 
 Scheduler
@@ -661,12 +694,15 @@ Scheduler
 While ``SCHED_PERIOD`` is nonzero the scheduler counts core cycles and attempts a start
 every ``SCHED_PERIOD`` cycles. A write to ``SCHED_PERIOD`` restarts the count, so the
 first attempt comes ``SCHED_PERIOD`` cycles after the write. An attempt that is not
-accepted (section "Starting a session") increments ``COUNT_SKIP``.
+accepted (section "Starting a session") increments ``COUNT_SKIP``. The type of the
+session an attempt starts is set by ``MBIST_SCHED`` (section "Memory BIST").
 
 Counters
 --------
 
-``COUNT_RUN``, ``COUNT_FAIL``, ``COUNT_ABORT`` and ``COUNT_SKIP`` are 32 bits and wrap.
+``COUNT_RUN``, ``COUNT_FAIL``, ``COUNT_ABORT``, ``COUNT_SKIP``, ``COUNT_MBIST``,
+``COUNT_REPAIR`` and ``COUNT_TRANSIENT`` are 32 bits and wrap. ``COUNT_RUN`` counts
+sessions of both types.
 ``COUNTER_CLEAR`` sets the counters whose bit is written 1 to 0. A clear in the same
 cycle as an increment clears.
 
@@ -884,10 +920,12 @@ bits       field             meaning
 [11]       START_ALLOWED     as ``STATUS.START_ALLOWED``
 [12]       CORE_RESET        the core is in reset
 [13]       ACCESS_PENDING    a register access is outstanding
-[31:14]                      0
+[14]       MEMORY            as ``ERROR.MEMORY``
+[15]       CHAIN_BUSY        as ``STATUS.CHAIN_BUSY``
+[31:16]                      0
 =========  ================  ====================================================
 
-Bits 11 to 0 come from a snapshot that the crossing refreshes continuously. At
+Bits 11 to 0, 14 and 15 come from a snapshot that the crossing refreshes continuously. At
 Capture-DR the snapshot is no older than 8 TCK periods, and it reads 0 while the core is
 in reset.
 
@@ -974,3 +1012,558 @@ Channel pins
 ``lbist_tester_chan`` and ``lbist_tester_strobe`` leave from registers. The TAP pins are
 in the TCK domain. The block's timing constraints give TCK as 50 MHz and asynchronous to
 ``clk_core``.
+
+Memory BIST
+-----------
+
+The block also tests the accelerator's register files and global-buffer banks and
+repairs failing words in the field. The integrator places a collar (``wkl_mbist_collar``)
+between each macro and the accelerator logic that uses it, on the macro side of the
+partition's bound logic. An MBIST session is a second session type. It quiesces and
+holds the accelerator as an LBIST session does, but it leaves the partition clocks
+functional, shifts no chain and resets no partition. The controller sends a march
+algorithm to every collar as a stream of commands, one operation per core cycle per
+class. Each collar forms its own data, compares its reads and returns one fail bit, and
+it keeps its own repair, so only a narrow command goes out and one bit per collar comes
+back. Macro contents are destroyed, and the session-done interrupt tells the driver to
+reload them.
+
+Positions and classes
+~~~~~~~~~~~~~~~~~~~~~
+
+Each partition has 32 collar positions (``MBIST_POSITIONS``). Position j of every
+cluster holds the same macro, so the 16 clusters form the *cluster class* and receive
+identical commands, and the shared partition is a class of its own with its own
+positions. A position without a collar returns a fail bit of 0 and has no repair-chain
+segment. Positions are tested when they are set in ``MBIST_POS_CLU`` (cluster class) or
+``MBIST_POS_SHR`` (shared partition). The depth registers give each class the number of
+addresses the controller counts (D_c and D_s, 1 to 4,096). A collar takes operations
+only at addresses below its own depth, so a class depth is normally set to the deepest
+macro of the class.
+
+Integration rules
+~~~~~~~~~~~~~~~~~
+
+* Every collar and every register stage on a collar path runs on its partition clock
+  ``lbist_part_clk[p]`` ahead of any PE clock gate, and none of them is a scan cell.
+* ``rst_core_n`` drives each collar's core reset and resets the valid, shift, capture
+  and update bits of every stage. Each collar also has its own power-on reset.
+* Exactly ``MBIST_STAGES`` register stages are placed on every path between the block
+  and a collar: ``lbist_mem_cmd``, ``lbist_mem_active`` and ``lbist_mem_chain`` (control
+  and the data from the block) on the way out, ``mem_lbist_fail`` and
+  ``mem_lbist_chain`` on the way back. Every partition has the same count.
+* ``lbist_mem_active[p][j]`` goes to the collar at position j of partition p only.
+* The repair chain of partition p runs from ``lbist_mem_chain[p].data`` through the
+  collars of partition p in ascending position to ``mem_lbist_chain[p]``.
+* The collar's bound logic blocks the accelerator's writes into the collar while
+  ``lbist_part_macro_wblock[p]`` is high. Test operations enter the collar behind it.
+
+Starting an MBIST session
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An MBIST session is started by a ``CTRL.MBIST_START`` write from APB or the TAP, or by
+the scheduler. The start rules of section "Starting a session" apply, without the rule
+on ``GOLDEN_ENABLE`` and ``COMPARE_ENABLE``, and a start from any source is refused
+while a repair-chain operation runs. ``COMP_CFG.COMPRESSED`` has no effect on an MBIST
+session. An accepted start increments ``COUNT_RUN`` and ``COUNT_MBIST`` and sets
+``STATUS.MBIST``, which stays set until an LBIST session starts. The registers marked L
+are locked during an MBIST session as during an LBIST session.
+
+``MBIST_SCHED.EVERY`` (E_s) sets the type of the sessions the scheduler starts. With
+E_s = 0 every scheduled session is an LBIST session. Otherwise the scheduler counts its
+accepted starts, and start number k (k = 1, 2, ... since the last write to
+``MBIST_SCHED`` or core reset) is an MBIST session when k is a multiple of E_s, so
+E_s = 1 runs MBIST sessions alone. A skipped attempt does not advance the count.
+
+Phases of an MBIST session
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An MBIST session walks through QUIESCE, HOLD, MARCH, COLLECT, COMMIT and RELEASE.
+
+* QUIESCE is as in an LBIST session.
+* HOLD engages the wrappers, sets ``lbist_part_macro_wblock`` on every partition and
+  ``lbist_clu_pe_clk_force`` on every cluster. ``lbist_part_iso``,
+  ``lbist_part_macro_hold`` and ``lbist_part_se`` stay low, and the partition clocks and
+  resets stay functional for the whole session. The PE clock force stays on until
+  RELEASE, so that an idle PE's data-gating clock gate never stops a register file.
+* MARCH begins on edge M. From edge M, ``lbist_mem_active[p][j]`` is high for every
+  position set in the position mask of its class, and START (START_FRESH when
+  ``MBIST_CFG.FRESH`` is set) is on ``lbist_mem_cmd`` of every partition for one cycle.
+  Pass 1 runs, then pass 2 when pass 1 saw a fail (section "Command schedule").
+* COLLECT sends the nine status queries (section "Status queries").
+* COMMIT sends COMMIT when ``MBIST_CFG.REPAIR`` is set, and DISCARD otherwise, and waits
+  until every collar has seen its active level fall.
+* RELEASE releases the wrappers, drops the PE clock force, the macro write block and the
+  quiesce request on the edge it begins, and waits for the acknowledge to fall as in an
+  LBIST session, with the same release timeout.
+
+``STATUS.PHASE`` shows MARCH from edge M, COLLECT from the edge the first query leaves,
+COMMIT from the edge COMMIT or DISCARD leaves, and RELEASE from the edge it begins
+(section "Command schedule").
+
+The fail map, the memory fail FIFO, its drop count and ``MBIST_STATUS.PASS2`` clear on
+edge M, so a session aborted before MARCH leaves them as the previous session left them.
+``lbist_chain_scan_in`` keeps its last value for the whole session, and every
+``lbist_part_se`` stays low, which is what makes that value harmless.
+
+March table
+~~~~~~~~~~~
+
+The algorithm is a table of M elements (``MARCH_LENGTH``, stored saturated to the range
+1 to 8). Element e is register ``MARCH_ELEMe``:
+
+=========  ==========  ============================================================
+bits       field       meaning
+=========  ==========  ============================================================
+[2:0]      OPS         operations per address n_e, stored saturated to 1 to 6
+[3]        DOWN        address order: 0 up (0 to D - 1), 1 down (D - 1 to 0)
+[4]        PAUSE       a retention pause follows the element
+[8 + 2i]   WRITE_i     operation i writes (1) or reads and compares (0), i = 0 to 5
+[9 + 2i]   INVERT_i    operation i uses inverted data
+=========  ==========  ============================================================
+
+The reset values hold March C-, {up w0; up (r0, w1); up (r1, w0); down (r0, w1);
+down (r1, w0); up r0}, which is 10 operations per address:
+
+===========  ============  ===========
+register     reset value   element
+===========  ============  ===========
+MARCH_ELEM0  0x00000101    up w0
+MARCH_ELEM1  0x00000C02    up r0, w1
+MARCH_ELEM2  0x00000602    up r1, w0
+MARCH_ELEM3  0x00000C0A    down r0, w1
+MARCH_ELEM4  0x0000060A    down r1, w0
+MARCH_ELEM5  0x00000001    up r0
+MARCH_ELEM6  0x00000001    up r0 (unused at M = 6)
+MARCH_ELEM7  0x00000001    up r0 (unused at M = 6)
+===========  ============  ===========
+
+A retention pause is ``PAUSE_LENGTH`` core cycles with no operation of that class. A
+pause of length 0 takes no cycle.
+
+Backgrounds
+~~~~~~~~~~~
+
+``MBIST_CFG.BACKGROUNDS`` selects the data backgrounds, bit b for background code b.
+A pass runs the whole table once for every selected background in ascending code order.
+A mask of 0 runs the solid background alone.
+
+A collar of width W and ``WORDS_PER_ROW`` R (a power of two) places bit i of the word
+at address a in row r = floor(a / R) and physical column c = i R + (a mod R). The data
+written and expected for bit i is f(b, a, i) XOR v, where v is the operation's INVERT
+bit and f is:
+
+======  ================  ======================
+code b  background        f(b, a, i)
+======  ================  ======================
+0       solid             0
+1       checkerboard      (r + c) mod 2
+2       row stripe        r mod 2
+3       column stripe     c mod 2
+======  ================  ======================
+
+For example, with W = 4 and R = 2, address 5 lies in row 2 and its bits in columns 1,
+3, 5 and 7, so the checkerboard writes 0xF with v = 0, and address 6 (row 3, columns
+0, 2, 4 and 6) gets 0xF too. With R = 1 the column stripe alternates from bit to bit.
+
+Command schedule
+~~~~~~~~~~~~~~~~
+
+The two classes run the same algorithm side by side, each over its own depth, with one
+operation per core cycle and no gap between operations, addresses, elements or
+backgrounds. For each selected background in order, for each element e from 0 to M - 1,
+for each address in the element's order, operations 0 to n_e - 1 are sent on
+consecutive cycles, and after an element with PAUSE set the class sends nothing for
+``PAUSE_LENGTH`` cycles. A class's stream for one pass therefore lasts
+
+  N_x = B (D_x (n_0 + ... + n_{M-1}) + P_L (number of elements with PAUSE set))
+
+cycles, where B is the number of backgrounds, D_x the class depth and P_L the pause
+length. For March C- with one background and a depth of 4,096 that is 40,960 cycles.
+
+Both classes start a pass on the same edge. The first operation of pass 1 is on
+``lbist_mem_cmd`` from edge M + 1, so operation number i of a class's stream (counting
+pause cycles) is on the port from edge M + 1 + i. The class whose stream is shorter
+sends nothing after its last operation until the pass ends. Let N = max(N_c, N_s) and
+K = ``MBIST_STAGES``. The last operation of pass 1 leaves on edge X_1 = M + N. The fail
+bits of pass 1 are all in by edge X_1 + 2K + 5 (section "Round trip"). When any fail
+map bit is set by then, PASS2 leaves on edge X_1 + 2K + 8, pass 2 sends the same
+streams from edge X_1 + 2K + 9 with the pass flag set, and its last operation leaves
+on edge X_2 = X_1 + 2K + 8 + N. ``MBIST_STATUS.PASS2`` is set from the edge PASS2
+leaves. Otherwise there is no pass 2 and X_2 = X_1.
+
+COLLECT sends query q (q = 0 to 8) on edge X_2 + 2K + 8 + q, and COMMIT (or DISCARD)
+leaves on edge F = X_2 + 2K + 17, which begins the COMMIT phase. The active levels fall
+on edge F + 2K + 5, and RELEASE begins on edge F + 3K + 14. ``lbist_mem_cmd[p].valid``
+is low in every cycle not named here.
+
+Collar command
+~~~~~~~~~~~~~~
+
+``lbist_mem_cmd[p]`` is the packed struct ``mem_cmd_t`` (20 bits). Each partition's
+command leaves its own output register, so the 16 cluster commands are identical
+copies and the shared partition's differs.
+
+=========  ===========  ================================================================
+bits       field        meaning
+=========  ===========  ================================================================
+[19]       valid        a command is present
+[18:16]    op           op code, table below
+[15:4]     addr         word address, or the query code in [3:0] of a QUERY
+[3:2]      background   background code b
+[1]        invert       the operation's INVERT bit
+[0]        pass2        the operation belongs to pass 2
+=========  ===========  ================================================================
+
+=====  ===========  ========================================================================
+op     name         what a collar does with it
+=====  ===========  ========================================================================
+0      READ         reads address, compares with f XOR invert, returns its fail bit
+1      WRITE        writes f XOR invert to address
+2      START        begins a session with the pending repair equal to the committed repair
+3      START_FRESH  begins a session with an empty pending repair (retired bits kept)
+4      PASS2        marks the start of pass 2
+5      QUERY        returns the answer to query addr[3:0] on its fail bit
+6      COMMIT       commits its pending repair if its session allows (section "Commit")
+7      DISCARD      ends the session, committing nothing
+=====  ===========  ========================================================================
+
+Fields that an op does not use are 0. A collar ignores every command while its
+``lbist_mem_active`` bit is low, and it ignores READ and WRITE at an address at or
+above its depth (no macro access, fail bit 0).
+
+Round trip
+~~~~~~~~~~
+
+Let a command be on ``lbist_mem_cmd`` from edge T. It reaches the collar's input after
+the K stages, from edge T + K, and the collar registers it on edge T + K + 1 and drives
+the macro in that cycle. The macro returns read data from edge T + K + 2 (read latency
+one), the collar registers the data and the expected word on edge T + K + 3, compares in
+that cycle, and registers the fail bit on edge T + K + 4. The fail bit is on
+``mem_lbist_fail`` from edge T + 2K + 4 for one cycle, and the block samples it on edge
+T + 2K + 5. A QUERY's answer follows the same timing. So the round trip from a command
+leaving the block to its fail bit entering it is 2K + 5 edges, 5 at K = 0 and 21 at the
+largest K of 8. The controller delays each operation's tag (element, operation, address,
+background, pass) by the same count.
+
+Collar
+~~~~~~
+
+Parameters of ``wkl_mbist_collar``:
+
+===============  =======  ==================================================================
+parameter        default  meaning
+===============  =======  ==================================================================
+DEPTH            256      words, 2 to 4,096
+WIDTH            32       bits per word, 1 to 64
+SINGLE_PORT      0        0 for a 1R1W register file, 1 for a single-port bank
+WORDS_PER_ROW    1        words in one physical row, a power of two from 1 to 16
+SPARES           2        spare words, 0 to 4
+POSITION         0        position j within the partition, 0 to 31
+===============  =======  ==================================================================
+
+Let A = ceil(log2 DEPTH) be the address width at the macro.
+
+=====================  =====  =============  ========================================================
+port                   dir    width          meaning
+=====================  =====  =============  ========================================================
+clk                    in     1              partition clock
+rst_core_n             in     1              core reset, asynchronous, active low
+rst_por_n              in     1              collar power-on reset, asynchronous, active low
+lbist_mem_active       in     1              MBIST-active level of this position
+lbist_mem_cmd          in     20             command, ``mem_cmd_t``
+mem_lbist_fail         out    1              registered fail bit or query answer
+lbist_mem_chain        in     4              repair-chain control and data in, ``mem_chain_t``
+mem_lbist_chain        out    1              repair-chain data out
+acc_mem_rd_en          in     1              functional read
+acc_mem_rd_addr        in     A              functional read address
+mem_acc_rd_data        out    WIDTH          functional read data, one cycle after the read
+acc_mem_wr_en          in     1              functional write
+acc_mem_wr_addr        in     A              functional write address
+acc_mem_wr_data        in     WIDTH          functional write data
+mem_macro_rd_en        out    1              macro read
+mem_macro_rd_addr      out    A              macro read address
+macro_mem_rd_data      in     WIDTH          macro read data, one cycle after the read
+mem_macro_wr_en        out    1              macro write
+mem_macro_wr_addr      out    A              macro write address
+mem_macro_wr_data      out    WIDTH          macro write data
+=====================  =====  =============  ========================================================
+
+For a single-port bank the accelerator never asserts both enables in one cycle, the
+collar never asserts both macro enables in one cycle and drives the same address on
+both macro address ports, and the integrator connects the macro's enable, write enable
+and address to ``mem_macro_rd_en | mem_macro_wr_en``, ``mem_macro_wr_en`` and
+``mem_macro_wr_addr``.
+
+Functional access
+~~~~~~~~~~~~~~~~~
+
+While ``lbist_mem_active`` is low the collar passes the accelerator's accesses to the
+macro unchanged and applies the committed repair. A spare k is in service when its
+VALID bit is set. A read of an address held by a spare in service returns the spare
+word, and a write to it writes both the spare word and the macro word. The match is
+formed from the address in the access cycle and registered, so the read path gains only
+a multiplexer after the macro. When two spares hold one address (possible only after a
+repair-chain update), the lower-numbered serves the read and both take the write. A read
+and a write of one spare in the same cycle return the old spare word. While the active
+level is high the accelerator's accesses are ignored and ``mem_acc_rd_data`` is
+undefined. Spare words, like the macro, have no reset.
+
+Repair state
+~~~~~~~~~~~~
+
+Each collar keeps, per spare k, a committed repair (VALID, RETIRED, ADDR) and a pending
+repair with the same fields. The committed repair and the chain shift register are reset
+only by the collar's power-on reset. Every other collar flop except the spare words is
+reset by either reset. A spare is free in the pending repair when both its VALID and its
+RETIRED bits are clear.
+
+START copies the committed repair into the pending repair. START_FRESH does the same
+with every VALID bit cleared, so retired spares stay retired until the collar's
+power-on reset. Both clear the collar's session state: the *starting* VALID bit of every
+spare (set to the pending VALID bit just loaded), the *new* and *confirmed* bits of every
+spare, the pass-2 mark, and the status (FAIL, UNREPAIRABLE and the first failing bits).
+
+The repair applied to test operations is the starting repair in pass 1 (spare k in
+service when its starting VALID bit is set, at its ADDR) and the pending repair in pass 2.
+So a spare allocated in pass 1 never serves a read in pass 1. A test write to an address
+served by the applied repair writes the spare word and the macro word. A test read of
+such an address returns the spare word, and any other read returns the macro word.
+
+Compare and allocation
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every READ is compared with its expected word in the cycle after the data returns, and
+the result is the fail bit. A failing read with FAIL clear sets FAIL and stores the
+XOR of the returned word and the expected word as the first failing bits. In pass 1 a
+failing read at address a then acts on the pending repair, evaluated after any change
+made by an earlier read:
+
+1. When the read was served by spare s of the starting repair and pending spare s is
+   still VALID, the lowest-numbered free spare n, if there is one, takes a (VALID and
+   *new* set, ADDR = a), and spare s loses VALID and gets RETIRED in the same cycle.
+   With no free spare nothing changes and s stays in service.
+2. Otherwise, when no pending spare is VALID at a, the lowest-numbered free spare, if
+   there is one, takes a (VALID and *new* set). With none left, a stays unrepaired.
+3. Otherwise nothing changes.
+
+In pass 2 nothing is allocated. A failing read sets UNREPAIRABLE, and that is the only
+way a collar becomes unrepairable. A pass-2 READ of an address held by a *new* pending
+spare k also compares the macro word behind the spare with the same expected word, and
+a mismatch there sets *confirmed* for spare k without making the fail bit high. PASS2
+sets the pass-2 mark.
+
+After pass 2, a *new* spare with *confirmed* set is *kept*, and a *new* spare with
+*confirmed* clear is *released* as transient, so a one-read corruption costs no spare.
+Without the pass-2 mark no spare is kept or released.
+
+Commit
+~~~~~~
+
+On COMMIT a collar with UNREPAIRABLE clear copies its pending repair into the committed
+repair, with VALID cleared on every spare that is *new* and not *kept*. A collar with
+UNREPAIRABLE set changes nothing, whatever the other collars do. DISCARD, and an active
+level that falls without a COMMIT, leave the committed repair unchanged. The committed
+repair changes only on COMMIT and on a repair-chain update.
+
+Status queries
+~~~~~~~~~~~~~~
+
+The controller learns each collar's outcome by queries, so the bus stays one bit per
+collar. A QUERY is answered on the collar's fail bit with the round trip of a read. All
+collars answer at once, so each query returns one 32-bit vector per partition.
+
+=====  ===============  =============================================================
+code   query            answer
+=====  ===============  =============================================================
+0      UNREPAIRABLE     UNREPAIRABLE is set
+1..4   KEPT k           spare k = code - 1 exists and is *kept*
+5..8   RELEASED k       spare k = code - 5 exists and is *released*
+=====  ===============  =============================================================
+
+Answers are taken from the collar's state when the query reaches its input register,
+which is after the last compare of the passes. Query answers never enter the fail map or
+the memory fail FIFO.
+
+Session outcome
+~~~~~~~~~~~~~~~
+
+When COLLECT has run, a collar is *failed* when its UNREPAIRABLE answer is 1, or when
+``MBIST_CFG.REPAIR`` is clear and one of its KEPT answers is 1. Let R be the number of
+KEPT answers of collars that are not failed, and T_r the number of RELEASED answers.
+
+=========  ===========================================================================
+result     when
+=========  ===========================================================================
+fail       a collar in any partition is failed
+repaired   no collar is failed, ``REPAIR`` is set and R > 0
+pass       otherwise (also when every pass-1 fail turned out transient)
+aborted    the session was aborted, or its release timed out
+=========  ===========================================================================
+
+``MBIST_STATUS.RESULT`` shows 1 pass, 2 repaired, 3 fail or 4 aborted (0 before the
+first MBIST session), and ``STATUS.RESULT`` shows pass for pass and repaired, fail and
+aborted as for an LBIST session. A fail result sets ``ERROR.MEMORY`` and increments
+``COUNT_FAIL``. Every cluster that holds a failed collar is set in ``FENCE``. A failed
+collar in the shared partition sets ``ERROR.MEMORY`` and fences nothing. On the edge
+that begins RELEASE, ``COUNT_REPAIR`` grows by R when ``REPAIR`` is set and
+``COUNT_TRANSIENT`` by T_r. The result, the error classes and the fence are posted when
+the session ends.
+
+An aborted MBIST session sets ``ERROR.ABORT`` (and ``ERROR.WATCHDOG`` or
+``ERROR.PARITY`` by its cause) and increments ``COUNT_ABORT``. Since no collar commits,
+every cluster with a bit set in its fail map word is fenced, and any set bit of the
+fail map, the shared word included, sets ``ERROR.MEMORY``. Neither repair counter
+changes.
+
+When the release times out (section "Phases"), the commit has already happened. The
+committed repairs stand and the repair and transient counters count them. The session
+follows the LBIST rule: result aborted, ``ERROR.WATCHDOG`` and ``ERROR.ABORT``, and
+``COUNT_ABORT``. The fence and ``ERROR.MEMORY`` are set as for the completed outcome.
+
+The watchdog restarts in every cycle of MARCH and COLLECT in which a command leaves, a
+pause runs or the session waits for fail bits, so in an MBIST session it fires only
+when the controller stops making progress. It does not act in COMMIT.
+
+Fail map
+~~~~~~~~
+
+``MBIST_FAIL_MAP0`` to ``MBIST_FAIL_MAP16`` hold a sticky bit per partition and
+position: bit j of register p is set when the collar at position j of partition p
+returned a fail bit for a READ in either pass of the current or last MBIST session. No
+fail is ever lost from the map, whatever the FIFO does.
+
+Memory fail FIFO
+~~~~~~~~~~~~~~~~
+
+Every fail bit of a READ is also a candidate entry for the 64-entry memory fail FIFO.
+An entry is 31 bits, read in ``MEM_FAIL_ENTRY``:
+
+=========  ===========  ===========================================================
+bits       field        meaning
+=========  ===========  ===========================================================
+[11:0]     ADDRESS      word address of the failing read
+[14:12]    OPERATION    operation index i within the element
+[17:15]    ELEMENT      element index e
+[19:18]    BACKGROUND   background code b
+[20]       PASS2        0 pass 1, 1 pass 2
+[25:21]    POSITION     position j
+[30:26]    PARTITION    partition p (16 for the shared partition)
+[31]       VALID        the FIFO was not empty (the read popped)
+=========  ===========  ===========================================================
+
+The FIFO takes at most one push per core cycle. Of the fails sampled on one edge, the
+one with the lowest partition, and within it the lowest position, is pushed, and every
+other one is dropped. A fail that meets a full FIFO is dropped too. Each dropped fail
+increments the drop count in ``MEM_FAIL_STATUS`` (saturating at 0xFFFF). A read of
+``MEM_FAIL_ENTRY`` pops the head and returns 0 when the FIFO is empty. A pop and a push
+in the same cycle both take effect, also when the FIFO is full. Each master reads a
+whole entry in one access, so APB and TAP reads can interleave.
+
+Repair chain
+~~~~~~~~~~~~
+
+Each partition has one serial repair chain through its collars, so software can save
+the committed repairs to non-volatile memory and restore them after power-on. A collar's
+segment has L_s = 2 + W + S (A + 2) bits for width W, S spares and address width A.
+Numbered from the chain input end of the segment:
+
+=====================================  ===================================================
+segment bits                           content
+=====================================  ===================================================
+0                                      FAIL, a READ failed in the last session
+1                                      UNREPAIRABLE
+2 to W + 1                             first failing bits, bit i at 2 + i
+2 + W + k (A + 2)                      spare k VALID (k = 0 to S - 1)
+3 + W + k (A + 2)                      spare k RETIRED
+4 + W + k (A + 2) + m                  spare k ADDR bit m (m = 0 to A - 1)
+=====================================  ===================================================
+
+A shift moves every bit one place away from the chain input, and bit L_s - 1 of a
+segment moves to bit 0 of the next. So the first bit out of a chain after a capture is
+the top address bit of the last spare of the highest position. For example, a collar of
+width 32, depth 256 and two spares has a segment of 54 bits.
+
+The chain is driven through ``lbist_mem_chain[p]`` (``mem_chain_t``: [3] capture,
+[2] update, [1] shift, [0] data) for the partition in ``CHAIN_SELECT`` (a value above
+16 selects none). A write to ``CHAIN_SELECT`` fails while ``STATUS.CHAIN_BUSY`` is high.
+On capture every segment loads its committed repair and its status.
+On update every segment copies its spare fields into the committed repair, and the
+status bits are ignored. A chain that is part way through a shift never changes a live
+repair. Chain controls act whatever the active level.
+
+Let a ``CHAIN_CTRL`` or ``CHAIN_DATA`` write end its access on edge W_a.
+
+* ``CHAIN_CTRL.CAPTURE`` or ``UPDATE`` puts its pulse on ``lbist_mem_chain`` from edge
+  W_a + 1 for one cycle, and every collar acts on edge W_a + K + 2. A write with both
+  bits set fails.
+* A ``CHAIN_DATA`` write shifts 32 bits: shift j (j = 0 to 31) is on the port from edge
+  W_a + 1 + j with data bit j of the written word, and every segment shifts on edge
+  W_a + K + 2 + j. The block samples ``mem_lbist_chain`` for out bit j on edge
+  W_a + 2K + 2 + j, and ``CHAIN_DATA`` reads the 32 out bits (bit j as out bit j) from
+  edge W_a + 2K + 34. Bytes with a clear strobe shift in 0.
+
+``STATUS.CHAIN_BUSY`` is high from edge W_a until edge W_a + K + 3 for a capture or
+update, and until edge W_a + 2K + 34 for a shift. While it is high a session start from
+any source is refused (``apb_pslverr``, TAP status ERROR or a counted scheduler skip),
+and a chain write fails. A chain write also fails while a session runs (``STATUS.BUSY``)
+and in the cycle a session starts, so a scheduler start and a chain write in one cycle
+start the session and refuse the write. An abort does nothing to a chain operation. A
+core reset stops one: the stage bits clear, the segments keep whatever they hold, the
+committed repair is unchanged unless an update had reached the collars, and
+``CHAIN_DATA`` reads 0. Software then starts again with a capture.
+
+Abort
+~~~~~
+
+An abort of an MBIST session is requested and counted from edge A as in section
+"Abort". In QUIESCE and HOLD the steps are undone as in an LBIST session: the wrappers,
+PE clock force and macro write block are released and the request withdrawn at once.
+In MARCH and COLLECT the command stream stops: no operation or query leaves after edge
+A + 1, DISCARD leaves on edge F = A + 2, the active levels fall on edge A + 2K + 7
+after every operation in flight has drained, and RELEASE begins on edge A + 3K + 16.
+Fail bits that return before the active levels fall still enter the fail map and the
+FIFO. When COMMIT has already left by edge A + 1, the abort changes nothing and the session
+completes, and so does an abort in COMMIT or RELEASE.
+
+The functional-safe state is reached within the 192-cycle bound of section "Abort",
+counted in the same way. The worst MBIST case is an abort in MARCH at K = 8: RELEASE
+begins 40 cycles after the abort, and the release of the wrappers and the request, the
+accelerator's 16-cycle acknowledge rule and the synchronizer add the same few cycles as
+for an LBIST session. ``MBIST_STAGES`` is capped at 8. Each stage adds 3 cycles to the
+drain, so the cap leaves the MBIST case far inside the bound while allowing stages
+across the widest die.
+
+A core reset alone in mid-session ends it without a result, as for an LBIST session.
+Every active level and command valid bit falls at once, every collar's session state is
+reset, and every committed repair and every chain segment is kept. A collar's power-on
+reset alone clears its committed repair, its chain segment and its session state. In a
+running session that collar then goes on taking operations with an empty starting and
+pending repair.
+
+Controller
+~~~~~~~~~~
+
+The controller ``wkl_mbist`` sits in the core beside the sequencer in both builds. Its
+ports carry the collar paths of the tops and these internal connections, all on
+``clk_core`` and ``rst_n``:
+
+==================  =====  ==================  ============================================
+port                dir    type                meaning
+==================  =====  ==================  ============================================
+clk                 in     logic               core clock
+rst_n               in     logic               synchronized core reset
+regs_mbist_cfg      in     ``mbist_cfg_t``     MBIST configuration, locked in a session
+seq_mbist           in     ``seq_mbist_t``     MARCH entry and discarding abort, pulses
+mbist_seq           out    ``mbist_seq_t``     phase, progress, done with outcome
+mbist_report_count  out    ``mbist_count_t``   repair and transient counts for the counters
+regs_mbist          in     ``regs_mbist_t``    FIFO pop and chain accesses
+mbist_regs          out    ``mbist_status_t``  fail map, FIFO head, chain data and busy
+lbist_mem_active    out    17x32               as at the tops
+lbist_mem_cmd       out    17 ``mem_cmd_t``    as at the tops
+mem_lbist_fail      in     17x32               as at the tops
+lbist_mem_chain     out    17 ``mem_chain_t``  as at the tops
+mem_lbist_chain     in     17                  as at the tops
+==================  =====  ==================  ============================================
+
+The controller's parameter is ``MBIST_STAGES``, passed down from the top.

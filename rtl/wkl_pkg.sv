@@ -422,4 +422,195 @@ package wkl_pkg;
     return {1'b0, octets[0]} + {1'b0, octets[1]};
   endfunction
 
+  // Memory BIST: positions, collar sizes and the command path
+  localparam int unsigned MBIST_POSITIONS = 32;
+  localparam int unsigned MBIST_POSITION_WIDTH = $clog2(MBIST_POSITIONS);
+  localparam int unsigned PARTITION_WIDTH = $clog2(NUM_PARTITIONS);
+  localparam int unsigned MBIST_MAX_DEPTH = 4096;
+  localparam int unsigned MBIST_ADDR_WIDTH = $clog2(MBIST_MAX_DEPTH);
+  localparam int unsigned MBIST_MAX_WIDTH = 64;
+  localparam int unsigned MBIST_MAX_SPARES = 4;
+  localparam int unsigned MBIST_SPARE_INDEX_WIDTH = $clog2(MBIST_MAX_SPARES);
+  localparam int unsigned MBIST_DEFAULT_SPARES = 2;
+  localparam int unsigned MBIST_MAX_WORDS_PER_ROW = 16;
+  localparam int unsigned MBIST_STAGES_MAX = 8;
+  localparam int unsigned MBIST_STAGES_DEFAULT = 2;
+  localparam int unsigned MBIST_COLLAR_LATENCY = 4;  // command at the collar to its fail bit
+  localparam int unsigned MBIST_END_WAIT = 5;  // final command to the active level falling, plus 2 x stages
+
+  // Memory BIST: march table, backgrounds and result
+  localparam int unsigned MARCH_ELEMENTS = 8;
+  localparam int unsigned MARCH_ELEMENT_INDEX_WIDTH = $clog2(MARCH_ELEMENTS);
+  localparam int unsigned MARCH_LENGTH_WIDTH = $clog2(MARCH_ELEMENTS + 1);
+  localparam int unsigned MARCH_OPS = 6;
+  localparam int unsigned MARCH_OP_INDEX_WIDTH = $clog2(MARCH_OPS);
+  localparam int unsigned MARCH_OP_COUNT_WIDTH = $clog2(MARCH_OPS + 1);
+  localparam int unsigned MARCH_C_MINUS_LENGTH = 6;
+  localparam int unsigned PAUSE_WIDTH = 20;
+  localparam int unsigned MBIST_BACKGROUNDS = 4;
+  localparam int unsigned MBIST_QUERIES = 1 + 2 * MBIST_MAX_SPARES;
+  localparam int unsigned MEM_FAIL_FIFO_DEPTH = 64;
+  localparam int unsigned MEM_FAIL_COUNT_WIDTH = $clog2(MEM_FAIL_FIFO_DEPTH + 1);
+  localparam int unsigned MBIST_REPAIR_COUNT_WIDTH = $clog2(
+      NUM_PARTITIONS * MBIST_POSITIONS * MBIST_MAX_SPARES + 1
+  );
+  localparam int unsigned MBIST_SCHED_WIDTH = 8;
+  localparam int unsigned CHAIN_WORD_WIDTH = 32;
+  localparam int unsigned ERROR_MEMORY = 4;
+  localparam int unsigned MBIST_ERROR_CLASSES = 5;
+
+  typedef logic [MBIST_ADDR_WIDTH-1:0] mem_addr_t;
+  typedef logic [MBIST_POSITIONS-1:0] position_mask_t;
+  typedef logic [PARTITION_WIDTH-1:0] partition_t;
+  typedef logic [MBIST_POSITION_WIDTH-1:0] position_t;
+
+  // Collar command op codes, lbist_mem_cmd.op
+  typedef enum logic [2:0] {
+    MEM_OP_READ        = 3'd0,
+    MEM_OP_WRITE       = 3'd1,
+    MEM_OP_START       = 3'd2,
+    MEM_OP_START_FRESH = 3'd3,
+    MEM_OP_PASS2       = 3'd4,
+    MEM_OP_QUERY       = 3'd5,
+    MEM_OP_COMMIT      = 3'd6,
+    MEM_OP_DISCARD     = 3'd7
+  } mem_op_e;
+
+  // Status query codes, carried in lbist_mem_cmd.addr[3:0] of a QUERY
+  localparam logic [3:0] MEM_QUERY_UNREPAIRABLE = 4'd0;
+  localparam logic [3:0] MEM_QUERY_KEPT = 4'd1;  // 1 + spare index
+  localparam logic [3:0] MEM_QUERY_RELEASED = 4'd5;  // 5 + spare index
+
+  // Data backgrounds, in the order a session runs them
+  typedef enum logic [1:0] {
+    BACKGROUND_SOLID         = 2'd0,
+    BACKGROUND_CHECKERBOARD  = 2'd1,
+    BACKGROUND_ROW_STRIPE    = 2'd2,
+    BACKGROUND_COLUMN_STRIPE = 2'd3
+  } background_e;
+
+  // Command to the collars, one per partition
+  typedef struct packed {
+    logic        valid;
+    mem_op_e     op;
+    mem_addr_t   addr;
+    background_e background;
+    logic        invert;
+    logic        pass2;
+  } mem_cmd_t;
+
+  // Repair-chain control to the collars, one per partition
+  typedef struct packed {
+    logic capture;
+    logic update;
+    logic shift;
+    logic data;
+  } mem_chain_t;
+
+  // March operation and element, laid out as register MARCH_ELEMn[19:0]
+  typedef struct packed {
+    logic invert;
+    logic write;
+  } march_op_t;
+
+  typedef struct packed {
+    march_op_t [MARCH_OPS-1:0]       ops;
+    logic [2:0]                      reserved;
+    logic                            pause;
+    logic                            down;
+    logic [MARCH_OP_COUNT_WIDTH-1:0] op_count;
+  } march_element_t;
+
+  // March C-: up w0, up (r0, w1), up (r1, w0), down (r0, w1), down (r1, w0), up r0
+  localparam march_element_t [MARCH_ELEMENTS-1:0] MARCH_C_MINUS = '{
+      20'h00001,
+      20'h00001,
+      20'h00001,
+      20'h0060A,
+      20'h00C0A,
+      20'h00602,
+      20'h00C02,
+      20'h00101
+  };
+
+  // MBIST configuration, locked during a session
+  typedef struct packed {
+    logic                                 repair_enable;
+    logic                                 fresh;
+    logic [MBIST_BACKGROUNDS-1:0]         backgrounds;
+    mem_addr_t                            depth_cluster_m1;
+    mem_addr_t                            depth_shared_m1;
+    position_mask_t                       positions_cluster;
+    position_mask_t                       positions_shared;
+    logic [MARCH_LENGTH_WIDTH-1:0]        march_length;
+    logic [PAUSE_WIDTH-1:0]               pause_length;
+    march_element_t [MARCH_ELEMENTS-1:0]  march;
+  } mbist_cfg_t;
+
+  // MBIST session result, as read in MBIST_STATUS.RESULT
+  typedef enum logic [2:0] {
+    MBIST_RESULT_NONE     = 3'd0,
+    MBIST_RESULT_PASS     = 3'd1,
+    MBIST_RESULT_REPAIRED = 3'd2,
+    MBIST_RESULT_FAIL     = 3'd3,
+    MBIST_RESULT_ABORTED  = 3'd4
+  } mbist_result_e;
+
+  // Memory fail FIFO entry, laid out as register MEM_FAIL_ENTRY[30:0]
+  typedef struct packed {
+    partition_t                           partition;
+    position_t                            position;
+    logic                                 pass2;
+    background_e                          background;
+    logic [MARCH_ELEMENT_INDEX_WIDTH-1:0] element;
+    logic [MARCH_OP_INDEX_WIDTH-1:0]      operation;
+    mem_addr_t                            addr;
+  } mem_fail_entry_t;
+
+  // Sequencer to MBIST controller
+  typedef struct packed {
+    logic start;    // pulse, the session enters MARCH
+    logic discard;  // pulse, an abort that discards the session
+  } seq_mbist_t;
+
+  // MBIST controller to sequencer
+  typedef struct packed {
+    logic          marching;    // START sent, passes running or draining
+    logic          collecting;  // status queries running
+    logic          committing;  // COMMIT or DISCARD sent, waiting for the active level to fall
+    logic          done;        // pulse, the session may enter RELEASE
+    logic          progress;    // an operation or command left this cycle, for the watchdog
+    mbist_result_e result;      // with done
+    cluster_mask_t fence;       // with done
+    logic          memory;      // with done, ERROR.MEMORY
+  } mbist_seq_t;
+
+  // MBIST counter increments, posted with done
+  typedef struct packed {
+    logic                                valid;
+    logic [MBIST_REPAIR_COUNT_WIDTH-1:0] repairs;
+    logic [MBIST_REPAIR_COUNT_WIDTH-1:0] transients;
+  } mbist_count_t;
+
+  // Register file to MBIST controller
+  typedef struct packed {
+    logic                        fifo_pop;
+    logic                        chain_capture;
+    logic                        chain_update;
+    logic                        chain_shift;
+    partition_t                  chain_partition;
+    logic [CHAIN_WORD_WIDTH-1:0] chain_data;
+  } regs_mbist_t;
+
+  // MBIST controller to register file
+  typedef struct packed {
+    position_mask_t [NUM_PARTITIONS-1:0] fail_map;
+    mem_fail_entry_t                     fifo_head;
+    logic [MEM_FAIL_COUNT_WIDTH-1:0]     fifo_count;
+    logic [DROP_COUNT_WIDTH-1:0]         fifo_dropped;
+    logic                                pass2;
+    logic                                chain_busy;
+    logic [CHAIN_WORD_WIDTH-1:0]         chain_data;
+  } mbist_status_t;
+
 endpackage
