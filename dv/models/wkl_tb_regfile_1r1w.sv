@@ -6,9 +6,9 @@
 module wkl_tb_regfile_1r1w
   import wkl_tb_macro_pkg::*;
 #(
-    parameter int unsigned DEPTH = 32,
-    parameter int unsigned WIDTH = 16,
-    parameter int          MACRO_ID = 0,
+    parameter  int unsigned DEPTH     = 32,
+    parameter  int unsigned WIDTH     = 16,
+    parameter  int          MACRO_ID  = 0,
     localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                 clk,

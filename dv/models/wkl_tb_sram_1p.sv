@@ -6,9 +6,9 @@
 module wkl_tb_sram_1p
   import wkl_tb_macro_pkg::*;
 #(
-    parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 64,
-    parameter int          MACRO_ID = 0,
+    parameter  int unsigned DEPTH     = 64,
+    parameter  int unsigned WIDTH     = 64,
+    parameter  int          MACRO_ID  = 0,
     localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic                 clk,

@@ -11,6 +11,7 @@
 #else
 #include "Vwkl_lbist_insys.h"
 #endif
+#include "macro_store.h"
 #include "verilated.h"
 #ifdef WKL_TRACE
 #include "verilated_fst_c.h"
@@ -240,6 +241,7 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
   for (const std::string& arg : test.args()) argv.push_back(arg.c_str());
   context_->commandArgs(static_cast<int>(argv.size()), argv.data());
   context_->fatalOnError(false);
+  macro::reset_store(seed_);
   dut_ = std::make_unique<WklTop>(context_.get(), "top");
 
   for (auto& state : chains_) state.reset();
@@ -265,6 +267,16 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
   top.acc_wrap_out = static_cast<uint32_t>(random_());
   top.soc_wrap_in = static_cast<uint32_t>(random_());
   for (int partition = 0; partition < env::kPartitions; ++partition) drive_scan_out(partition);
+#ifdef WKL_MBIST_TB
+  top.tb_collar_por_n = 0;
+  top.tb_pe_gate_closed = 0;
+  top.tb_func_valid = 0;
+  top.tb_func_write = 0;
+  top.tb_func_partition = 0;
+  top.tb_func_position = 0;
+  top.tb_func_addr = 0;
+  top.tb_func_write_data = 0;
+#endif
 #ifdef WKL_HYBRID
   top.tck = 0;
   top.trst_n = 1;
@@ -275,7 +287,8 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
   top.eval();
 
   // Power-on reset, not counted in cycle(). Before the first clock the gate latches hold
-  // random values even under reset, as they would in silicon. TRST is pulsed with it.
+  // random values even under reset, as they would in silicon. TRST and the collars'
+  // power-on resets are pulsed with it.
   top.rst_core_n = 0;
 #ifdef WKL_HYBRID
   top.trst_n = 0;
@@ -290,6 +303,9 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
   top.rst_core_n = 1;
 #ifdef WKL_HYBRID
   top.trst_n = 1;
+#endif
+#ifdef WKL_MBIST_TB
+  top.tb_collar_por_n = (1u << env::kPartitions) - 1;
 #endif
   top.eval();
 
@@ -335,6 +351,17 @@ void Harness::reset(int cycles) {
   set_reset(true);
   step(static_cast<uint64_t>(cycles));
   set_reset(false);
+}
+
+void Harness::set_collar_por(uint32_t asserted) {
+#ifdef WKL_MBIST_TB
+  dut_->tb_collar_por_n = ~asserted & ((1u << env::kPartitions) - 1);
+  dut_->eval();
+  if (context_->gotError()) test_.fail("assertion failed at a collar power-on reset, see the log");
+#else
+  (void)asserted;
+  test_.fail("set_collar_por needs the harness with collars");
+#endif
 }
 
 void Harness::drop_lock() { pll_lock_ = false; }

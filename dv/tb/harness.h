@@ -7,6 +7,10 @@
 // TCK edge and may change the TAP pins for the next one, and step_tck() runs until a
 // TCK edge has passed. Tester channels: set_tester_channels() drives the input pins for
 // the next core edge, and ports() shows the output channels and strobe.
+//
+// Built with WKL_MBIST_TB, the design is the harness top (dv/tb/wkl_tb_insys.sv or
+// wkl_tb_hybrid.sv) under the block's class name, with behavioural macros behind real
+// collars on the memory BIST ports. Its tb_ ports are driven directly through dut().
 #pragma once
 
 #include <array>
@@ -220,6 +224,8 @@ class Harness {
   void reset(int cycles = 4);
   // Reset pin level without cycles, for resets inside callbacks or transfers
   void set_reset(bool asserted);
+  // Collar power-on resets, bit p asserts that of every collar in partition p at once
+  void set_collar_por(uint32_t asserted);
   // Core cycles, each one rising edge
   void step(uint64_t cycles = 1);
   // Steps until condition holds after an edge; false after max_cycles without it
