@@ -5,7 +5,7 @@ MEMORIES_RTL := rtl/wkl_pkg.sv rtl/wkl_clock_gate.sv $(wildcard rtl/wkl_mbist_co
   dv/models/wkl_tb_regfile_1r1w.sv dv/models/wkl_tb_sram_1p.sv dv/tb/wkl_tb_stages.sv dv/tb/wkl_tb_memories.sv
 MEMORIES_CPP := dv/tb/main.cpp dv/tb/macro_store.cpp dv/model/wkl_model_mbist.cpp \
   dv/unit/memories/wkl_memories_tests.cpp
-MEMORIES_HEADERS := dv/tb/macro_store.h dv/tb/test_registry.h dv/model/wkl_model_mbist.h
+MEMORIES_HEADERS := dv/tb/macro_store.h dv/tb/memories_layout.h dv/tb/test_registry.h dv/model/wkl_model_mbist.h
 
 # $(1) stage count
 define memories_unit

@@ -15,11 +15,13 @@
 
 #include "Vwkl_tb_memories.h"
 #include "macro_store.h"
+#include "memories_layout.h"
 #include "test_registry.h"
 #include "verilated.h"
 #include "wkl_model_mbist.h"
 
 using namespace wkl;
+using wkl::tests::harness_layout;
 namespace mbist = wkl::model::mbist;
 
 namespace {
@@ -44,33 +46,6 @@ std::string hex(uint64_t value) {
   std::ostringstream text;
   text << "0x" << std::hex << value;
   return text.str();
-}
-
-mbist::Layout harness_layout() {
-  mbist::Layout layout;
-  auto place = [](mbist::CollarParams& params, int depth, int width, bool single_port, int words_per_row,
-                  int spares) {
-    params.present = true;
-    params.depth = depth;
-    params.width = width;
-    params.single_port = single_port;
-    params.words_per_row = words_per_row;
-    params.spares = spares;
-  };
-  place(layout.cluster[0], 32, 16, false, 2, 2);
-  place(layout.cluster[1], 12, 16, false, 1, 1);
-  place(layout.cluster[2], 24, 32, false, 4, 4);
-  place(layout.cluster[5], 32, 16, false, 1, 0);
-  place(layout.shared[0], 64, 64, true, 4, 2);
-  place(layout.shared[3], 48, 64, true, 8, 3);
-  return layout;
-}
-
-std::vector<int> positions_of(const mbist::Layout& layout, int partition) {
-  std::vector<int> positions;
-  for (int position = 0; position < mbist::kPositions; ++position)
-    if (layout.at(partition, position).present) positions.push_back(position);
-  return positions;
 }
 
 // The collar paths as the block would drive and sample them. A value set while edge()
@@ -150,7 +125,7 @@ class Bench {
     tick();
     top_->collar_por_n = 0x1FFFF;
     tick();
-    for (int position : positions_of(model_.layout(), partition)) model_.power_on_reset(partition, position);
+    for (int position : wkl::tests::collar_positions(model_.layout(), partition)) model_.power_on_reset(partition, position);
   }
 
   void add_fault(int partition, int position, const macro::Fault& fault) {
@@ -294,7 +269,7 @@ class Bench {
     for (size_t index = 0; index < fifo.size(); ++index)
       test_.check_eq(fifo[index], expected.fifo[index].reg(), "FIFO entry " + std::to_string(index));
     for (int partition = 0; partition < mbist::kPartitions; ++partition) {
-      for (int position : positions_of(model_.layout(), partition)) {
+      for (int position : wkl::tests::collar_positions(model_.layout(), partition)) {
         const std::string where = " of partition " + std::to_string(partition) + " position " + std::to_string(position);
         const mbist::Answers& want = expected.answers[partition][position];
         const int spares = model_.layout().at(partition, position).spares;
@@ -314,7 +289,7 @@ class Bench {
 
   void check_macros() {
     for (int partition = 0; partition < mbist::kPartitions; ++partition) {
-      for (int position : positions_of(model_.layout(), partition)) {
+      for (int position : wkl::tests::collar_positions(model_.layout(), partition)) {
         const macro::Macro& seen = macro::get(macro::macro_id(partition, position));
         macro::Macro& expected = model_.macro(partition, position);
         for (int address = 0; address < seen.depth(); ++address)
@@ -472,7 +447,7 @@ WKL_TEST(memories_random) {
     }
     for (int count = 0; count < 5; ++count) {
       const int partition = int(random() % mbist::kPartitions);
-      const std::vector<int> positions = positions_of(layout, partition);
+      const std::vector<int> positions = wkl::tests::collar_positions(layout, partition);
       const int position = positions[random() % positions.size()];
       const mbist::CollarParams& params = layout.at(partition, position);
       macro::Fault fault;
@@ -507,16 +482,11 @@ WKL_TEST(memories_failing_spare) {
   const mbist::Layout& layout = bench.model().layout();
   const mbist::CollarParams& params = layout.at(cluster, position);
 
+  // Chain image with the given spares in the collar under test
   auto chain_with = [&](const std::vector<mbist::Spare>& spares) {
-    std::vector<bool> bits = bench.model().chain(cluster);
-    const size_t base = 2 + size_t(params.width);
-    for (size_t spare = 0; spare < spares.size(); ++spare) {
-      const size_t at = base + spare * size_t(params.address_width() + 2);
-      bits[at] = spares[spare].valid;
-      bits[at + 1] = spares[spare].retired;
-      for (int bit = 0; bit < params.address_width(); ++bit) bits[at + 2 + size_t(bit)] = (spares[spare].addr >> bit) & 1;
-    }
-    return bits;
+    for (size_t spare = 0; spare < spares.size(); ++spare)
+      bench.model().collar(cluster, position).committed[spare] = spares[spare];
+    return bench.model().chain(cluster);
   };
   auto prime = [&](bool partner_in_service) {
     std::vector<mbist::Spare> spares(2);
