@@ -1,10 +1,10 @@
 // APB4 slave in front of the register file
 //
-// The request, valid included, is registered in the setup phase and handed to the
-// register file in the access phase, which answers in the same cycle. PREADY is a flop
-// that rises on the first edge after the synchronized reset releases, the third after the
-// reset pin rises, so no transfer completes in reset. An access phase that falls in reset
-// waits for it.
+// The request is registered in the setup phase and handed to the register file in the
+// first access-phase cycle, which serves it. Its read data and error go into response
+// flops, and the transfer completes with PREADY high in the next cycle, so every access
+// takes three cycles and the three APB outputs leave flops. An access phase that falls in
+// reset waits and is captured in the first cycle out of reset.
 
 module wkl_apb
   import wkl_pkg::*;
@@ -32,30 +32,24 @@ module wkl_apb
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  logic apb_pready_q;
+  logic apb_idle;
   logic apb_capture;
-  logic apb_access;
-  logic apb_valid_q;
+  logic apb_serve_q;
+  logic apb_pready_q;
   logic apb_write_q;
   logic [REG_ADDR_WIDTH-1:0] apb_addr_q;
   logic [REG_DATA_WIDTH-1:0] apb_wdata_q;
   logic [REG_STRB_WIDTH-1:0] apb_wstrb_q;
+  logic apb_response_enable;
+  logic [REG_DATA_WIDTH-1:0] apb_prdata_q;
+  logic apb_pslverr_q;
 
-  // Ready
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apb_pready_q <= 1'b0;
-    end else begin
-      apb_pready_q <= 1'b1;
-    end
-  end
-
-  assign apb_pready  = apb_pready_q;
-
-  // Setup capture
-  // We also capture in a waiting access phase, where APB holds the signals stable. This
-  // covers a setup phase that was sampled while the flops were still in reset.
-  assign apb_capture = apb_psel && (!apb_penable || !apb_pready_q);
+  // Request capture
+  // The slave is idle between the completing cycle of one transfer and the serve cycle
+  // of the next, so psel in an idle cycle is either a setup phase or an access phase that
+  // waited through reset. Both are captured, and each transfer is served exactly once.
+  assign apb_idle    = !apb_serve_q && !apb_pready_q;
+  assign apb_capture = apb_psel && apb_idle;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,30 +65,44 @@ module wkl_apb
     end
   end
 
-  // Access phase
-  // APB follows every setup phase with its access phase, so the request valid is the
-  // capture of the cycle before. The TAP select and the read mux then start from flops,
-  // and the bus pins, which arrive late in the cycle, only gate the read data and the
-  // error.
+  // Serve and complete
+  // The serve cycle follows every capture, and the completing cycle every serve cycle,
+  // since the master holds its access phase until PREADY.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apb_valid_q <= 1'b0;
+      apb_serve_q  <= 1'b0;
+      apb_pready_q <= 1'b0;
     end else begin
-      apb_valid_q <= apb_capture;
+      apb_serve_q  <= apb_capture;
+      apb_pready_q <= apb_serve_q;
     end
   end
 
-  assign apb_access = apb_psel && apb_penable && apb_pready_q;
-
   always_comb begin
-    apb_regs_req.valid = apb_valid_q;
+    apb_regs_req.valid = apb_serve_q;
     apb_regs_req.write = apb_write_q;
     apb_regs_req.addr  = apb_addr_q;
     apb_regs_req.wdata = apb_wdata_q;
     apb_regs_req.wstrb = apb_wstrb_q;
   end
 
-  assign apb_prdata  = apb_access ? regs_apb_rsp.rdata : '0;
-  assign apb_pslverr = apb_access && regs_apb_rsp.error;
+  // Response flops
+  // Loaded in the serve cycle and cleared after the completing cycle, so the outputs are
+  // 0 outside the completing cycle without a gate at the pins.
+  assign apb_response_enable = apb_serve_q || apb_pready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_prdata_q  <= '0;
+      apb_pslverr_q <= 1'b0;
+    end else if (apb_response_enable) begin
+      apb_prdata_q  <= apb_serve_q ? regs_apb_rsp.rdata : '0;
+      apb_pslverr_q <= apb_serve_q && regs_apb_rsp.error;
+    end
+  end
+
+  assign apb_pready  = apb_pready_q;
+  assign apb_prdata  = apb_prdata_q;
+  assign apb_pslverr = apb_pslverr_q;
 
 endmodule

@@ -16,7 +16,9 @@ module wkl_apb_checker
     input logic                      request_valid,
     input logic                      request_write,
     input logic [REG_ADDR_WIDTH-1:0] request_addr,
-    input logic                      response_ready
+    input logic                      response_ready,
+    input logic [REG_DATA_WIDTH-1:0] response_rdata,
+    input logic                      response_error
 );
 
   logic access_phase;
@@ -63,8 +65,16 @@ module wkl_apb_checker
   assert property (@(posedge clk) disable iff (!rst_n) !transfer_done |-> apb_prdata == '0);
 
   // Register request
-  request_in_access_a :
-  assert property (@(posedge clk) disable iff (!rst_n) request_valid == transfer_done);
+  // One serve cycle per transfer, in its first access-phase cycle or in the first cycle
+  // out of reset, and the transfer completes in the next cycle.
+  request_in_wait_a :
+  assert property (@(posedge clk) disable iff (!rst_n) request_valid |-> access_phase && !apb_pready);
+
+  request_then_done_a :
+  assert property (@(posedge clk) disable iff (!rst_n) request_valid |=> transfer_done);
+
+  done_after_request_a :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> $past(request_valid));
 
   request_matches_bus_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -72,6 +82,14 @@ module wkl_apb_checker
 
   request_served_a :
   assert property (@(posedge clk) disable iff (!rst_n) request_valid |-> response_ready);
+
+  // Registered response
+  response_registered_a :
+  assert property (@(posedge clk) disable iff (!rst_n) transfer_done |-> apb_prdata == $past(
+      response_rdata
+  ) && apb_pslverr == $past(
+      response_error
+  ));
 
 endmodule
 
@@ -90,5 +108,7 @@ bind wkl_apb wkl_apb_checker apb_checker (
     .request_valid (apb_regs_req.valid),
     .request_write (apb_regs_req.write),
     .request_addr  (apb_regs_req.addr),
-    .response_ready(regs_apb_rsp.ready)
+    .response_ready(regs_apb_rsp.ready),
+    .response_rdata(regs_apb_rsp.rdata),
+    .response_error(regs_apb_rsp.error)
 );

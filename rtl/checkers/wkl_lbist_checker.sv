@@ -228,6 +228,8 @@ module wkl_lbist_checker
   logic apb_write_done;
   logic abort_request;
   logic abort_request_q;
+  logic apb_abort;
+  logic apb_abort_q;
   logic session_before_q;
 
   logic unused_apb_bits;
@@ -237,27 +239,31 @@ module wkl_lbist_checker
   // the write fail, so the CTRL case ignores PSLVERR.
   assign apb_write_end = apb_psel && apb_penable && apb_pready && apb_pwrite;
   assign apb_write_done = apb_write_end && !apb_pslverr;
-  assign abort_request = soc_lbist_abort || !pll_lock ||
-      (apb_write_end && apb_paddr[REG_ADDR_WIDTH-1:2] == CTRL_ADDR[REG_ADDR_WIDTH-1:2] &&
+  assign apb_abort = (apb_write_end && apb_paddr[REG_ADDR_WIDTH-1:2] == CTRL_ADDR[REG_ADDR_WIDTH-1:2] &&
        apb_pstrb[0] && apb_pwdata[CTRL_ABORT_BIT]) ||
       (apb_write_done && apb_paddr[REG_ADDR_WIDTH-1:2] == ERR_INJECT_ADDR[REG_ADDR_WIDTH-1:2] &&
        apb_pstrb[3] && apb_pwdata[ERR_INJECT_FLIP_BIT] &&
        apb_pwdata[PROTECTED_INDEX_WIDTH-1:0] < PROTECTED_INDEX_WIDTH'(NUM_PROTECTED_WORDS));
+  assign abort_request = soc_lbist_abort || !pll_lock || apb_abort;
 
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       abort_request_q  <= 1'b0;
+      apb_abort_q      <= 1'b0;
       session_before_q <= 1'b0;
     end else begin
       abort_request_q  <= abort_request;
+      apb_abort_q      <= apb_abort;
       session_before_q <= seq_phase != PHASE_IDLE;
     end
   end
 
   // Edges from the abort to the functional-safe state. The count starts at the first
   // rising edge that sees the abort while a session runs, and ends at the first edge
-  // whose outputs are functional-safe. A watchdog abort, or a parity error that does not
-  // come from an ERR_INJECT write, is invisible at these ports, so the tests time those.
+  // whose outputs are functional-safe. An APB write took effect at the edge before the
+  // one that completes it, so its count starts at 1. A watchdog abort, or a parity error
+  // that does not come from an ERR_INJECT write, is invisible at these ports, so the
+  // tests time those.
   logic                       abort_pending_q;
   logic [ABORT_AGE_WIDTH-1:0] abort_age_q;
 
@@ -274,7 +280,7 @@ module wkl_lbist_checker
       end
     end else if (abort_request_q && session_before_q) begin
       abort_pending_q <= 1'b1;
-      abort_age_q     <= '0;
+      abort_age_q     <= ABORT_AGE_WIDTH'(apb_abort_q);
     end
   end
 

@@ -165,6 +165,12 @@ module wkl_regs_reset_tb;
       @(posedge clk);
       #1 apb_penable = 1'b1;
       @(negedge clk);
+      if (apb_pready !== 1'b0) begin
+        errors++;
+        $display("FAIL wkl_regs reset: pready %b in the wait cycle at offset 0x%03h", apb_pready, offset);
+      end
+      @(posedge clk);
+      @(negedge clk);
       if (apb_pready !== 1'b1) begin
         errors++;
         $display("FAIL wkl_regs reset: pready %b at offset 0x%03h", apb_pready, offset);

@@ -308,8 +308,10 @@ module wkl_regs_tb
 
   // APB master
   // Each call starts right after a rising edge and ends right after the edge that
-  // completes the transfer, so calls in a row run back to back.
+  // completes the transfer, so calls in a row run back to back. The register file serves
+  // a transfer in the cycle before the one that completes it.
   int last_access_cycle;
+  int last_serve_cycle;
 
   task automatic apb_transfer(input logic write, input logic [11:0] addr, input logic [31:0] data,
                               input logic [3:0] strobe, output logic [31:0] read_data,
@@ -331,6 +333,7 @@ module wkl_regs_tb
       last_access_cycle = cycle;
       next_cycle();
     end while (!ready);
+    last_serve_cycle = last_access_cycle - 1;
     apb_psel    = 1'b0;
     apb_penable = 1'b0;
   endtask
@@ -928,6 +931,7 @@ module wkl_regs_tb
     next_cycle();
     apb_penable = 1'b1;
     end_session(RESULT_FAIL, 4'b0001, 16'h0002);
+    next_cycle();
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_check(OffsetError, 32'h1);
@@ -944,6 +948,7 @@ module wkl_regs_tb
     next_cycle();
     apb_penable = 1'b1;
     end_session(RESULT_FAIL, 4'b0001, 16'h0000);
+    next_cycle();
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_check(OffsetCountFail, 32'd0);
@@ -959,6 +964,7 @@ module wkl_regs_tb
 
   task automatic test_scheduler();
     int skip_start_cycle;
+    int skip_stop_cycle;
     int starts_before;
     int sched_starts_before;
     int periods[$] = {1, 2, 3, 7, 100};
@@ -971,7 +977,7 @@ module wkl_regs_tb
       int write_cycle;
       sched_cycles.delete();
       apb_write(OffsetSchedPeriod, 32'(periods[index]));
-      write_cycle = last_access_cycle;
+      write_cycle = last_serve_cycle;
       idle(4 * periods[index] + 3);
       apb_write(OffsetSchedPeriod, 32'h0);
       checks++;
@@ -996,7 +1002,7 @@ module wkl_regs_tb
     apb_write(OffsetSchedPeriod, 32'd10);
     begin
       int write_cycle;
-      write_cycle = last_access_cycle;
+      write_cycle = last_serve_cycle;
       idle(12);
       expect_equal("restart attempts", 32'(sched_cycles.size()), 32'd1);
       if (sched_cycles.size() != 0) begin
@@ -1010,16 +1016,18 @@ module wkl_regs_tb
     // Skips while a start is not allowed
     start_permit = 1'b0;
     apb_write(OffsetSchedPeriod, 32'd5);
-    skip_start_cycle = last_access_cycle;
+    skip_start_cycle = last_serve_cycle;
     idle(51);
     apb_write(OffsetSchedPeriod, 32'd0, 4'h1);
+    skip_stop_cycle = last_serve_cycle;
     apb_read(OffsetCountSkip, data);
-    expect_equal("skips at period 5", data, 32'((last_access_cycle - 2 - skip_start_cycle) / 5));
+    expect_equal("skips at period 5", data, 32'((skip_stop_cycle - skip_start_cycle) / 5));
     apb_write(OffsetCounterClear, 32'h8);
 
-    // A scheduler start locks a write in the same cycle, then the session locks
+    // A scheduler start locks a write in the same cycle, then the session locks. The
+    // PATTERNS write is served six cycles after the SCHED_PERIOD write.
     start_permit = 1'b1;
-    apb_write(OffsetSchedPeriod, 32'd4);
+    apb_write(OffsetSchedPeriod, 32'd6);
     apb_read(OffsetPatterns, data);
     apb_write(OffsetPatterns, 32'h0000_0777, 4'hF, 1'b1);
     expect_equal("scheduler start", 32'(busy_q), 32'd1);
@@ -1028,10 +1036,11 @@ module wkl_regs_tb
     apb_check(OffsetPatterns, config_model[12'h020]);
 
     // An APB start and a scheduler attempt meet: one start and a skip, then one more
-    // skip at the next attempt, which meets the write that stops the scheduler
+    // skip at the next attempt, which meets the write that stops the scheduler. Accesses
+    // in a row are served three cycles apart, as are the attempts.
     starts_before = starts;
     sched_starts_before = sched_starts;
-    apb_write(OffsetSchedPeriod, 32'd2);
+    apb_write(OffsetSchedPeriod, 32'd3);
     apb_write(OffsetCtrl, 32'h1);
     apb_write(OffsetSchedPeriod, 32'd0);
     apb_check(OffsetCountSkip, 32'd2);
@@ -1052,7 +1061,7 @@ module wkl_regs_tb
     fork
       begin
         apb_read(12'h000, data);
-        apb_cycle = last_access_cycle;
+        apb_cycle = last_serve_cycle;
       end
       begin
         logic [31:0] tap_data;
@@ -1086,10 +1095,15 @@ module wkl_regs_tb
     apb_write(OffsetIrqEnable, 32'h0000_0002);
     apb_check(OffsetError, 32'h0);
 
-    // While idle: the alarm rises one edge after the parity bit, and the interrupt with it
-    apb_write(OffsetErrInject, 32'h8000_0003);
-    expect_equal("alarm in the cycle the bit rises", 32'(lbist_soc_alarm), 32'h0);
-    next_cycle();
+    // While idle: the alarm rises one edge after the parity bit, and the interrupt with it.
+    // The bit rises at the serve edge, one edge before the write completes.
+    fork
+      apb_write(OffsetErrInject, 32'h8000_0003);
+      begin
+        idle(2);
+        expect_equal("alarm in the cycle the bit rises", 32'(lbist_soc_alarm), 32'h0);
+      end
+    join
     expect_equal("alarm one cycle later", 32'(lbist_soc_alarm), 32'h2);
     expect_equal("irq with the parity class", 32'(lbist_soc_irq), 32'h1);
     apb_check(OffsetError, 32'h2);
@@ -1209,6 +1223,7 @@ module wkl_regs_tb
     seed_phase  = 1'b1;
     next_cycle();
     seed_phase = 1'b0;
+    next_cycle();
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     push_entries(1, 14);
@@ -1422,8 +1437,8 @@ module wkl_regs_tb
     reset_config_model();
     fifo_model.delete();
 
-    // The waiting access completes once PREADY rises, with its own address. PREADY
-    // rises at the third edge after the release.
+    // The waiting access is served in the first cycle after reset, with its own address,
+    // and completes once PREADY rises at the fourth edge after the release.
     release_cycles = 0;
     do begin
       @(negedge clk);
@@ -1431,7 +1446,7 @@ module wkl_regs_tb
       if (apb_pready) break;
       release_cycles++;
     end while (release_cycles < 10);
-    expect_equal("release cycles with pready low", 32'(release_cycles), 32'd2);
+    expect_equal("release cycles with pready low", 32'(release_cycles), 32'd3);
     expect_equal("first write after reset error", 32'(error), 32'd0);
     next_cycle();
     apb_psel = 1'b0;
@@ -1452,7 +1467,7 @@ module wkl_regs_tb
     setup_cycle = cycle;
     apb_transfer(1'b1, OffsetReseedCfg, 32'h0000_0021, 4'hF, data, error);
     expect_equal("write in the first cycle after reset", 32'(error), 32'h0);
-    expect_equal("two-cycle access after reset", 32'(last_access_cycle - setup_cycle), 32'd1);
+    expect_equal("three-cycle access after reset", 32'(last_access_cycle - setup_cycle), 32'd2);
     config_model[12'h02C] = 32'h21;
     apb_check(OffsetReseedCfg, 32'h21);
     apb_check(12'h000, IdValue);
