@@ -815,6 +815,7 @@ void Harness::apb_after_edge(bool ready, uint32_t rdata, bool error) {
   apb_current_->done = true;
   apb_current_->error = error;
   apb_current_->rdata = rdata;
+  apb_current_->serve_edge = cycle_ - 1;
   apb_current_->end_edge = cycle_;
   apb_current_.reset();
   apb_active_ = false;

@@ -126,6 +126,9 @@ struct ApbTransfer {
   bool error = false;
   uint32_t rdata = 0;
   uint64_t setup_edge = 0;
+  // The register file serves the access in the cycle before the one that completes it,
+  // so a write takes effect at serve_edge, one edge before end_edge.
+  uint64_t serve_edge = 0;
   uint64_t end_edge = 0;
 };
 using ApbHandle = std::shared_ptr<ApbTransfer>;

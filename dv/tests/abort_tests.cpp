@@ -110,7 +110,9 @@ void abort_sweep(TestContext& test, bool single_pulse, uint32_t settle, int stri
   uint32_t runs = 1, aborts = 0;
   uint32_t broken_runs = 0;
   std::string first_broken;
-  for (uint64_t offset = 1; offset < length + 4; offset += uint64_t(stride)) {
+  // Offset 1 would serve the abort two edges after the start, and the earliest APB access
+  // after the start is served three edges after it
+  for (uint64_t offset = 1 + uint64_t(stride); offset < length + 4; offset += uint64_t(stride)) {
     monitor.reset();
     harness.step(20);
     uint64_t begin = start_session(test, harness);
@@ -118,8 +120,8 @@ void abort_sweep(TestContext& test, bool single_pulse, uint32_t settle, int stri
     ApbHandle abort = harness.queue_write(WKL_REG_CTRL, WKL_CTRL_ABORT_MASK, 0xF, begin + offset);
     harness.wait(abort);
     test.check(!abort->error, "CTRL.ABORT failed with pslverr");
-    uint64_t abort_offset = abort->end_edge - begin;
-    AbortOutcome outcome = finish_aborted(test, harness, abort->end_edge);
+    uint64_t abort_offset = abort->serve_edge - begin;
+    AbortOutcome outcome = finish_aborted(test, harness, abort->serve_edge);
     monitor.close_run();
     std::string what = "abort " + std::to_string(abort_offset) + " cycles after the start";
     if (monitor.broken_pairs) {
@@ -180,14 +182,23 @@ WKL_TEST(abort_quiesce) {
   Session expected = predict_passing(test, config, setup);
   program(test, harness, config);
   uint32_t aborts = 0;
-  for (uint64_t offset = 1; offset <= 40; ++offset) {
+  for (uint64_t offset = 2; offset <= 40; ++offset) {
     harness.step(5);
     uint64_t begin = start_session(test, harness);
     ApbHandle abort = harness.queue_write(WKL_REG_CTRL, WKL_CTRL_ABORT_MASK, 0xF, begin + offset);
+    // Ports as the abort is served, an edge before the write completes
+    bool requested = false;
+    bool isolated = false;
+    const int at_serve = harness.add_callback([&](Harness& h) {
+      if (h.cycle() != begin + offset + 1) return;
+      requested = h.ports().quiesce_req;
+      isolated = h.ports().part_iso != 0;
+    });
     harness.wait(abort);
-    bool requested = harness.ports().quiesce_req;
-    bool in_quiesce = requested && harness.ports().part_iso == 0;
-    AbortOutcome outcome = finish_aborted(test, harness, abort->end_edge);
+    harness.remove_callback(at_serve);
+    test.check_eq(abort->serve_edge, begin + offset + 1, "edge that served the abort");
+    bool in_quiesce = requested && !isolated;
+    AbortOutcome outcome = finish_aborted(test, harness, abort->serve_edge);
     std::string what = "abort " + std::to_string(offset) + " cycles after the start";
     if (in_quiesce) {
       check_aborted(test, outcome, WKL_ERROR_ABORT_MASK, what);
@@ -335,7 +346,7 @@ WKL_TEST(abort_parity) {
     harness.wait(inject);
     test.check(!inject->error, "ERR_INJECT during a session failed");
     std::string what = "parity error in word " + std::to_string(word);
-    AbortOutcome outcome = finish_aborted(test, harness, inject->end_edge);
+    AbortOutcome outcome = finish_aborted(test, harness, inject->serve_edge);
     check_aborted(test, outcome, WKL_ERROR_PARITY_MASK | WKL_ERROR_ABORT_MASK, what);
     aborts++;
     test.check_eq(read_ok(test, harness, WKL_REG_PARITY_STATUS), 1u << word, what + ": PARITY_STATUS");

@@ -122,7 +122,7 @@ Outcome abort_session(TestContext& test, Harness& harness, const CompConfig& con
       ApbHandle write = harness.queue_write(addr, data, 0xF, target - 1);
       harness.wait(write);
       test.check(!write->error, what + ": write failed");
-      outcome.abort_edge = write->end_edge;
+      outcome.abort_edge = write->serve_edge;
       break;
     }
     case Source::kPin:
@@ -151,8 +151,8 @@ Outcome abort_session(TestContext& test, Harness& harness, const CompConfig& con
     const uint64_t release = harness.cycle();
     ApbHandle first = harness.queue_read(kRegCompCfg, release + 3);
     harness.wait(first);
-    test.check(!first->error && first->end_edge == release + 4,
-               what + ": first access after reset ended " + std::to_string(first->end_edge - release) +
+    test.check(!first->error && first->serve_edge == release + 4,
+               what + ": first access after reset served " + std::to_string(first->serve_edge - release) +
                    " edges after the release, expected 4");
     test.check_eq(first->rdata, 0x400u, what + ": COMP_CFG after reset");
     test.check_eq(read_ok(test, harness, kRegChanClusterEnable), 0xFFFFu, what + ": CHAN_CLUSTER_ENABLE after reset");
@@ -276,7 +276,9 @@ WKL_HYBRID_TEST(comp_abort_before_sync) {
   write_ok(test, harness, WKL_REG_ERROR, WKL_ERROR_ALL_MASK);
 
   uint32_t aborts = 1;
-  for (uint64_t offset = 1; offset <= sync_offset + 4; ++offset) {
+  // The start write completes one edge after it is served, so the sweep begins at the
+  // first edge after that
+  for (uint64_t offset = 2; offset <= sync_offset + 4; ++offset) {
     for (bool reset : {false, true}) {
       const std::string what = std::string(reset ? "reset " : "abort ") + std::to_string(offset) + " cycles after the start";
       const uint64_t start = start_session(test, harness);
@@ -287,8 +289,8 @@ WKL_HYBRID_TEST(comp_abort_before_sync) {
         wait_idle(test, harness, 5000);
         harness.step(2);
         const uint64_t safe = harness.accel().safe_since();
-        test.check(harness.accel().functional_safe() && safe - abort->end_edge <= kSafeBound,
-                   what + ": functional-safe " + std::to_string(safe - abort->end_edge) + " cycles after the abort");
+        test.check(harness.accel().functional_safe() && safe - abort->serve_edge <= kSafeBound,
+                   what + ": functional-safe " + std::to_string(safe - abort->serve_edge) + " cycles after the abort");
         test.check_eq(status_result(read_ok(test, harness, WKL_REG_STATUS)), uint32_t(WKL_RESULT_ABORTED),
                       what + ": STATUS.RESULT");
         test.check_eq(read_ok(test, harness, WKL_REG_ERROR), uint32_t(WKL_ERROR_ABORT_MASK), what + ": ERROR");

@@ -75,10 +75,10 @@ WKL_TEST(release_wait_timeout_fenced) {
     test.check_eq(read_ok(test, harness, WKL_REG_ERROR), expected_errors, what + ": ERROR");
     test.check_eq(status_result(read_ok(test, harness, WKL_REG_STATUS)), uint32_t(WKL_RESULT_ABORTED),
                   what + ": STATUS.RESULT");
-    test.check(monitor.safe_since != 0 && monitor.safe_since <= abort->end_edge + kSafeBound,
+    test.check(monitor.safe_since != 0 && monitor.safe_since <= abort->serve_edge + kSafeBound,
                what + ": outputs other than the acknowledge not functional within 192 cycles");
     if (hold <= int(kReleaseFloor)) {
-      test.check(harness.accel().functional_safe() && harness.accel().safe_since() <= abort->end_edge + kSafeBound,
+      test.check(harness.accel().functional_safe() && harness.accel().safe_since() <= abort->serve_edge + kSafeBound,
                  what + ": functional-safe state not reached within 192 cycles");
     } else {
       test.check_eq(monitor.busy_fall - monitor.request_fall, uint64_t(kReleaseFloor + 2),
@@ -235,15 +235,15 @@ WKL_TEST(release_abort_early_settle) {
           wait_idle(test, harness, 4000);
           harness.step(4);
           ++cases;
-          const std::string what = std::string(parity ? "parity error" : "CTRL.ABORT") + " ending " +
-                                   std::to_string(abort->end_edge - begin) + " cycles after the start, settle " +
+          const std::string what = std::string(parity ? "parity error" : "CTRL.ABORT") + " served " +
+                                   std::to_string(abort->serve_edge - begin) + " cycles after the start, settle " +
                                    std::to_string(settle) + (single ? ", single pulse" : ", pulse pair");
           std::string failure;
           if (harness.accel().errors() != 0)
             failure = harness.accel().messages().front();
           else if (status_result(read_ok(test, harness, WKL_REG_STATUS)) != WKL_RESULT_ABORTED)
             failure = "session not aborted";
-          else if (!harness.accel().functional_safe() || harness.accel().safe_since() > abort->end_edge + kSafeBound)
+          else if (!harness.accel().functional_safe() || harness.accel().safe_since() > abort->serve_edge + kSafeBound)
             failure = "functional-safe state not reached within 192 cycles";
           else if (reset_edge != 0 && reset_edge == scan_fall)
             failure = "partition resets asserted on the edge where scan enable fell";

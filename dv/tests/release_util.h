@@ -480,7 +480,7 @@ inline void release_stress_run(TestContext& test, int sessions, uint64_t salt) {
       harness.wait(start);
       test.check(!start->error, what + ": CTRL.START refused");
       ++counters.run;
-      const uint64_t begin = start->end_edge;
+      const uint64_t begin = start->serve_edge;
 
       // Run the session with its event and register traffic
       Traffic traffic;
@@ -533,7 +533,7 @@ inline void release_stress_run(TestContext& test, int sessions, uint64_t salt) {
         if (core_reset) break;
         if (event_write && event_write->done && event_edge == 0) {
           test.check(!event_write->error, what + ": event write failed with pslverr");
-          event_edge = event_write->end_edge;
+          event_edge = event_write->serve_edge;
         }
         if (level_end != 0 && cycle >= level_end) {
           harness.set_abort_pin(false);
@@ -545,7 +545,7 @@ inline void release_stress_run(TestContext& test, int sessions, uint64_t salt) {
         // Traffic
         if (traffic.current && traffic.current->done) {
           const ApbTransfer& done = *traffic.current;
-          const bool locked = monitor.busy_fall == 0 || done.end_edge <= monitor.busy_fall;
+          const bool locked = monitor.busy_fall == 0 || done.serve_edge <= monitor.busy_fall;
           if (traffic.kind == Access::kPopLow) {
             if (done.rdata & WKL_FAIL_LO_VALID_MASK) {
               traffic.pop_pending = true;
@@ -566,12 +566,12 @@ inline void release_stress_run(TestContext& test, int sessions, uint64_t salt) {
           } else if (traffic.kind == Access::kLockedWrite) {
             if (locked)
               test.check(done.error, what + ": write to PATTERNS during the session accepted at edge " +
-                                         std::to_string(done.end_edge));
+                                         std::to_string(done.serve_edge));
             else if (!done.error)
               traffic.unlocked_patterns.push_back(done.data);
           } else if (traffic.kind == Access::kBusyStart) {
             test.check(done.error, what + ": CTRL.START accepted during the session at edge " +
-                                       std::to_string(done.end_edge));
+                                       std::to_string(done.serve_edge));
           }
           traffic.current.reset();
         }
@@ -632,8 +632,8 @@ inline void release_stress_run(TestContext& test, int sessions, uint64_t salt) {
         const uint64_t release = harness.cycle();
         ApbHandle first = harness.queue_read(WKL_REG_STATUS, release + 3);
         harness.wait(first);
-        test.check(!first->error && first->end_edge == release + 4,
-                   what + ": first access after reset ended " + std::to_string(first->end_edge - release) +
+        test.check(!first->error && first->serve_edge == release + 4,
+                   what + ": first access after reset served " + std::to_string(first->serve_edge - release) +
                        " edges after the release, expected 4");
         test.check_eq(first->rdata & ~(WKL_STATUS_START_ALLOWED_MASK | WKL_STATUS_PLL_UNLOCKED_MASK |
                                        WKL_STATUS_ABORT_PIN_MASK),

@@ -31,8 +31,8 @@ std::string release_and_access(TestContext& test, Harness& harness, const std::s
   harness.wait(first);
   test.check(!first->error, what + ": pslverr on the first access after reset");
   std::string late;
-  if (early || first->end_edge != release + 4) {
-    late = what + ": first access after reset ended " + std::to_string(first->end_edge - release) +
+  if (early || first->serve_edge != release + 4) {
+    late = what + ": first access after reset served " + std::to_string(first->serve_edge - release) +
            " edges after the release, expected 4, pready after the second edge " + std::to_string(early);
   }
   test.check_eq(first->rdata & ~(WKL_STATUS_START_ALLOWED_MASK | WKL_STATUS_ABORT_PIN_MASK |

@@ -16,14 +16,19 @@ uint32_t protected_addr(int word) {
 }
 
 // ERR_INJECT on one word. ERROR.PARITY, its alarm and the interrupt (enabled) must rise
-// on the edge after the access, or stay as they were when the error does not appear.
+// on the edge after the one that serves the write, which is the edge that completes it,
+// or stay as they were when the error does not appear.
 void inject(TestContext& test, Harness& harness, int word, bool appears, const std::string& what) {
   const bool alarm_before = harness.ports().alarm & kParityAlarm;
   ApbHandle write = harness.queue_write(WKL_REG_ERR_INJECT, WKL_ERR_INJECT_FLIP_MASK | uint32_t(word));
+  bool alarm_at_serve = alarm_before;
+  const int watch = harness.add_callback([&](Harness& h) {
+    if (!write->done) alarm_at_serve = h.ports().alarm & kParityAlarm;
+  });
   harness.wait(write);
+  harness.remove_callback(watch);
   test.check(!write->error, what + ": ERR_INJECT failed");
-  test.check_eq(bool(harness.ports().alarm & kParityAlarm), alarm_before, what + ": parity alarm at the write's edge");
-  harness.step(1);
+  test.check_eq(alarm_at_serve, alarm_before, what + ": parity alarm at the write's serve edge");
   const bool alarm = harness.ports().alarm & kParityAlarm;
   test.check_eq(alarm, appears || alarm_before, what + ": parity alarm on the edge after the write");
   test.check_eq(harness.ports().irq, alarm, what + ": interrupt beside the parity alarm");

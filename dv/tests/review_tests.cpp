@@ -180,11 +180,16 @@ WKL_TEST(review_abort_slow_quiesce) {
   // Abort in QUIESCE, long before the acknowledge
   uint64_t begin = start_session(test, harness);
   ApbHandle abort = harness.queue_write(WKL_REG_CTRL, WKL_CTRL_ABORT_MASK, 0xF, begin + 100);
+  bool waiting = false;
+  const int at_serve = harness.add_callback([&](Harness& h) {
+    if (h.cycle() == begin + 101) waiting = h.ports().quiesce_req && !h.ports().quiesce_ack;
+  });
   harness.wait(abort);
+  harness.remove_callback(at_serve);
   test.check(!abort->error, "CTRL.ABORT failed with pslverr");
-  test.check(harness.ports().quiesce_req && !harness.ports().quiesce_ack,
-             "abort did not land while the request waited for the acknowledge");
-  AbortOutcome outcome = wait_aborted(test, harness, abort->end_edge);
+  test.check_eq(abort->serve_edge, begin + 101, "edge that served the abort");
+  test.check(waiting, "abort did not land while the request waited for the acknowledge");
+  AbortOutcome outcome = wait_aborted(test, harness, abort->serve_edge);
   test.note("abort in QUIESCE: functional-safe " + std::to_string(outcome.safe_after) + " cycles after the abort");
   check_abort_outcome(test, outcome, "abort in QUIESCE");
   test.check(!ack_seen, "acknowledge rose after the request was withdrawn");
@@ -192,19 +197,19 @@ WKL_TEST(review_abort_slow_quiesce) {
   write_ok(test, harness, WKL_REG_ERROR, WKL_ERROR_ALL_MASK);
   harness.remove_callback(callback);
 
-  // Phase in every cycle after the acknowledge rises, read in two sessions without an
-  // abort. The sessions are cycle for cycle the same, because the acknowledge delay is fixed
-  // and the APB has no idle gaps.
+  // Phase in every cycle after the acknowledge rises, read in three sessions without an
+  // abort, since reads in a row are served three cycles apart. The sessions are cycle for
+  // cycle the same, because the acknowledge delay is fixed and the APB has no idle gaps.
   constexpr uint64_t kOffsets = 8;
   std::array<uint32_t, kOffsets + 2> phase_at{};
-  for (uint64_t parity = 0; parity < 2; ++parity) {
+  for (uint64_t parity = 0; parity < 3; ++parity) {
     harness.step(3);
     start_session(test, harness);
     test.check(harness.step_until([](const Harness& h) { return h.ports().quiesce_ack; }, kAckDelay + 100),
                "acknowledge never rose");
     uint64_t ack_edge = harness.cycle();
     std::vector<std::pair<uint64_t, ApbHandle>> reads;
-    for (uint64_t offset = 1 + parity; offset <= kOffsets; offset += 2) {
+    for (uint64_t offset = 1 + parity; offset <= kOffsets; offset += 3) {
       reads.emplace_back(offset, harness.queue_read(WKL_REG_STATUS, ack_edge + offset));
     }
     for (auto& [offset, read] : reads) {
@@ -234,7 +239,7 @@ WKL_TEST(review_abort_slow_quiesce) {
                        std::to_string(phase);
     uint32_t resets = 0;
     int probe = harness.add_callback([&](Harness& h) { resets |= ~h.ports().part_rst_n & kAllPartitions; });
-    outcome = wait_aborted(test, harness, abort->end_edge);
+    outcome = wait_aborted(test, harness, abort->serve_edge);
     harness.remove_callback(probe);
     check_abort_outcome(test, outcome, what);
     if (phase == WKL_PHASE_HOLD) {

@@ -104,7 +104,7 @@ inline uint64_t start_session(TestContext& test, Harness& harness) {
   ApbHandle transfer = harness.queue_write(WKL_REG_CTRL, WKL_CTRL_START_MASK);
   harness.wait(transfer);
   if (transfer->error) test.fail("CTRL.START was refused");
-  return transfer->end_edge;
+  return transfer->serve_edge;
 }
 
 // Steps until lbist_soc_busy falls, returns the edge at which it was seen low

@@ -25,14 +25,18 @@ WKL_TEST(smoke) {
   harness.step(2);
   test.check(!harness.ports().pready, "apb_pready high after the second edge of the reset release");
 
-  // Access in the first cycle after reset: pready rises at the third edge, whose setup
-  // phase it samples, and the access phase ends at the fourth
+  // Access in the first cycle after reset: the third edge samples its setup phase, the
+  // register file serves it in the cycle that ends at the fourth, and pready is high in
+  // the cycle that ends at the fifth
   wkl::ApbHandle first = harness.queue_write(WKL_REG_PATTERNS, 0x0000ABCDu, 0xF, release + 3);
   harness.step();
-  test.check(harness.ports().pready, "apb_pready low in the first cycle after reset");
+  test.check(!harness.ports().pready, "apb_pready high in the wait cycle of the first access after reset");
+  harness.step();
+  test.check(harness.ports().pready, "apb_pready low in the last cycle of the first access after reset");
   harness.wait(first);
   test.check(!first->error, "PSLVERR on the PATTERNS write in the first cycle after reset");
-  test.check_eq(first->end_edge, release + 4, "edge that ends the first access");
+  test.check_eq(first->serve_edge, release + 4, "edge that ends the serve cycle of the first access");
+  test.check_eq(first->end_edge, release + 5, "edge that ends the first access");
   test.check_eq(harness.read(WKL_REG_PATTERNS), 0xABCDu, "PATTERNS after the first write");
 
   // Identification
@@ -50,10 +54,13 @@ WKL_TEST(smoke) {
   test.check(!harness.write(WKL_REG_PATTERNS, 0xFFFF5678u, 0x1), "PSLVERR on a strobed PATTERNS write");
   test.check_eq(harness.read(WKL_REG_PATTERNS), 0x1278u, "PATTERNS after a write of byte 0 only");
 
-  // Every access outside reset takes exactly two cycles
+  // Every access outside reset takes exactly three cycles, and pready is low in the
+  // wait cycle
   wkl::ApbHandle timed = harness.queue_read(WKL_REG_ID, harness.cycle() + 5);
+  harness.step(5);
+  test.check(!harness.ports().pready, "apb_pready high in the wait cycle");
   harness.wait(timed);
-  test.check_eq(timed->end_edge - timed->setup_edge, 1u, "access length in edges after the setup edge");
+  test.check_eq(timed->end_edge - timed->setup_edge, 2u, "access length in edges after the setup edge");
 
   // Idle functional operation breaks no accelerator rule
   harness.step(64);

@@ -112,7 +112,7 @@ class TapStart {
   int64_t delay_ = 0;
 };
 
-// The APB access ends on edge k counted from the edge on which the TAP access alone
+// The APB access is served on edge k counted from the edge on which the TAP access alone
 // would be served, for k from -2 to 2. At k = 0 the two meet, APB goes first and the TAP
 // access is served one edge later. The TAP writes CTRL.START and APB the edit, or with
 // apb_starts the other way round. A TAP write of any register is taken to be served on
@@ -127,7 +127,7 @@ void tap_sweep(TestContext& test, Harness& harness, TapStart& timing, Findings& 
     const uint32_t tap_addr = apb_starts ? edit.addr : WKL_REG_CTRL;
     const uint32_t tap_data = apb_starts ? edit.data : WKL_CTRL_START_MASK;
     for (int target = -2; target <= 2; ++target) {
-      // The APB end edge counted from the first core edge after the reference edge. The
+      // The APB serve edge counted from the first core edge after the reference edge. The
       // setup phase must come at least one edge after the tck edge that queues it, since
       // the next core edge's APB inputs may already be driven, so an early access is
       // queued at the tck edge before the reference edge, and its placement is corrected
@@ -154,27 +154,27 @@ void tap_sweep(TestContext& test, Harness& harness, TapStart& timing, Findings& 
         harness.wait(apb);
 
         const uint64_t alone = timing.served_alone();
-        const int64_t offset = int64_t(apb->end_edge) - int64_t(alone);
+        const int64_t offset = int64_t(apb->serve_edge) - int64_t(alone);
         const uint64_t tap_served = offset == 0 ? alone + 1 : alone;
-        const std::string what = master + edit.name + ", APB access ending " + std::to_string(offset) +
+        const std::string what = master + edit.name + ", APB access served " + std::to_string(offset) +
                                  " edges after the lone TAP access";
         findings.check(outcome.status == kTapOk || outcome.status == kTapError,
                        what + ": TAP status " + tap_status_name(outcome.status));
         const bool tap_ok = outcome.status == kTapOk;
         if (apb_starts) {
-          const WriteLands lands = tap_served < apb->end_edge ? WriteLands::kBefore : WriteLands::kAfter;
+          const WriteLands lands = tap_served < apb->serve_edge ? WriteLands::kBefore : WriteLands::kAfter;
           check_case(test, harness, findings, edit, expect(edit, lands), setup, what, !apb->error, !tap_ok,
-                     apb->end_edge, tap_served, busy);
+                     apb->serve_edge, tap_served, busy);
         } else {
-          const WriteLands lands = apb->end_edge < tap_served ? WriteLands::kBefore : WriteLands::kAfter;
+          const WriteLands lands = apb->serve_edge < tap_served ? WriteLands::kBefore : WriteLands::kAfter;
           check_case(test, harness, findings, edit, expect(edit, lands), setup, what, tap_ok, apb->error, tap_served,
-                     apb->end_edge, busy);
+                     apb->serve_edge, busy);
         }
         findings.count("offset " + std::to_string(offset));
         hit = offset == target;
         if (!from_reference) correction += target - offset;
       }
-      findings.check(hit, master + edit.name + ": no APB access ended " + std::to_string(target) +
+      findings.check(hit, master + edit.name + ": no APB access served " + std::to_string(target) +
                               " edges after the lone TAP access");
     }
   }

@@ -14,7 +14,7 @@ constexpr int kLength = 8;
 }  // namespace
 
 // The scheduler's attempt against an APB write of COMPARE_ENABLE, CHECK_CFG, ERR_INJECT
-// or a flipped seed word, ending 3 edges before the attempt to 2 edges after it. A
+// or a flipped seed word, served 3 edges before the attempt to 2 edges after it. A
 // write before the attempt decides it, a locked write in the attempt's cycle or later
 // fails once a session has started, and a flip during the session aborts it.
 WKL_TEST(sched_after_config_write) {

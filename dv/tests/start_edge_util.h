@@ -250,12 +250,12 @@ inline void check_case(TestContext& test, Harness& harness, Findings& findings, 
     }
     harness.step(4);
 
-    // A flip that ends on edge E shows in PARITY_STATUS from E on and raises the alarm
+    // A flip served on edge E shows in PARITY_STATUS from E on and raises the alarm
     // at E + 1, in a session too
     if (write_took && edit.after.parity_error && !edit.before.parity_error)
       findings.check(busy.alarm_rise() == write_end + 1, what + ": parity alarm rose on edge " +
                                                              std::to_string(busy.alarm_rise()) +
-                                                             ", the flip ended on " + std::to_string(write_end));
+                                                             ", the flip was served on " + std::to_string(write_end));
 
     const uint32_t runs = read_ok(test, harness, WKL_REG_COUNT_RUN);
     findings.check(runs == (busy.rise() != 0 ? 1u : 0u), what + ": COUNT_RUN " + std::to_string(runs));
@@ -272,7 +272,7 @@ inline void check_case(TestContext& test, Harness& harness, Findings& findings, 
           test.check(harness.accel().functional_safe(), what + ": not in the functional-safe state");
           test.check(harness.accel().safe_since() <= write_end + kAbortBound,
                      what + ": functional-safe from edge " + std::to_string(harness.accel().safe_since()) +
-                         ", the flip ended on " + std::to_string(write_end));
+                         ", the flip was served on " + std::to_string(write_end));
         }
       } else {
         const Session session = predict(expected.session.config, setup);
@@ -294,7 +294,7 @@ inline void check_case(TestContext& test, Harness& harness, Findings& findings, 
   });
 }
 
-// The scheduler's attempt on edge A against an APB write ending on edge A - offset, for
+// The scheduler's attempt on edge A against an APB write served on edge A - offset, for
 // offset -2 to 3. The attempt comes SCHED_PERIOD edges after the SCHED_PERIOD write.
 inline void scheduler_sweep(TestContext& test, Harness& harness, Findings& findings,
                             const std::vector<RuleEdit>& edits, const env::ChainSetup& setup) {
@@ -310,26 +310,26 @@ inline void scheduler_sweep(TestContext& test, Harness& harness, Findings& findi
   harness.step(kPeriod + 4);
   write_ok(test, harness, WKL_REG_SCHED_PERIOD, 0);
   test.check(busy.rise() != 0, "the scheduler started no session");
-  findings.check(busy.rise() == arm->end_edge + kPeriod,
-                 "a scheduler attempt started its session " + std::to_string(busy.rise() - arm->end_edge) +
+  findings.check(busy.rise() == arm->serve_edge + kPeriod,
+                 "a scheduler attempt started its session " + std::to_string(busy.rise() - arm->serve_edge) +
                      " edges after the SCHED_PERIOD write, not " + std::to_string(kPeriod));
   wait_idle(test, harness, 10000);
 
   for (const RuleEdit& edit : edits) {
     for (int offset = -2; offset <= 3; ++offset) {
-      const std::string what = "scheduler, " + edit.name + ", write ending " + std::to_string(offset) +
+      const std::string what = "scheduler, " + edit.name + ", write served " + std::to_string(offset) +
                                " edges before the attempt";
       program_state(test, harness, edit.before);
       arm = harness.queue_write(WKL_REG_SCHED_PERIOD, kPeriod);
       harness.wait(arm);
-      const uint64_t attempt = arm->end_edge + kPeriod;
+      const uint64_t attempt = arm->serve_edge + kPeriod;
       const uint64_t write_end = uint64_t(int64_t(attempt) - offset);
       ApbHandle write = harness.queue_write(edit.addr, edit.data, 0xF, write_end - 1);
       busy.arm();
       harness.wait(write);
       harness.step(attempt + 4 - std::min<uint64_t>(harness.cycle(), attempt + 4));
       write_ok(test, harness, WKL_REG_SCHED_PERIOD, 0);
-      test.check_eq(write->end_edge, write_end, what + ": write end edge");
+      test.check_eq(write->serve_edge, write_end, what + ": write serve edge");
 
       const WriteLands lands = offset > 0 ? WriteLands::kBefore : offset == 0 ? WriteLands::kSameCycle
                                                                               : WriteLands::kAfter;
@@ -337,14 +337,14 @@ inline void scheduler_sweep(TestContext& test, Harness& harness, Findings& findi
       const uint32_t skips = read_ok(test, harness, WKL_REG_COUNT_SKIP);
       findings.check(skips <= 1, what + ": COUNT_SKIP " + std::to_string(skips));
       check_case(test, harness, findings, edit, expected, setup, what, skips == 0, write->error, attempt,
-                 write->end_edge, busy);
+                 write->serve_edge, busy);
       findings.count(std::string(expected.started ? "started" : "skipped"));
     }
   }
 }
 
-// An APB CTRL.START ending gap edges after the write (the first access after it for
-// gap 2), or -gap edges before it
+// An APB CTRL.START served gap edges after the write (the first access after it for
+// gap 3), or -gap edges before it
 inline void apb_start_sweep(TestContext& test, Harness& harness, Findings& findings,
                             const std::vector<RuleEdit>& edits, const env::ChainSetup& setup) {
   BusyWatch busy(harness);
@@ -359,8 +359,8 @@ inline void apb_start_sweep(TestContext& test, Harness& harness, Findings& findi
     findings.check(((status->rdata & WKL_STATUS_START_ALLOWED_MASK) != 0) == start_allowed(edit.after),
                    "APB, " + edit.name + ": STATUS.START_ALLOWED on the first access after the write");
 
-    for (int gap : {-4, -3, -2, 2, 3, 4}) {
-      const std::string what = "APB, " + edit.name + ", CTRL.START ending " + std::to_string(gap) +
+    for (int gap : {-5, -4, -3, 3, 4, 5}) {
+      const std::string what = "APB, " + edit.name + ", CTRL.START served " + std::to_string(gap) +
                                " edges after the write";
       program_state(test, harness, edit.before);
       busy.arm();
@@ -368,18 +368,18 @@ inline void apb_start_sweep(TestContext& test, Harness& harness, Findings& findi
       if (gap > 0) {
         write = harness.queue_write(edit.addr, edit.data);
         harness.wait(write);
-        start = harness.queue_write(WKL_REG_CTRL, WKL_CTRL_START_MASK, 0xF, write->end_edge + uint64_t(gap) - 1);
+        start = harness.queue_write(WKL_REG_CTRL, WKL_CTRL_START_MASK, 0xF, write->serve_edge + uint64_t(gap) - 1);
         harness.wait(start);
       } else {
         start = harness.queue_write(WKL_REG_CTRL, WKL_CTRL_START_MASK);
         harness.wait(start);
-        write = harness.queue_write(edit.addr, edit.data, 0xF, start->end_edge + uint64_t(-gap) - 1);
+        write = harness.queue_write(edit.addr, edit.data, 0xF, start->serve_edge + uint64_t(-gap) - 1);
         harness.wait(write);
       }
-      test.check_eq(int64_t(start->end_edge) - int64_t(write->end_edge), int64_t(gap), what + ": placement");
+      test.check_eq(int64_t(start->serve_edge) - int64_t(write->serve_edge), int64_t(gap), what + ": placement");
       const Expectation expected = expect(edit, gap > 0 ? WriteLands::kBefore : WriteLands::kAfter);
-      check_case(test, harness, findings, edit, expected, setup, what, !start->error, write->error, start->end_edge,
-                 write->end_edge, busy);
+      check_case(test, harness, findings, edit, expected, setup, what, !start->error, write->error, start->serve_edge,
+                 write->serve_edge, busy);
       findings.count(std::string(expected.started ? "started" : "refused"));
     }
   }

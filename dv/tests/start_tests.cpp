@@ -130,7 +130,7 @@ WKL_TEST(start_while_busy) {
       ApbHandle again = harness.queue_write(WKL_REG_CTRL, WKL_CTRL_START_MASK);
       harness.wait(again);
       if (!again->error) {
-        test.check(idle_since != 0 && idle_since < again->end_edge,
+        test.check(idle_since != 0 && idle_since < again->serve_edge,
                    "start accepted in phase " + std::to_string(phase) + " before BUSY fell");
         runs++;
         break;
@@ -179,7 +179,7 @@ WKL_TEST(start_config_race) {
     ApbHandle arm = harness.queue_write(WKL_REG_SCHED_PERIOD, period);
     harness.wait(arm);
     test.check(!arm->error, "SCHED_PERIOD write failed");
-    uint64_t attempt = arm->end_edge + period;
+    uint64_t attempt = arm->serve_edge + period;
     ApbHandle write = harness.queue_write(WKL_REG_PATTERNS, 5 - 1, 0xF, attempt + delta - 1);
     harness.wait(write);
     test.check(harness.step_until([](const Harness& h) { return h.ports().busy; }, 200),
@@ -190,15 +190,15 @@ WKL_TEST(start_config_race) {
     uint64_t start = monitor.busy_rise;
     uint32_t used = uint32_t(monitor.shifts / config.shift_length) - 1;
     uint32_t held = read_ok(test, harness, WKL_REG_PATTERNS) + 1;
-    std::string what = "PATTERNS write ending " + std::to_string(int64_t(write->end_edge) - int64_t(start)) +
+    std::string what = "PATTERNS write served " + std::to_string(int64_t(write->serve_edge) - int64_t(start)) +
                        " cycles after the scheduler start";
-    if (write->end_edge < start) {
+    if (write->serve_edge < start) {
       test.check(!write->error, what + ": failed");
       test.check_eq(used, 5u, what + ": patterns used");
     } else {
       test.check(write->error, what + ": accepted");
       test.check_eq(used, config.patterns, what + ": patterns used");
-      race_seen = race_seen || write->end_edge == start;
+      race_seen = race_seen || write->serve_edge == start;
     }
     test.check_eq(held, write->error ? config.patterns : 5u, what + ": PATTERNS read back");
   }
@@ -225,7 +225,7 @@ WKL_TEST(start_apb_meets_scheduler) {
   for (int delta = -3; delta <= 3; ++delta) {
     ApbHandle arm = harness.queue_write(WKL_REG_SCHED_PERIOD, period);
     harness.wait(arm);
-    uint64_t attempt = arm->end_edge + period;
+    uint64_t attempt = arm->serve_edge + period;
     ApbHandle start = harness.queue_write(WKL_REG_CTRL, WKL_CTRL_START_MASK, 0xF, attempt + delta - 1);
     harness.wait(start);
     test.check(harness.step_until([](const Harness& h) { return h.ports().busy; }, 200) || harness.ports().busy,
@@ -234,12 +234,12 @@ WKL_TEST(start_apb_meets_scheduler) {
     wait_idle(test, harness, 10000);
     runs++;
     uint64_t session_start = monitor.busy_rise;
-    std::string what = "APB start ending " + std::to_string(int64_t(start->end_edge) - int64_t(session_start)) +
+    std::string what = "APB start served " + std::to_string(int64_t(start->serve_edge) - int64_t(session_start)) +
                        " cycles after the session start";
     if (!start->error) {
-      test.check_eq(start->end_edge, session_start, what + ": session start edge");
+      test.check_eq(start->serve_edge, session_start, what + ": session start edge");
       skips++;
-      if (std::abs(int64_t(start->end_edge) - int64_t(attempt)) <= 1) same_cycle_seen = true;
+      if (std::abs(int64_t(start->serve_edge) - int64_t(attempt)) <= 1) same_cycle_seen = true;
     }
     test.check_eq(read_ok(test, harness, WKL_REG_COUNT_RUN), runs, what + ": COUNT_RUN");
     test.check_eq(read_ok(test, harness, WKL_REG_COUNT_SKIP), skips, what + ": COUNT_SKIP");
@@ -262,7 +262,7 @@ WKL_TEST(start_scheduler_skip) {
   const uint32_t period = 97;
   ApbHandle arm = harness.queue_write(WKL_REG_SCHED_PERIOD, period);
   harness.wait(arm);
-  const uint64_t armed = arm->end_edge;
+  const uint64_t armed = arm->serve_edge;
   harness.step_until([&](const Harness&) { return monitor.busy_windows.size() >= 3; }, 20000);
   ApbHandle stop = harness.queue_write(WKL_REG_SCHED_PERIOD, 0);
   harness.wait(stop);
@@ -272,7 +272,7 @@ WKL_TEST(start_scheduler_skip) {
   // Attempts at armed + k * period up to the stop write. An attempt within two edges of a
   // BUSY edge may fall either way.
   uint32_t expect_skips = 0, unsure = 0;
-  for (uint64_t attempt = armed + period; attempt < stop->end_edge; attempt += period) {
+  for (uint64_t attempt = armed + period; attempt < stop->serve_edge; attempt += period) {
     bool inside = false, near = false;
     for (auto& [rise, fall] : monitor.busy_windows) {
       if (rise + 2 <= attempt && attempt + 2 <= fall) inside = true;

@@ -125,11 +125,12 @@ WKL_HYBRID_TEST(tap_config_race) {
       // The start lands about 25 core edges before to 45 after the update
       uint64_t start_edge = 0;
       ApbHandle start;
+      ApbHandle period;
       int watch = 0;
       if (source == 0) {
         start = harness.queue_write(WKL_REG_CTRL, WKL_CTRL_START_MASK, 0xF, harness.cycle() + delay);
       } else {
-        ApbHandle period = harness.queue_write(WKL_REG_SCHED_PERIOD, uint32_t(delay), 0xF, harness.cycle() + 1);
+        period = harness.queue_write(WKL_REG_SCHED_PERIOD, uint32_t(delay), 0xF, harness.cycle() + 1);
         watch = harness.add_callback([&start_edge, period](Harness& h) {
           if (start_edge == 0 && h.ports().busy) {
             start_edge = h.cycle() - 1;
@@ -137,15 +138,15 @@ WKL_HYBRID_TEST(tap_config_race) {
           }
         });
         harness.step(2);
-        test.check(period->done && !period->error, name + ": SCHED_PERIOD write");
       }
       tap.update_from_pause();
       const uint64_t update = tap.update_cycle();
       const TapOutcome outcome = tap.wait();
+      if (period) test.check(period->done && !period->error, name + ": SCHED_PERIOD write");
       if (source == 0) {
         harness.wait(start);
         test.check(!start->error, name + ": CTRL.START refused");
-        start_edge = start->end_edge;
+        start_edge = start->serve_edge;
       }
       wait_idle(test, harness, 20000);
       if (watch) harness.remove_callback(watch);

@@ -371,9 +371,9 @@ WKL_HYBRID_TEST(tap_access_after_reset) {
     const std::string what = "access on the tck edge " + std::to_string(edge) + " after the core reset release";
 
     harness.wait(first);
-    test.check(!first->error && first->end_edge == release + 4,
-               what + ": APB write in the first cycle after reset ended at edge " +
-                   std::to_string(first->end_edge - release) + " with error " + std::to_string(first->error));
+    test.check(!first->error && first->serve_edge == release + 4,
+               what + ": APB write in the first cycle after reset served at edge " +
+                   std::to_string(first->serve_edge - release) + " with error " + std::to_string(first->error));
     harness.step(300);
     const TapOutcome outcome = tap.wait();
     const uint32_t parity = read_ok(test, harness, WKL_REG_PARITY_STATUS);

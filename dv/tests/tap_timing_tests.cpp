@@ -192,7 +192,7 @@ WKL_HYBRID_TEST(tap_status_snapshot_age) {
   std::mt19937_64 random(test.seed() * 23 + 9);
   write_ok(test, harness, WKL_REG_COMPARE_ENABLE, 0x3);
 
-  // Each bit's changes, at the end edge of the write that causes them. A change may show
+  // Each bit's changes, at the serve edge of the write that causes them. A change may show
   // up to three core cycles after that edge (ERROR.PARITY follows one cycle later).
   struct Change {
     uint64_t time_ps;
@@ -212,7 +212,7 @@ WKL_HYBRID_TEST(tap_status_snapshot_age) {
   const int writer = harness.add_callback([&](Harness& h) {
     if (pending && pending->done) {
       test.check(!pending->error, "APB write failed");
-      const uint64_t end_ps = h.time_ps() - (h.cycle() - pending->end_edge) * kCorePeriodFs / 1000;
+      const uint64_t end_ps = h.time_ps() - (h.cycle() - pending->serve_edge) * kCorePeriodFs / 1000;
       if (pending_kind == 0) golden_enable = !golden_enable;
       if (pending_kind == 1) {
         parity_bad = !parity_bad;
@@ -538,9 +538,9 @@ WKL_HYBRID_TEST(tap_apb_same_cycle) {
     ApbHandle write = harness.queue_write(WKL_REG_IRQ_ENABLE, round % 2 ? 0 : 0x2);
     harness.wait(write);
     harness.step(8);
-    const int64_t change = irq_change_from(write->end_edge);
+    const int64_t change = irq_change_from(write->serve_edge);
     test.check(change >= 0, "lbist_soc_irq did not follow an APB write of IRQ_ENABLE");
-    const int64_t delay = change - int64_t(write->end_edge);
+    const int64_t delay = change - int64_t(write->serve_edge);
     if (port_delay < 0) port_delay = delay;
     test.check_eq(delay, port_delay, "lbist_soc_irq delay after an APB write");
   }
@@ -602,14 +602,14 @@ WKL_HYBRID_TEST(tap_apb_same_cycle) {
         harness.wait(apb);
         harness.step(8);
 
-        // The APB access is served in its access phase, which ends at end_edge
-        const int64_t apb_served = int64_t(apb->end_edge);
+        // The APB access is served in its first access-phase cycle, which ends at serve_edge
+        const int64_t apb_served = int64_t(apb->serve_edge);
         const int64_t tap_alone = int64_t(after_edge[reference]) + serve_delay;
         const int64_t offset = tap_alone - apb_served;
         const int64_t tap_served = offset == 0 ? apb_served + 1 : tap_alone;
         const std::string what = std::string(kind_names[kind]) + ", the TAP access alone served " +
                                  std::to_string(offset) + " edges after the APB access";
-        test.check(!apb->error && apb->end_edge == apb->setup_edge + 1, what + ": APB transfer");
+        test.check(!apb->error && apb->serve_edge == apb->setup_edge + 1, what + ": APB transfer");
         test.check_eq(outcome.status, uint32_t(kTapOk), what + ": TAP status");
 
         if (kind == kApbWriteTapRead) {
@@ -709,20 +709,20 @@ WKL_HYBRID_TEST(tap_core_reset_mid_traffic) {
     for (const ApbHandle& read : reads) {
       harness.wait(read);
       test.check(!read->error, what + ": APB read failed");
-      test.check(read->end_edge < reset_edge || read->end_edge >= release + 4,
+      test.check(read->end_edge < reset_edge || read->end_edge >= release + 5,
                  what + ": APB read completed during the core reset, at edge " + std::to_string(read->end_edge));
-      if (!first && read->end_edge > release) first = read;
-      if (read->end_edge > release && read->setup_edge < reset_edge) ++held_reads;
+      if (!first && read->serve_edge > release) first = read;
+      if (read->serve_edge > release && read->setup_edge < reset_edge) ++held_reads;
       // The pll_lock synchronizer restarts unlocked, so PLL_UNLOCKED is free in reads just
       // after the release
       const uint32_t free_bits = WKL_STATUS_START_ALLOWED_MASK |
-          (read->end_edge <= release + 4 ? WKL_STATUS_PLL_UNLOCKED_MASK : 0u);
-      if (read->end_edge > release) test.check_eq(read->rdata & ~free_bits, 0u, what + ": read after the reset");
+          (read->serve_edge <= release + 4 ? WKL_STATUS_PLL_UNLOCKED_MASK : 0u);
+      if (read->serve_edge > release) test.check_eq(read->rdata & ~free_bits, 0u, what + ": read after the reset");
     }
     test.check(bool(first), what + ": no APB access after the reset");
     harness.wait(first);
-    test.check(!first->error && first->end_edge == release + 4,
-               what + ": first APB access after the reset ended " + std::to_string(first->end_edge - release) +
+    test.check(!first->error && first->serve_edge == release + 4,
+               what + ": first APB access after the reset served " + std::to_string(first->serve_edge - release) +
                    " edges after the release");
     test.check_eq(first->rdata & (WKL_STATUS_BUSY_MASK | WKL_STATUS_RESULT_MASK), 0u,
                   what + ": STATUS after the reset");
