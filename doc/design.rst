@@ -258,19 +258,32 @@ Register access
 ---------------
 
 ``wkl_apb`` registers the request in the setup phase and presents it to the register
-file with ``valid`` high in the access phase. The register file answers in the same
-cycle, and the write takes effect at the end of it. A TAP request waits while an APB
-request is served and sees ``ready`` when it is taken. The register read mux has the
-whole access cycle from registered address bits.
+file with ``valid`` high in the first cycle of the access phase, the wait cycle. The
+register file answers in the same cycle, and the write takes effect at the end of it. A
+TAP request waits while an APB request is served and sees ``ready`` when it is taken.
+The register read mux has the whole wait cycle from registered address bits.
 
 ``valid`` is itself a flop, loaded from the setup phase, because APB always follows a
 setup phase with its access phase. The choice between the APB and the TAP request and
-the read mux therefore start from flops, and ``apb_psel`` and ``apb_penable``, which
-arrive late in the cycle at the pins, only gate ``apb_prdata`` and ``apb_pslverr``.
-The bound checker asserts that ``valid`` equals the access phase.
+the read mux therefore start from flops. The read data and error of the wait cycle go
+into response flops, and ``apb_pready`` is a flop loaded from ``valid``, so the
+transfer completes in the next cycle and the three APB outputs leave flops. We pay the
+wait state because the path from a TAP request through the read mux to ``apb_prdata``
+missed setup at the slow corner in ``make pnr-regs`` while the pins were timed against
+an ideal clock. The response flops are cleared after the completing cycle, so the pins
+need no gate with ``apb_psel``.
+
+Two flops hold the slave's state, ``apb_serve_q`` for the wait cycle and
+``apb_pready_q`` for the completing cycle. A request is captured whenever ``apb_psel``
+is high while both are clear. That is either a setup phase or an access phase that
+waited through a core reset and was never captured, so every transfer is served exactly
+once, whichever of its phases the reset released. The bound checker asserts that
+``valid`` falls only in a wait cycle, that the transfer completes in the cycle after it,
+that ``apb_pready`` follows only a served request, and that the completing cycle shows
+the answer of the wait cycle.
 
 The register file forwards an accepted ``CTRL.START`` as ``regs_seq_start`` in that
-access cycle and refuses a start when ``seq_regs_status.start_allowed`` is low or the
+wait cycle and refuses a start when ``seq_regs_status.start_allowed`` is low or the
 same write sets ``ABORT``. The scheduler's start is qualified in the reporting unit in
 the same way (allowed, and no APB or TAP start or abort in that cycle), and the register
 file locks configuration writes in that cycle too.
@@ -399,3 +412,29 @@ every path between the domains. Each of those paths ends in a ``wkl_sync`` first
 or in a flop that loads a word held still under a synchronized handshake, and the limit
 keeps the skew between the bits of a word well below the synchronizer latency. Hold is
 not checked across the domains.
+
+Outputs that do not leave a flop
+--------------------------------
+
+Every output of both builds comes from a flop, at most through one mux level whose other
+inputs are flops or constants, except these:
+
+======================  ==========================================  =====================================
+output                  path                                        reason
+======================  ==========================================  =====================================
+``wrap_soc_out``        ``acc_wrap_out`` through a 2:1 mux in       the wrapper is transparent in
+                        ``wkl_quiesce``, select from a flop         functional mode, so the accelerator's
+                                                                    outputs reach the SoC in their own
+                                                                    cycle
+``wrap_acc_in``         ``soc_wrap_in`` through a 2:1 mux in        the same for the SoC inputs on their
+                        ``wkl_quiesce``, the other input the        way to the accelerator
+                        constant idle value
+``lbist_part_clk``      ``clk_core`` through the clock-gate         a gated clock, whose enable comes
+                        wrapper (latch and AND)                     from the clock controller's flops
+======================  ==========================================  =====================================
+
+The integrator must budget the two wrapper feedthroughs as combinational paths between
+the accelerator and the SoC, and treat ``lbist_part_clk`` as a generated clock. The list
+comes from reading the tops and the units that drive their outputs (``wkl_apb``,
+``wkl_seq``, ``wkl_occ``, ``wkl_phase_shifter``, ``wkl_quiesce``, ``wkl_report``, and in
+the hybrid build ``wkl_tap``, ``wkl_decomp`` and ``wkl_tester_io``).

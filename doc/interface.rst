@@ -82,7 +82,7 @@ apb_paddr                         in     12                       APB4, byte add
 apb_pwdata                        in     32                       APB4
 apb_pstrb                         in     4                        APB4
 apb_pprot                         in     3                        APB4, ignored
-apb_pready                        out    1       0                1 whenever the core is out of reset
+apb_pready                        out    1       0                high in the last cycle of a transfer
 apb_prdata                        out    32      0                APB4
 apb_pslverr                       out    1       0                APB4
 lbist_chain_scan_in               out    1024    0                stimulus to chain scan-in
@@ -140,11 +140,12 @@ Resets
 ``rst_core_n`` resets the whole core domain. Its release is synchronized inside the
 block by two flops, so the block leaves reset at the second rising edge of ``clk_core``
 after ``rst_core_n`` rises, and the first core cycle after reset begins at the third.
-``apb_pready`` rises at that third edge, and the APB slave completes a transfer whose
-access phase falls in that cycle. A core reset
-in any session phase ends the session without a result: no counter, error class or
-fence bit changes, and every partition-facing output returns at once to its reset value
-(the accelerator is reset by the same signal). Registers return to their reset values.
+An APB transfer whose setup phase falls in reset or in the cycle that ends at the third
+edge is served by the register file in that first cycle, and ``apb_pready`` rises at the
+fourth edge to complete it. A core reset in any session phase ends the session without
+a result: no counter, error class or fence bit changes, and every partition-facing
+output returns at once to its reset value (the accelerator is reset by the same
+signal). Registers return to their reset values.
 
 In the hybrid build, ``trst_n`` or the Test-Logic-Reset state resets the TAP alone. A
 TAP reset never changes a core register or a running session. A core reset alone leaves
@@ -155,14 +156,36 @@ APB slave
 ---------
 
 The slave is APB4 on a 4 KB window (``apb_paddr[11:0]``, word aligned, the two low bits
-ignored). ``apb_pready`` is low while the core is in reset (including the two cycles of
-synchronized release) and high otherwise, so no transfer completes during reset and
-every other access takes exactly two cycles. The slave relies on the APB4 rule that an
-access phase follows every setup phase, so the register file acts on the transfer from
-the setup phase on. A write takes effect at the clock edge that ends its access phase, and a read returns the
-value that the register holds in the access phase. ``apb_pslverr`` is high in the access
-phase of an access that fails, and a failed write changes nothing. The slave signals an
-error for:
+ignored). Every access takes exactly three cycles, because the slave adds one wait
+state:
+
+=====  ===========================  ==============================================
+cycle  bus                          slave
+=====  ===========================  ==============================================
+1      setup phase                  registers the address, direction and data
+2      access phase, wait cycle     ``apb_pready`` low, the register file serves
+                                    the access
+3      access phase, completes      ``apb_pready`` high, ``apb_prdata`` and
+                                    ``apb_pslverr`` hold the answer
+=====  ===========================  ==============================================
+
+The wait cycle is the cycle in which the access is served. A write takes effect at the
+clock edge that ends it, and a read returns the value that the register holds in it.
+Every rule of this document that places an APB access in a cycle (a start, a lock, the
+order against a TAP access) means its wait cycle. For example, a ``PATTERNS`` write with
+its setup phase in cycle t is served in cycle t+1, the register holds the new value from
+cycle t+2 on, and the transfer completes in cycle t+2. The next setup phase can follow in
+cycle t+3, so APB accesses in a row are served three cycles apart.
+
+``apb_pready``, ``apb_prdata`` and ``apb_pslverr`` come straight from flops.
+``apb_prdata`` and ``apb_pslverr`` are 0 outside the completing cycle, and
+``apb_pready`` is high only in it. While the core is in reset (including the two cycles
+of synchronized release) ``apb_pready`` is low, so no transfer completes in reset. An
+access phase that falls in reset waits and is served in the first cycle after it. The
+slave relies on the APB4 rules that an access phase follows every setup phase and
+lasts until ``apb_pready`` is high. ``apb_pslverr`` is high in the completing cycle of
+an access that fails, and a failed write changes nothing. The slave signals an error
+for:
 
 * an unmapped address (read or write),
 * a write to a read-only register,
@@ -623,10 +646,10 @@ An aborted session has result aborted, sets ``ERROR.ABORT``, and increments
 The block reaches the functional-safe state within 192 core cycles after the abort:
 every partition clock running functionally, scan enable low, isolation, macro and PE
 force controls off, every partition reset released, wrappers transparent, and quiesce
-request and acknowledge low. The count starts at the core edge that ends the APB access
-of a ``CTRL.ABORT`` write, at the first core edge that sees the abort pin high or
+request and acknowledge low. The count starts at the core edge that ends the wait cycle
+of an APB ``CTRL.ABORT`` write (one edge before the transfer completes), at the first core edge that sees the abort pin high or
 ``pll_lock`` low, at the edge on which the watchdog count reaches its limit, or at the
-edge that ends the ``ERR_INJECT`` write or the cycle in which the parity error appears.
+edge that ends the wait cycle of the ``ERR_INJECT`` write or the cycle in which the parity error appears.
 The bound assumes the accelerator's 16-cycle acknowledge rule. Its worst case is an
 abort in SHIFT at the maximum settle: 3 cycles to reach the ports, 20 settle, 8 reset
 hold, 68 cycles of staggered release, a few cycles for the wrappers and request, 16 for
@@ -645,8 +668,8 @@ The classes are set by the result of a session (sections "Result" and "Abort") a
 ``ERROR.PARITY``, also whenever a bit of ``PARITY_STATUS`` rises. ``ERROR.PARITY`` is
 set on the core edge that ends the first cycle in which ``PARITY_STATUS`` shows a bit
 that was clear in the cycle before, in any phase. For an ``ERR_INJECT`` write whose
-access ends at edge E, ``PARITY_STATUS`` shows the bit from E on, and
-``lbist_soc_alarm[1]`` rises at E + 1. An error that stands after software has cleared
+wait cycle ends at edge E, ``PARITY_STATUS`` shows the bit from E on, and
+``lbist_soc_alarm[1]`` rises at E + 1, the edge that completes the write. An error that stands after software has cleared
 ``ERROR.PARITY`` does not set it again. It is set again when another bit of
 ``PARITY_STATUS`` rises, or when the error goes away (``PARITY_STATUS`` bit clear) and
 comes back. A session aborted by a parity error also reports ``ERROR.PARITY`` with its

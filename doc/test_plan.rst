@@ -227,7 +227,7 @@ ordered reset, isolation and macro write block at every test pulse).
        COUNTER_CLEAR clears the counters.
      - Scheduler, Counters
    * - sched_after_config_write
-     - A scheduler attempt with an APB write ending 3 edges before it to 2 edges
+     - A scheduler attempt with an APB write served 3 edges before it to 2 edges
        after it, one session per offset. The writes clear or set GOLDEN_ENABLE, move
        COMPARE_ENABLE across three clusters with the golden check off, flip a seed
        parity bit through ERR_INJECT, and clear that error by a second flip or by

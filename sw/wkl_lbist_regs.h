@@ -1,4 +1,5 @@
-/* Wakatipu-LBIST register map, byte offsets within the 4 KB APB window */
+/* Wakatipu-LBIST register map, byte offsets within the 4 KB APB window, where every
+   access takes three cycles (one wait state) */
 
 #ifndef WKL_LBIST_REGS_H
 #define WKL_LBIST_REGS_H
