@@ -156,7 +156,7 @@ M15   wkl_seq_history.sv:87     control   swap && and ||            unit_seq    
 M16   wkl_regs.sv:636           datapath  swap - and +              unit_regs                     killed
 M17   wkl_regs.sv:352           datapath  index + 1                 unit_regs                     does not build
 M18   wkl_quiesce.sv:195        datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
-M19   wkl_apb.sv:84             datapath  swap && and ||            unit_regs                     killed
+M19   wkl_apb.sv:100            datapath  swap && and ||            unit_regs                     killed
 M20   wkl_cmp.sv:107            datapath  swap || and &&            unit_cmp                      killed
 M21   wkl_pkg.sv:414            datapath  index + 1                 unit_cmp_directed_icarus      killed
 M22   wkl_cmp_vote.sv:155       datapath  replace 1'b0 with 1'b1    unit_cmp                      equivalent
@@ -195,6 +195,17 @@ After the hybrid build changed most of the units, every one of these rows still 
 its old text exactly once, so none left the table, and a run of the 30 live rows from
 M01 to M31 on the RTL of the hybrid build ended with ``29 passed, 1 failed`` in 238 s, M22 surviving as
 before.
+
+When the APB slave gained its wait state, the error gate that M19 mutates moved from
+the pin, ``assign apb_pslverr = apb_access && regs_apb_rsp.error;``, into the response
+flop, ``apb_pslverr_q <= apb_serve_q && regs_apb_rsp.error;``. The row follows the line
+with the same fault (``&&`` to ``||``) and its new text, and it is killed by
+``unit_regs`` in 20 s::
+
+   scripts/run_mutants.py --jobs 1 --timeout 300 --work build/mutants/m19 M19
+
+The register unit test changed with it, and ``make test-mutants_unit_regs`` then killed
+all eight rows that name ``unit_regs`` (``8 passed, 0 failed`` in 244 s).
 
 The hybrid rows were run on a clone of the commit that added them::
 
