@@ -42,6 +42,16 @@ TB_TESTS := $(shell sed -n 's/^WKL_TEST(\([A-Za-z0-9_]*\)).*/\1/p' $(wildcard dv
 HYBRID_TESTS := $(shell sed -n 's/^WKL_HYBRID_TEST(\([A-Za-z0-9_]*\)).*/\1/p' $(HYBRID_TEST_SOURCES))
 TOP_TESTS := $(TB_TESTS)
 
+# Harness tops with behavioural macros behind real collars, Verilated under the block's
+# class name so that the harness sources build unchanged. The collar ships beside the
+# block and may not be on its file list.
+TB_MBIST_MODELS := dv/models/wkl_tb_macro_pkg.sv dv/models/wkl_tb_regfile_1r1w.sv dv/models/wkl_tb_sram_1p.sv \
+  dv/tb/wkl_tb_stages.sv dv/tb/wkl_tb_memories.sv
+TB_MBIST_COLLAR := $(filter-out $(TB_RTL),$(wildcard rtl/wkl_mbist_collar*.sv)) \
+  $(filter-out $(TB_CHECKERS),$(wildcard rtl/checkers/wkl_mbist_collar*_checker.sv))
+TB_HARNESS_SV := $(TB_MBIST_COLLAR) $(TB_MBIST_MODELS) dv/tb/wkl_tb_insys.sv
+TBH_HARNESS_SV := $(TB_MBIST_COLLAR) $(TB_MBIST_MODELS) dv/tb/wkl_tb_hybrid.sv
+
 TBH_FILELISTS := rtl/wkl_hybrid.f
 TBH_CHECKERS := $(call build_checkers,rtl/wkl_hybrid.f)
 TBH_RTL := $(shell sed -e 's/\/\/.*//' -e 's/\#.*//' $(TBH_FILELISTS) 2>/dev/null | grep -v '^[[:space:]]*[-+]')
@@ -62,23 +72,23 @@ TB_CXX_OPT ?= -O2
 TB_CXX_OPT_SLOW ?= -O1
 
 # The harness is single-threaded so that two tests can share the two cores.
-$(TB_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_SOURCES) $(TB_HEADERS) dv/tests.mk
+$(TB_BIN): $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_HARNESS_SV) $(TB_SOURCES) $(TB_HEADERS) dv/tests.mk
 	@mkdir -p $(TB_OBJ)
 	@rm -f $@
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -O2 -Wno-fatal \
-	  --top-module wkl_lbist_insys --Mdir $(TB_OBJ) -o wkl_tb $(TB_TRACE_FLAGS) \
-	  -CFLAGS "-std=c++17 $(addprefix -I,$(TB_INCLUDES))" \
+	  --top-module wkl_tb_insys --prefix Vwkl_lbist_insys --Mdir $(TB_OBJ) -o wkl_tb $(TB_TRACE_FLAGS) \
+	  -CFLAGS "-std=c++17 -DWKL_MBIST_TB $(addprefix -I,$(TB_INCLUDES))" \
 	  -MAKEFLAGS "OPT_FAST=$(TB_CXX_OPT) OPT_SLOW=$(TB_CXX_OPT_SLOW) OPT_GLOBAL=$(TB_CXX_OPT)" \
-	  $(addprefix -f ,$(TB_FILELISTS)) $(TB_CHECKERS) $(abspath $(TB_SOURCES))
+	  $(addprefix -f ,$(TB_FILELISTS)) $(TB_CHECKERS) $(TB_HARNESS_SV) $(abspath $(TB_SOURCES))
 
-$(TBH_BIN): $(TBH_FILELISTS) $(TBH_RTL) $(TBH_CHECKERS) $(TBH_SOURCES) $(TB_HEADERS) dv/tests.mk
+$(TBH_BIN): $(TBH_FILELISTS) $(TBH_RTL) $(TBH_CHECKERS) $(TBH_HARNESS_SV) $(TBH_SOURCES) $(TB_HEADERS) dv/tests.mk
 	@mkdir -p $(TBH_OBJ)
 	@rm -f $@
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -O2 -Wno-fatal \
-	  --top-module wkl_lbist_hybrid --Mdir $(TBH_OBJ) -o wkl_tb_hybrid $(TB_TRACE_FLAGS) \
-	  -CFLAGS "-std=c++17 -DWKL_HYBRID $(addprefix -I,$(TB_INCLUDES))" \
+	  --top-module wkl_tb_hybrid --prefix Vwkl_lbist_hybrid --Mdir $(TBH_OBJ) -o wkl_tb_hybrid $(TB_TRACE_FLAGS) \
+	  -CFLAGS "-std=c++17 -DWKL_HYBRID -DWKL_MBIST_TB $(addprefix -I,$(TB_INCLUDES))" \
 	  -MAKEFLAGS "OPT_FAST=$(TB_CXX_OPT) OPT_SLOW=$(TB_CXX_OPT_SLOW) OPT_GLOBAL=$(TB_CXX_OPT)" \
-	  $(addprefix -f ,$(TBH_FILELISTS)) $(TBH_CHECKERS) $(abspath $(TBH_SOURCES))
+	  $(addprefix -f ,$(TBH_FILELISTS)) $(TBH_CHECKERS) $(TBH_HARNESS_SV) $(abspath $(TBH_SOURCES))
 
 .PHONY: tb-build tb-tests tb-list tbh-build tbh-tests tbh-list
 
