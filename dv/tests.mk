@@ -23,6 +23,14 @@ else
 TB_OBJ := $(TB_DIR)/obj
 TB_TRACE_FLAGS :=
 endif
+
+# TB_MBIST_STAGES=K builds the harnesses with K register stages on every collar path
+# instead of the default, in a folder of their own, for runs by hand
+TB_MBIST_STAGES ?=
+ifneq ($(TB_MBIST_STAGES),)
+TB_OBJ := $(TB_OBJ)_k$(TB_MBIST_STAGES)
+TB_TRACE_FLAGS += -GMBIST_STAGES=$(TB_MBIST_STAGES)
+endif
 TB_BIN := $(TB_OBJ)/wkl_tb
 TBH_OBJ := $(TB_OBJ)_hybrid
 TBH_BIN := $(TBH_OBJ)/wkl_tb_hybrid

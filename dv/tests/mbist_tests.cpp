@@ -40,6 +40,7 @@ struct Bench {
     const mbist::Session expected = run_mbist(test, harness, model, config, &monitor);
     check_schedule(test, monitor, config, expected, stages);
     check_mbist(test, access, expected, before, options);
+    test.check_eq(harness.ports().alarm, access.read(WKL_REG_ERROR) & kErrorAll, "lbist_soc_alarm against ERROR");
     check_macros(test, model);
     check_accelerator(test, harness);
     return expected;
@@ -236,6 +237,7 @@ WKL_TEST(mbist_spares_exhausted) {
 // address 9. Cluster 5 commits its repair, cluster 3 is fenced.
 WKL_TEST(mbist_m01_commit_per_collar) {
   Bench bench(test);
+  write_ok(test, bench.harness, WKL_REG_IRQ_ENABLE, kIrqEnableMemory);
   for (int address : {2, 17, 30}) add_macro_fault(3, 0, stuck_at(address, 5, 1));
   add_macro_fault(5, 0, stuck_at(9, 11, 0));
   const mbist::Session expected = bench.run(test, small_mbist_config());
@@ -245,6 +247,16 @@ WKL_TEST(mbist_m01_commit_per_collar) {
   check_chains(test, bench.access, bench.model);
   test.check(spare_at(bench.model, 5, 0, 9) >= 0, "model did not commit cluster 5's repair");
   check_spare_serves(test, bench, 5, 0, 9, 0xFFFF);
+
+  // The memory class alone raises the interrupt through its own enable bit
+  test.check(bench.harness.ports().irq, "lbist_soc_irq low with ERROR.MEMORY and IRQ_ENABLE.MEMORY set");
+  write_ok(test, bench.harness, WKL_REG_IRQ_ENABLE, 0xF);
+  bench.harness.step(2);
+  test.check(!bench.harness.ports().irq, "lbist_soc_irq high with only the other classes enabled");
+  write_ok(test, bench.harness, WKL_REG_IRQ_ENABLE, kIrqEnableMemory);
+  write_ok(test, bench.harness, WKL_REG_ERROR, kErrorMemory);
+  bench.harness.step(2);
+  test.check(!bench.harness.ports().irq, "lbist_soc_irq high after ERROR.MEMORY was cleared");
 }
 
 // M-01 with the unrepairable collar in the shared partition: memory class, no fence, and

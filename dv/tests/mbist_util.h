@@ -36,6 +36,7 @@ constexpr uint32_t kErrorParity = 1u << 1;
 constexpr uint32_t kErrorWatchdog = 1u << 2;
 constexpr uint32_t kErrorAbort = 1u << 3;
 constexpr uint32_t kErrorAll = 0x1F;
+constexpr uint32_t kIrqEnableMemory = 1u << 5;
 constexpr uint32_t kRegCountRun = 0x054;
 constexpr uint32_t kRegCountFail = 0x058;
 constexpr uint32_t kRegCountAbort = 0x05C;
