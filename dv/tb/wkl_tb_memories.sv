@@ -99,7 +99,7 @@ module wkl_tb_memories
     logic       [MBIST_POSITIONS-1:0] fail;
     mem_chain_t                       chain_control;
     logic       [  MBIST_POSITIONS:0] chain;
-    logic                             macro_clk;
+    logic                             macro_clock_on;
 
     // Stages out and back
     wkl_tb_stages #(
@@ -124,15 +124,13 @@ module wkl_tb_memories
         .data_out({mem_lbist_fail[partition], mem_lbist_chain[partition]})
     );
 
-    // PE data-gating clock gate of the cluster macros
+    // PE data-gating clock gate of the cluster macros, modelled as an enable on the macro
+    // ports that is sampled as the gate's latch would sample it, so that the harness
+    // keeps one clock per partition
     if (Shared) begin : g_shared_clock
-      assign macro_clk = part_clk[partition];
+      assign macro_clock_on = 1'b1;
     end else begin : g_pe_gate
-      wkl_clock_gate u_pe_gate (
-          .clk      (part_clk[partition]),
-          .enable   (!pe_gate_closed[partition] || pe_clk_force[partition]),
-          .gated_clk(macro_clk)
-      );
+      assign macro_clock_on = !pe_gate_closed[partition] || pe_clk_force[partition];
     end
 
     assign chain[0] = chain_control.data;
@@ -205,8 +203,8 @@ module wkl_tb_memories
               .WIDTH   (Width),
               .MACRO_ID(MacroId)
           ) u_macro (
-              .clk         (macro_clk),
-              .enable      (macro_rd_en || macro_wr_en),
+              .clk         (part_clk[partition]),
+              .enable      (macro_clock_on && (macro_rd_en || macro_wr_en)),
               .write_enable(macro_wr_en),
               .address     (macro_wr_addr),
               .write_data  (macro_wr_data),
@@ -218,11 +216,11 @@ module wkl_tb_memories
               .WIDTH   (Width),
               .MACRO_ID(MacroId)
           ) u_macro (
-              .clk          (macro_clk),
-              .read_enable  (macro_rd_en),
+              .clk          (part_clk[partition]),
+              .read_enable  (macro_clock_on && macro_rd_en),
               .read_address (macro_rd_addr),
               .read_data    (macro_rd_data),
-              .write_enable (macro_wr_en),
+              .write_enable (macro_clock_on && macro_wr_en),
               .write_address(macro_wr_addr),
               .write_data   (macro_wr_data)
           );

@@ -222,13 +222,23 @@ WKL_TEST(mbist_spares_exhausted) {
   std::mt19937_64 random(test.seed() * 19 + 1);
   const int cluster = draw_cluster(random);
   std::set<int> addresses;
-  while (addresses.size() < 3) addresses.insert(int(random() % 32));
+  while (addresses.size() < 3) addresses.insert(1 + int(random() % 31));
   for (int address : addresses) add_macro_fault(cluster, 0, stuck_at(address, int(random() % 16), int(random() & 1)));
+
+  // A transient at address 0 takes the first spare before the stuck cells take the
+  // second, and its release is counted although the collar fails
+  Fault transient;
+  transient.kind = FaultKind::kTransient;
+  transient.address = 0;
+  transient.mask = 0x8000;
+  add_macro_fault(cluster, 0, transient);
   const int other = (cluster + 1 + int(random() % 15)) % mbist::kClusters;
   add_macro_fault(other, 5, stuck_at(int(random() % 32), 4, 1));
   const mbist::Session expected = bench.run(test, small_mbist_config());
   test.check_eq(expected.result, int(mbist::kResultFail), "model result");
   test.check(expected.answers[cluster][0].unrepairable, "model left the collar repairable");
+  test.check(expected.answers[cluster][0].released[0], "model kept the transient's spare");
+  test.check_eq(expected.transients, 1u, "model transient count");
   test.check_eq(expected.fence, (1u << cluster) | (1u << other), "model fence");
   check_chains(test, bench.access, bench.model);
 }
@@ -281,6 +291,14 @@ WKL_TEST(mbist_pe_gates_closed) {
   bench.harness.dut().tb_pe_gate_closed = 0xFFFF;
   const mbist::Session expected = bench.run(test, small_mbist_config());
   test.check_eq(expected.result, int(mbist::kResultPass), "model result");
+
+  // Outside the session the force is off, so the closed gates stop the register files
+  const macro::Macro& memory = macro::get(macro::macro_id(9, 0));
+  const uint64_t before = memory.peek(3);
+  func_write(bench.harness, 9, 0, 3, ~before & 0xFFFF);
+  test.check_eq(memory.peek(3), before, "register file word written through a closed PE gate");
+  func_write(bench.harness, mbist::kShared, 0, 3, 0x77);
+  test.check_eq(macro::get(macro::macro_id(mbist::kShared, 0)).peek(3), 0x77u, "shared bank word");
 }
 
 // M-05: one read corrupted in every collar in the same cycle. Every collar fails once, all
