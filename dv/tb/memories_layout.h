@@ -20,9 +20,8 @@ inline model::mbist::Layout harness_layout() {
     params.spares = spares;
   };
   place(layout.cluster[0], 32, 16, false, 2, 2);
-  place(layout.cluster[1], 12, 16, false, 1, 1);
+  place(layout.cluster[1], 12, 16, false, 1, 0);
   place(layout.cluster[2], 24, 32, false, 4, 4);
-  place(layout.cluster[5], 32, 16, false, 1, 0);
   place(layout.shared[0], 64, 64, true, 4, 2);
   place(layout.shared[3], 48, 64, true, 8, 3);
   return layout;

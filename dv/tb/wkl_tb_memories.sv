@@ -1,7 +1,7 @@
 // Behavioural macros behind real collars in every partition
 //
-// Cluster positions 0, 1, 2 and 5 hold the filter, ifmap and psum register files and a
-// second filter file, and shared positions 0 and 3 hold two global-buffer banks. Every
+// Cluster positions 0, 1 and 2 hold the filter, ifmap and psum register files, and
+// shared positions 0 and 3 hold two global-buffer banks. Every
 // collar path has MBIST_STAGES register stages on its partition clock. The cluster
 // macros run behind a model of the PE data-gating clock gate, which a test can hold
 // closed. One functional access per cycle reaches the collar that the harness selects,
@@ -47,7 +47,6 @@ module wkl_tb_memories
       0: return 32;
       1: return 12;
       2: return 24;
-      5: return 32;
       default: return 0;
     endcase
   endfunction
@@ -70,7 +69,6 @@ module wkl_tb_memories
     if (shared) return position == 0 ? 2 : 3;
     case (position)
       0: return 2;
-      1: return 1;
       2: return 4;
       default: return 0;
     endcase

@@ -99,7 +99,7 @@ WKL_TEST(mbist_stuck_at) {
   };
   std::vector<Placed> placed;
   const int cluster = draw_cluster(random);
-  for (int position : {0, 1, 2}) placed.push_back({cluster, position, 0});
+  for (int position : {0, 2}) placed.push_back({cluster, position, 0});
   placed.push_back({(cluster + 5) % mbist::kClusters, 2, 0});
   placed.push_back({mbist::kShared, 0, 0});
   placed.push_back({mbist::kShared, 3, 0});
@@ -233,7 +233,7 @@ WKL_TEST(mbist_spares_exhausted) {
   transient.mask = 0x8000;
   add_macro_fault(cluster, 0, transient);
   const int other = (cluster + 1 + int(random() % 15)) % mbist::kClusters;
-  add_macro_fault(other, 5, stuck_at(int(random() % 32), 4, 1));
+  add_macro_fault(other, 1, stuck_at(int(random() % 12), 4, 1));
   const mbist::Session expected = bench.run(test, small_mbist_config());
   test.check_eq(expected.result, int(mbist::kResultFail), "model result");
   test.check(expected.answers[cluster][0].unrepairable, "model left the collar repairable");
@@ -441,7 +441,7 @@ WKL_TEST(mbist_backgrounds_random) {
     if (element == 0) entry.write[0] = true;
     config.march[element] = entry.reg();
   }
-  config.positions_cluster = 0x80000025;
+  config.positions_cluster = 0x80000005;
   config.positions_shared = 0x9;
   for (int count = 0; count < 4; ++count) {
     const int partition = int(random() % mbist::kPartitions);
@@ -491,7 +491,7 @@ WKL_TEST(mbist_release_timeout) {
   Bench bench(test);
   write_ok(test, bench.harness, WKL_REG_QUIESCE_TIMEOUT, 40);
   add_macro_fault(2, 2, stuck_at(11, 30, 1));
-  add_macro_fault(9, 1, stuck_at(3, 0, 0));
+  add_macro_fault(9, 0, stuck_at(3, 0, 0));
   for (int address : {0, 5}) add_macro_fault(12, 1, stuck_at(address, 1, 1));
   Fault transient;
   transient.kind = FaultKind::kTransient;

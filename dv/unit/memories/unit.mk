@@ -16,7 +16,7 @@ $(BUILD_DIR)/unit_memories_k$(1)/wkl_memories: $(MEMORIES_RTL) $(MEMORIES_CPP) $
 	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -O2 -Wno-fatal \
 	  --top-module wkl_tb_memories -GMBIST_STAGES=$(1) --Mdir $(BUILD_DIR)/unit_memories_k$(1) -o wkl_memories \
 	  -CFLAGS "-std=c++17 -DWKL_MBIST_STAGES=$(1) $(addprefix -I,$(abspath dv/tb dv/model))" \
-	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2" \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	  $(MEMORIES_RTL) $(abspath $(MEMORIES_CPP))
 test-unit_memories_k$(1): $(BUILD_DIR)/unit_memories_k$(1)/wkl_memories
 	$(BUILD_DIR)/unit_memories_k$(1)/wkl_memories +seed=$$(TB_SEED) +jobs=1 $(VERILATOR_RUN_FLAGS)

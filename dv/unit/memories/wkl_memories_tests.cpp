@@ -372,7 +372,7 @@ WKL_TEST(memories_faults) {
   bench.add_fault(3, 0, stuck_at(17, 5, 1));
   bench.add_fault(3, 0, stuck_at(30, 5, 1));
   bench.add_fault(5, 0, stuck_at(9, 11, 0));
-  bench.add_fault(8, 5, stuck_at(12, 1, 1));
+  bench.add_fault(8, 1, stuck_at(11, 1, 1));
   bench.add_fault(mbist::kShared, 3, stuck_at(7, 9, 0));
   macro::Fault transient;
   transient.kind = macro::FaultKind::kTransient;
