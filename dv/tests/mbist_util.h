@@ -1,15 +1,14 @@
-// Memory BIST helpers shared by the top-level tests: registers, the harness's collar
-// layout, functional access, the repair chain and the check against the model
+// Memory BIST helpers shared by the top-level tests: registers, functional access, the
+// repair chain, the command schedule and the check against the model
 
 #pragma once
 
+#include <algorithm>
+#include <array>
 #include <functional>
 #include <random>
 #include <string>
 #include <vector>
-
-#include <algorithm>
-#include <array>
 
 #include "macro_store.h"
 #include "memories_layout.h"
@@ -31,8 +30,6 @@ constexpr uint32_t kCtrlMbistStart = 1u << 2;
 constexpr uint32_t kStatusMbist = 1u << 15;
 constexpr uint32_t kStatusChainBusy = 1u << 16;
 constexpr uint32_t kErrorMemory = 1u << 4;
-constexpr uint32_t kErrorSignature = 1u << 0;
-constexpr uint32_t kErrorParity = 1u << 1;
 constexpr uint32_t kErrorWatchdog = 1u << 2;
 constexpr uint32_t kErrorAbort = 1u << 3;
 constexpr uint32_t kErrorAll = 0x1F;
@@ -45,7 +42,6 @@ constexpr uint32_t kRegMemFailStatus = 0x444;
 constexpr uint32_t kRegMemFailEntry = 0x448;
 constexpr uint32_t kRegMbistStatus = 0x44C;
 constexpr uint32_t kRegMbistCfg = 0x450;
-constexpr uint32_t kRegMbistSched = 0x454;
 constexpr uint32_t kRegMbistDepth = 0x458;
 constexpr uint32_t kRegMbistPosClu = 0x45C;
 constexpr uint32_t kRegMbistPosShr = 0x460;

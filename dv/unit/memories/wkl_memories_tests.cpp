@@ -27,6 +27,7 @@ namespace mbist = wkl::model::mbist;
 namespace {
 
 constexpr uint32_t kOpRead = 0;
+constexpr uint32_t kOpWrite = 1;
 constexpr uint32_t kOpStart = 2;
 constexpr uint32_t kOpStartFresh = 3;
 constexpr uint32_t kOpPass2 = 4;
@@ -187,7 +188,7 @@ class Bench {
           const std::vector<mbist::Operation>& stream = side == 0 ? cluster : shared;
           if (index >= stream.size() || stream[index].pause) continue;
           const mbist::Operation& op = stream[index];
-          at(base + index)[side] = command(op.write ? 1 : kOpRead, uint32_t(op.address), uint32_t(op.background),
+          at(base + index)[side] = command(op.write ? kOpWrite : kOpRead, uint32_t(op.address), uint32_t(op.background),
                                            op.invert, pass == 2);
         }
       }
