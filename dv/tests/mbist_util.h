@@ -410,7 +410,7 @@ inline void check_schedule(TestContext& test, const CommandMonitor& monitor, con
     const uint64_t base = pass == 1 ? start + 1 : start + pass2_first;
     if (pass == 2)
       for (int partition : {0, mbist::kShared})
-        wanted.push_back({base - 1, partition, 1u << 19 | 4u << 16 | 1u});
+        wanted.push_back({base - 1, partition, 1u << 19 | 4u << 16});
     for (uint64_t index = 0; index < expected.stream; ++index) {
       for (int partition : {0, mbist::kShared}) {
         const std::vector<mbist::Operation>& stream = partition == 0 ? cluster : shared;
@@ -437,9 +437,7 @@ inline void check_schedule(TestContext& test, const CommandMonitor& monitor, con
   for (size_t index = 0; index < count; ++index) {
     const auto& want = wanted[index];
     const auto& seen = monitor.commands[index];
-    // PASS2 carries no operation, so its pass flag is not checked
-    const uint32_t ignored = ((want.word >> 16) & 7) == 4 ? 1u : 0u;
-    if (want.cycle != seen.cycle || want.partition != seen.partition || (want.word | ignored) != (seen.word | ignored))
+    if (want.cycle != seen.cycle || want.partition != seen.partition || want.word != seen.word)
       test.fail("command " + std::to_string(index) + ": expected " + hex(want.word) + " to partition " +
                 std::to_string(want.partition) + " on edge M + " + std::to_string(want.cycle - start) + ", seen " +
                 hex(seen.word) + " to partition " + std::to_string(seen.partition) + " on edge M + " +
