@@ -525,3 +525,48 @@ WKL_TEST(mbist_release_timeout) {
   bench.harness.accel().configure(normal);
   bench.harness.step(40);
 }
+
+// The scheduler's session type: with EVERY at 2 every second accepted start is an MBIST
+// session, and with EVERY at 1 every one is. A write to MBIST_SCHED restarts the count.
+WKL_TEST(mbist_scheduler) {
+  Bench bench(test);
+  const env::ChainSetup setup = env::uniform_setup(16);
+  Config lbist = small_config(test.seed(), 10, 16);
+  predict_passing(test, lbist, setup);
+  program(test, bench.harness, lbist);
+  program_mbist(bench.access, small_mbist_config());
+
+  // Session types in start order, told apart by the MBIST-active levels
+  std::vector<bool> types;
+  bool in_session = false;
+  bool active_seen = false;
+  bench.harness.add_callback([&](Harness& h) {
+    if (h.ports().busy && CommandMonitor::any_active(h)) active_seen = true;
+    if (in_session && !h.ports().busy) types.push_back(active_seen);
+    if (!in_session && h.ports().busy) active_seen = false;
+    in_session = h.ports().busy;
+  });
+  auto run_scheduled = [&](uint32_t every, size_t sessions) {
+    types.clear();
+    const Counters before = read_counters(bench.access);
+    write_ok(test, bench.harness, kRegMbistSched, every);
+    write_ok(test, bench.harness, WKL_REG_SCHED_PERIOD, 5000);
+    if (!bench.harness.step_until([&](const Harness&) { return types.size() >= sessions; }, 5000 * (sessions + 2)))
+      test.fail("the scheduler ran " + std::to_string(types.size()) + " sessions");
+    write_ok(test, bench.harness, WKL_REG_SCHED_PERIOD, 0);
+    wait_idle(test, bench.harness, 20000);
+    const Counters after = read_counters(bench.access);
+    uint32_t mbist_sessions = 0;
+    for (size_t index = 0; index < types.size(); ++index) {
+      const bool expected = (index + 1) % every == 0;
+      test.check_eq(types[index], expected, "session " + std::to_string(index + 1) + " is an MBIST session");
+      mbist_sessions += types[index];
+    }
+    test.check_eq(after.run - before.run, uint32_t(types.size()), "COUNT_RUN increment");
+    test.check_eq(after.mbist - before.mbist, mbist_sessions, "COUNT_MBIST increment");
+  };
+  run_scheduled(2, 3);
+  run_scheduled(2, 2);
+  run_scheduled(1, 2);
+  check_accelerator(test, bench.harness);
+}

@@ -42,6 +42,7 @@ constexpr uint32_t kRegMemFailStatus = 0x444;
 constexpr uint32_t kRegMemFailEntry = 0x448;
 constexpr uint32_t kRegMbistStatus = 0x44C;
 constexpr uint32_t kRegMbistCfg = 0x450;
+constexpr uint32_t kRegMbistSched = 0x454;
 constexpr uint32_t kRegMbistDepth = 0x458;
 constexpr uint32_t kRegMbistPosClu = 0x45C;
 constexpr uint32_t kRegMbistPosShr = 0x460;
