@@ -570,3 +570,33 @@ WKL_TEST(mbist_scheduler) {
   run_scheduled(1, 2);
   check_accelerator(test, bench.harness);
 }
+
+// Fresh analysis: a second session with FRESH set starts from an empty pending repair, so
+// the first session's spare is given up once its macro word has recovered, and the new
+// failing address takes spare 0
+WKL_TEST(mbist_fresh_analysis) {
+  Bench bench(test);
+  std::mt19937_64 random(test.seed() * 47 + 5);
+  const int cluster = draw_cluster(random);
+  const int first = int(random() % 16);
+  const int second = 16 + int(random() % 16);
+  add_macro_fault(cluster, 0, stuck_at(first, 2, 1));
+  bench.run(test, small_mbist_config());
+  test.check_eq(spare_at(bench.model, cluster, 0, first), 0, "model spare of the first session");
+
+  macro::get(macro::macro_id(cluster, 0)).clear_faults();
+  add_macro_fault(cluster, 0, stuck_at(second, 9, 0));
+  mbist::Config config = small_mbist_config();
+  config.fresh = true;
+  const mbist::Session expected = bench.run(test, config);
+  test.check_eq(expected.result, int(mbist::kResultRepaired), "model result of the fresh analysis");
+  test.check_eq(spare_at(bench.model, cluster, 0, second), 0, "model spare of the fresh analysis");
+  test.check_eq(spare_at(bench.model, cluster, 0, first), -1, "model kept the first session's spare");
+  check_chains(test, bench.access, bench.model);
+  for (int address : {first, second}) {
+    func_write(bench.harness, cluster, 0, address, 0xA5A5);
+    bench.model.functional_write(cluster, 0, address, 0xA5A5);
+    test.check_eq(func_read(bench.harness, cluster, 0, address), bench.model.functional_read(cluster, 0, address),
+                  "functional read of address " + std::to_string(address));
+  }
+}
