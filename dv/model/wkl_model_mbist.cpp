@@ -264,8 +264,13 @@ Session Model::run(const Config& config) {
       const int spare = serving.front();
       if (!state.spare_known[spare]) session.unknown_read = true;
       returned = state.spare_word[spare];
-      if (pass2 && session_state.fresh_spare[spare] && macro_word != expected) session_state.confirmed[spare] = true;
     }
+
+    // Pass 2 confirms every new spare at the address, also one behind a lower-numbered
+    // spare that serves the read
+    if (pass2 && macro_word != expected)
+      for (int spare : serving)
+        if (session_state.fresh_spare[spare]) session_state.confirmed[spare] = true;
     const bool fail = returned != expected;
     if (!fail) return false;
 

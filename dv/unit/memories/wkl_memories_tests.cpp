@@ -424,8 +424,8 @@ WKL_TEST(memories_faults) {
   bench.run(config);
 }
 
-// Random march tables, depths, position masks and faults, a few sessions each on the
-// repairs of the last
+// Random march tables, depths, position masks, faults and committed repairs, a few
+// sessions each on the repairs of the last
 WKL_TEST(memories_random) {
   Bench bench(test);
   std::mt19937_64 random(test.seed() * 43 + 17);
@@ -465,6 +465,23 @@ WKL_TEST(memories_random) {
       fault.skip = int(random() % 3);
       if (fault.kind == macro::FaultKind::kCoupling && fault.aggressor_address == fault.address) continue;
       bench.add_fault(partition, position, fault);
+    }
+
+    // Random committed repairs through the chain, two spares at one address included
+    for (int count = 0; count < 3 && (random() & 1); ++count) {
+      const int partition = int(random() % mbist::kPartitions);
+      for (int position : wkl::tests::collar_positions(layout, partition)) {
+        const mbist::CollarParams& params = layout.at(partition, position);
+        for (int spare = 0; spare < params.spares; ++spare) {
+          mbist::Spare& entry = bench.model().collar(partition, position).committed[spare];
+          entry.valid = random() % 3 == 0;
+          entry.retired = !entry.valid && random() % 4 == 0;
+          entry.addr = int(random() % uint64_t(params.depth));
+          if (spare > 0 && random() % 3 == 0)
+            entry.addr = bench.model().collar(partition, position).committed[0].addr;
+        }
+      }
+      bench.write_chain(partition, bench.model().chain(partition));
     }
     bench.run(config);
   }
