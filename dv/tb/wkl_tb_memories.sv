@@ -1,11 +1,13 @@
 // Behavioural macros behind real collars in every partition
 //
 // Cluster positions 0, 1 and 2 hold the filter, ifmap and psum register files, and
-// shared positions 0 and 3 hold two global-buffer banks. Every
-// collar path has MBIST_STAGES register stages on its partition clock. The cluster
-// macros run behind a model of the PE data-gating clock gate, which a test can hold
-// closed. One functional access per cycle reaches the collar that the harness selects,
-// behind the partition's write block.
+// shared positions 0 and 3 hold two global-buffer banks. Words are 16 bits as in the
+// accelerator, with 32-bit partial sums as in the reference cluster and 64-bit buffer
+// banks, and the depths (32, 12, 24, 64 and 48) are kept small so that sessions stay
+// short. Every collar path has MBIST_STAGES register stages on its partition clock. The
+// cluster macros run behind a model of the PE data-gating clock gate, which a test can
+// hold closed. One functional access per cycle reaches the collar that the harness
+// selects, behind the partition's write block.
 module wkl_tb_memories
   import wkl_pkg::*;
 #(
