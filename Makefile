@@ -66,7 +66,21 @@ ci:
 	exit $$status
 
 # Lint
-lint: $(addprefix lint-,$(BUILDS))
+# The collar ships beside the builds and is placed by the integrator, so it is
+# linted alone at its default, smallest and largest parameters.
+COLLAR_FILES := rtl/wkl_pkg.sv rtl/wkl_mbist_collar.sv rtl/checkers/wkl_mbist_collar_checker.sv
+COLLAR_PARAMS_default :=
+COLLAR_PARAMS_smallest := DEPTH=2 WIDTH=1 SPARES=0 SINGLE_PORT=1
+COLLAR_PARAMS_largest := DEPTH=4096 WIDTH=64 SPARES=4 WORDS_PER_ROW=16
+COLLAR_LINT_SIZES := default smallest largest
+
+lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-collar-,$(COLLAR_LINT_SIZES))
+
+lint-collar-%:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module wkl_mbist_collar \
+	  $(addprefix -G,$(COLLAR_PARAMS_$*)) $(COLLAR_FILES)
+	$(SLANG) -q -Werror --top wkl_mbist_collar $(addprefix -G ,$(COLLAR_PARAMS_$*)) $(COLLAR_FILES)
+	@echo "PASS lint wkl_mbist_collar $*"
 
 lint-%:
 	@test -f "$(FILELIST_$*)" || { echo "FAIL lint $*: file list '$(FILELIST_$*)' is missing"; exit 1; }
