@@ -316,6 +316,41 @@ synth-%:
 	  { print "NEGATIVE SLACK: " $$0 }' $(SYN_DIR)/$*/report.txt
 	@echo "DONE synth $*, report in $(SYN_DIR)/$*/report.txt"
 
+# Synthesis of the memory collar alone at its largest size (4,096 words of 64 bits,
+# four spares) through the layout unit collar of syn/config.mk, with the same
+# checks as a build except the stimulus register copies, which it has none of.
+SYN_COLLAR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR)/collar) WKL_UNIT=collar
+SYN_COLLAR_DIR := $(SYN_DIR)/collar
+
+synth-collar:
+	@test -n "$${FLOW_HOME:-}" && test -f "$${FLOW_HOME}/Makefile" \
+	  || { echo "FAIL synth: FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+	@command -v sta > /dev/null || { echo "FAIL synth: sta is not on PATH"; exit 1; }
+	@mkdir -p $(SYN_COLLAR_DIR)
+	@rm -f $(SYN_COLLAR_DIR)/report.txt
+	$(SYN_COLLAR_FLOW) clean_synth > /dev/null
+	TMPDIR=/tmp $(SYN_COLLAR_FLOW) NUM_CORES=2 synth > $(SYN_COLLAR_DIR)/flow.log 2>&1 \
+	  || { tail -n 30 $(SYN_COLLAR_DIR)/flow.log; echo "FAIL synth collar: flow, log in $(SYN_COLLAR_DIR)/flow.log"; exit 1; }
+	WC_LIB_FILES="$$($(SYN_COLLAR_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	BC_LIB_FILES="$$($(SYN_COLLAR_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	SYN_NETLIST=$(SYN_COLLAR_DIR)/results/asap7/wkl_pnr_collar/base/1_2_yosys.v SYN_SDC=syn/constraints.sdc \
+	SYN_REPORT=$(SYN_COLLAR_DIR)/report.txt SYN_TOP=wkl_pnr_collar \
+	  sta -no_init -exit syn/report.tcl > $(SYN_COLLAR_DIR)/sta.log 2>&1 \
+	  || { tail -n 30 $(SYN_COLLAR_DIR)/sta.log; echo "FAIL synth collar: timing run, log in $(SYN_COLLAR_DIR)/sta.log"; exit 1; }
+	@if grep -E '^(Warning|Error)' $(SYN_COLLAR_DIR)/sta.log | grep -vE '^Warning (1111|1212)\b'; then \
+	  echo "FAIL synth collar: timing run reported the problems above"; exit 1; fi
+	@for section in "Cell count:" "Area:" "Worst setup slack (WC):" "Worst hold slack (BC):" \
+	  "Ten worst setup paths (WC):" "Ten worst setup paths between flops (WC):"; do \
+	  grep -qF "$$section" $(SYN_COLLAR_DIR)/report.txt \
+	    || { echo "FAIL synth collar: section '$$section' missing from $(SYN_COLLAR_DIR)/report.txt"; exit 1; }; done
+	@grep -qE '^ +-?[0-9.]+  \S+ -> \S+$$' $(SYN_COLLAR_DIR)/report.txt \
+	  || { echo "FAIL synth collar: no timed setup path in $(SYN_COLLAR_DIR)/report.txt"; exit 1; }
+	@sed -n '1,5p' $(SYN_COLLAR_DIR)/report.txt
+	@awk '/^Worst (setup|hold) slack/ && $$(NF-1) < 0 \
+	  { print "NEGATIVE SLACK: " $$0 }' $(SYN_COLLAR_DIR)/report.txt
+	@echo "DONE synth collar, report in $(SYN_COLLAR_DIR)/report.txt"
+
 # Mutants
 mutants:
 	$(MUTANT_RUNNER) --work $(BUILD_DIR)/mutants/all

@@ -399,3 +399,65 @@ every path between the domains. Each of those paths ends in a ``wkl_sync`` first
 or in a flop that loads a word held still under a synchronized handshake, and the limit
 keeps the skew between the bits of a word well below the synchronizer latency. Hold is
 not checked across the domains.
+
+Memory BIST
+-----------
+
+Memory BIST has two units. The controller ``wkl_mbist`` sits in the core beside the
+sequencer and sends one command per class and cycle to the partitions. The collar
+``wkl_mbist_collar`` ships in ``rtl/`` outside both builds, and the integrator places
+one beside every macro. Both follow section "Memory BIST" of the interface
+specification, which gives every cycle seen between them.
+
+Collar
+~~~~~~
+
+The collar has a four-stage test pipeline, counted from the edge that registers a
+command:
+
+=======  ===============================================================================
+stage    what happens
+=======  ===============================================================================
+1        ``command_q`` holds the command. A READ or WRITE drives the macro ports, the
+         applied repair is matched against the address, a matching spare is written
+         or read into ``spare_read_q``, and a QUERY forms its answer from the state
+2        ``tag_2_q`` waits for the macro, which returns the data in this cycle
+3        ``macro_data_3_q`` and ``spare_data_3_q`` hold the two words; the compare,
+         the allocation and the pass-2 confirmation run from them and the state
+4        ``fail_q`` drives ``mem_lbist_fail``
+=======  ===============================================================================
+
+Functional accesses share the stage-1 match logic, with the committed repair in place
+of the applied one, so the spare word is read in the access cycle and the read data
+path to the accelerator is ``read_hit_q ? spare_read_q : macro_mem_rd_data``. The mode
+follows ``active_q``, the active level registered on the same edge as the command, so
+a command is never taken in functional mode or the other way round.
+
+The repair state is three sets of per-spare bits. ``committed_q`` (valid, retired,
+address) is the only state on the power-on reset alone. ``pending_q`` has the same
+fields. ``start_valid_q`` is the pending valid bit as START loaded it, and is what pass 1
+applies, which is how a spare allocated in pass 1 stays out of service until pass 2
+without a second address copy: an allocation only takes a spare that is neither valid
+nor retired, and a starting spare is retired rather than freed, so the address of a
+starting spare never changes within a session. ``new_q`` marks the spares allocated in
+this session and ``confirmed_q`` those whose macro word failed again in pass 2.
+
+All decisions that read and write the pending repair happen in stage 3, one read per
+cycle, so two failing reads of one address on consecutive cycles see each other's
+allocation. Session commands act in stage 1 and never meet a read in stages 2 or 3,
+because the controller leaves at least 2K + 8 cycles between the last operation of a
+pass and the next session command. The bound checker asserts this spacing.
+
+The segment register ``chain_q`` holds the layout of the specification with bit 0 at
+the chain input, so a shift is ``{chain_q[L-2:0], data}`` and the segment output is its
+top bit. A chain update writes ``committed_q`` directly, and the checker asserts that it
+never meets a COMMIT.
+
+The collar is synthesized alone at its largest size (4,096 words of 64 bits, four spares,
+16 words per row) by ``make synth-collar``, through the layout unit ``collar`` of
+``syn/config.mk`` and the block's SDC. It gives 4,836 cells and 691.7 um2, with a worst
+setup slack of +640.0 ps at the slow corner before placement, on the functional
+pass-through from ``acc_mem_rd_en`` to the macro. The worst path between flops, from the
+stage-3 tag through the compare to ``first_bits_q``, has +1,352.6 ps. The worst hold
+slack at the fast corner is -1.5 ps before clock-tree synthesis, as for the builds, and
+the collar has not been through ``make pnr``.

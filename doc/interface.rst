@@ -1298,16 +1298,17 @@ and address to ``mem_macro_rd_en | mem_macro_wr_en``, ``mem_macro_wr_en`` and
 Functional access
 ~~~~~~~~~~~~~~~~~
 
-While ``lbist_mem_active`` is low the collar passes the accelerator's accesses to the
-macro unchanged and applies the committed repair. A spare k is in service when its
+The collar samples ``lbist_mem_active`` on every edge. In a cycle that follows an edge
+that sampled it low, the collar passes the accelerator's accesses to the macro
+unchanged and applies the committed repair. A spare k is in service when its
 VALID bit is set. A read of an address held by a spare in service returns the spare
 word, and a write to it writes both the spare word and the macro word. The match is
 formed from the address in the access cycle and registered, so the read path gains only
 a multiplexer after the macro. When two spares hold one address (possible only after a
 repair-chain update), the lower-numbered serves the read and both take the write. A read
-and a write of one spare in the same cycle return the old spare word. While the active
-level is high the accelerator's accesses are ignored and ``mem_acc_rd_data`` is
-undefined. Spare words, like the macro, have no reset.
+and a write of one spare in the same cycle return the old spare word. In a cycle that follows an
+edge that sampled the active level high, the accelerator's accesses are ignored and
+``mem_acc_rd_data`` is undefined. Spare words, like the macro, have no reset.
 
 Repair state
 ~~~~~~~~~~~~

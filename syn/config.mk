@@ -16,14 +16,24 @@ WKL_UNIT_TOP_cmp := wkl_cmp
 WKL_UNIT_TOP_stimulus := wkl_pnr_stimulus
 WKL_UNIT_TOP_quiesce := wkl_pnr_quiesce
 WKL_UNIT_TOP_tester_io := wkl_tester_io
+WKL_UNIT_TOP_collar := wkl_pnr_collar
+
+# The collar is placed by the integrator outside both builds, so its unit reads
+# the collar's own file list and wrapper only.
+WKL_UNIT_FILELIST_collar := rtl/wkl_mbist_collar.f
+WKL_UNIT_FILES_collar := syn/pnr/wkl_pnr_collar.sv
 
 ifneq ($(WKL_UNIT),)
   ifeq ($(WKL_UNIT_TOP_$(WKL_UNIT)),)
     $(error WKL_UNIT '$(WKL_UNIT)' is not a layout unit)
   endif
   WKL_DESIGN := $(WKL_UNIT_TOP_$(WKL_UNIT))
-  WKL_FILELIST ?= $(WKL_ROOT)/$(WKL_FILELIST_wkl_lbist_hybrid)
-  WKL_EXTRA_FILES := $(wildcard $(WKL_ROOT)/syn/pnr/*.sv)
+  WKL_FILELIST ?= $(WKL_ROOT)/$(or $(WKL_UNIT_FILELIST_$(WKL_UNIT)),$(WKL_FILELIST_wkl_lbist_hybrid))
+  ifneq ($(WKL_UNIT_FILES_$(WKL_UNIT)),)
+    WKL_EXTRA_FILES := $(addprefix $(WKL_ROOT)/,$(WKL_UNIT_FILES_$(WKL_UNIT)))
+  else
+    WKL_EXTRA_FILES := $(filter-out $(WKL_ROOT)/$(WKL_UNIT_FILES_collar),$(wildcard $(WKL_ROOT)/syn/pnr/*.sv))
+  endif
 else
   WKL_DESIGN := $(WKL_TOP)
   WKL_FILELIST ?= $(WKL_ROOT)/$(WKL_FILELIST_$(WKL_TOP))
@@ -82,6 +92,7 @@ WKL_UNIT_UTILIZATION_seq := 20
 WKL_UNIT_UTILIZATION_regs := 18
 WKL_UNIT_UTILIZATION_stimulus := 17
 WKL_UNIT_UTILIZATION_tester_io := 8
+WKL_UNIT_UTILIZATION_collar := 25
 ifneq ($(WKL_UNIT_UTILIZATION_$(WKL_UNIT)),)
   export CORE_UTILIZATION = $(WKL_UNIT_UTILIZATION_$(WKL_UNIT))
 endif

@@ -120,12 +120,26 @@ for {set p 0} {$p <= $shared_partition} {incr p} {
   }
 }
 
+# Memory collar ports, when the collar is synthesized alone
+# Every collar port meets a flop of the integrator's stages, the accelerator or
+# the macro within the cycle, so each side gets the block's port budget. The
+# functional read data passes the collar's multiplexer between the two.
+constrain_inputs clk_core [ports_named {
+  lbist_mem_active lbist_mem_cmd lbist_mem_chain
+  acc_mem_rd_en acc_mem_rd_addr acc_mem_wr_en acc_mem_wr_addr acc_mem_wr_data
+  macro_mem_rd_data
+}]
+constrain_outputs clk_core [ports_named {
+  mem_lbist_fail mem_lbist_chain mem_acc_rd_data
+  mem_macro_rd_en mem_macro_rd_addr mem_macro_wr_en mem_macro_wr_addr mem_macro_wr_data
+}]
+
 # Asynchronous inputs
 # pll_lock and soc_lbist_abort enter through two-flop synchronizers, so their
 # first flop has no timing relation to the pin. rst_core_n reaches the reset
 # synchronizers and the unbuffered reset tree, which is checked only after
-# placement.
-set async_inputs [get_ports -quiet {pll_lock soc_lbist_abort rst_core_n}]
+# placement, and so does the collar's power-on reset.
+set async_inputs [get_ports -quiet {pll_lock soc_lbist_abort rst_core_n rst_por_n}]
 if {[llength $async_inputs] > 0} {
   set_false_path -from $async_inputs
 }
@@ -194,7 +208,7 @@ dict set unit_arrival occ_prpg_advance 600
 dict set unit_arrival decomp_synced 600
 dict set unit_arrival decomp_xctl_stream 600
 
-set block_port_pattern {^(clk|clk_core|rst_core_n|pll_lock|soc_lbist_abort|apb_.*|acc_.*|soc_wrap_in|wrap_.*|lbist_.*|chain_lbist_scan_out|tester_lbist_chan|tck|trst_n|tms|tdi|tdo|tdo_en)$}
+set block_port_pattern {^(clk|clk_core|rst_core_n|rst_por_n|pll_lock|soc_lbist_abort|apb_.*|acc_.*|soc_wrap_in|wrap_.*|lbist_.*|mem_.*|macro_mem_rd_data|chain_lbist_scan_out|tester_lbist_chan|tck|trst_n|tms|tdi|tdo|tdo_en)$}
 
 proc unit_port_arrival {port} {
   set name [get_full_name $port]

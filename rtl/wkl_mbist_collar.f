@@ -1,0 +1,2 @@
+rtl/wkl_pkg.sv
+rtl/wkl_mbist_collar.sv
