@@ -1034,8 +1034,8 @@ Positions and classes
 Each partition has 32 collar positions (``MBIST_POSITIONS``). Position j of every
 cluster holds the same macro, so the 16 clusters form the *cluster class* and receive
 identical commands, and the shared partition is a class of its own with its own
-positions. A position without a collar returns a fail bit of 0 and has no repair-chain
-segment. Positions are tested when they are set in ``MBIST_POS_CLU`` (cluster class) or
+positions. A position without a collar has its fail bit tied to 0 by the integrator
+and has no repair-chain segment. Positions are tested when they are set in ``MBIST_POS_CLU`` (cluster class) or
 ``MBIST_POS_SHR`` (shared partition). The depth registers give each class the number of
 addresses the controller counts (D_c and D_s, 1 to 4,096). A collar takes operations
 only at addresses below its own depth, so a class depth is normally set to the deepest
@@ -1104,7 +1104,13 @@ COMMIT from the edge COMMIT or DISCARD leaves, and RELEASE from the edge it begi
 The fail map, the memory fail FIFO, its drop count and ``MBIST_STATUS.PASS2`` clear on
 edge M, so a session aborted before MARCH leaves them as the previous session left them.
 ``lbist_chain_scan_in`` keeps its last value for the whole session, and every
-``lbist_part_se`` stays low, which is what makes that value harmless.
+``lbist_part_se`` stays low, which is what makes that value harmless. ``FENCE`` does not
+keep a cluster out of an MBIST session.
+
+In an LBIST session, and outside sessions, every active level and command valid bit is
+low, and ``lbist_part_macro_wblock`` keeps the accelerator's scan-driven writes away from
+the collars during LBIST sessions. An LBIST session therefore changes no committed
+repair, chain segment, spare word or macro word.
 
 March table
 ~~~~~~~~~~~
@@ -1163,8 +1169,9 @@ code b  background        f(b, a, i)
 ======  ================  ======================
 
 For example, with W = 4 and R = 2, address 5 lies in row 2 and its bits in columns 1,
-3, 5 and 7, so the checkerboard writes 0xF with v = 0, and address 6 (row 3, columns
-0, 2, 4 and 6) gets 0xF too. With R = 1 the column stripe alternates from bit to bit.
+3, 5 and 7, so the checkerboard writes 0xF with v = 0. Addresses 4, 5, 6 and 7 get 0x0,
+0xF, 0xF and 0x0, and the column stripe gives them 0x0, 0xF, 0x0 and 0xF. With R = 1
+the column stripe alternates from bit to bit (0xA for W = 4).
 
 Command schedule
 ~~~~~~~~~~~~~~~~
@@ -1238,8 +1245,8 @@ Round trip
 Let a command be on ``lbist_mem_cmd`` from edge T. It reaches the collar's input after
 the K stages, from edge T + K, and the collar registers it on edge T + K + 1 and drives
 the macro in that cycle. The macro returns read data from edge T + K + 2 (read latency
-one), the collar registers the data and the expected word on edge T + K + 3, compares in
-that cycle, and registers the fail bit on edge T + K + 4. The fail bit is on
+one), the collar registers the data on edge T + K + 3, compares it with the expected word in
+the cycle that follows, and registers the fail bit on edge T + K + 4. The fail bit is on
 ``mem_lbist_fail`` from edge T + 2K + 4 for one cycle, and the block samples it on edge
 T + 2K + 5. A QUERY's answer follows the same timing. So the round trip from a command
 leaving the block to its fail bit entering it is 2K + 5 edges, 5 at K = 0 and 21 at the
