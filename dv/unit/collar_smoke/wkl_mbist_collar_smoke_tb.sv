@@ -3,12 +3,16 @@
 // Runs March C- sessions on a clean macro, a stuck bit, a one-read corruption and more
 // failing addresses than spares, then checks the functional read of a repaired address,
 // the repair-chain segment and what each reset keeps.
-module wkl_mbist_collar_smoke_tb;
+module wkl_mbist_collar_smoke_tb
   import wkl_pkg::*;
+#(
+    parameter int WORDS_PER_ROW = 2,
+    parameter bit SINGLE_PORT   = 1'b0
+);
 
   localparam int Depth = 16;
   localparam int Width = 8;
-  localparam int WordsPerRow = 2;
+  localparam int WordsPerRow = WORDS_PER_ROW;
   localparam int Spares = 2;
   localparam int AddrWidth = $clog2(Depth);
   localparam int SegmentLength = 2 + Width + Spares * (AddrWidth + 2);
@@ -39,6 +43,7 @@ module wkl_mbist_collar_smoke_tb;
       .DEPTH        (Depth),
       .WIDTH        (Width),
       .WORDS_PER_ROW(WordsPerRow),
+      .SINGLE_PORT  (SINGLE_PORT),
       .SPARES       (Spares),
       .POSITION     (3)
   ) dut (
