@@ -435,8 +435,13 @@ package wkl_pkg;
   localparam int unsigned MBIST_MAX_WORDS_PER_ROW = 16;
   localparam int unsigned MBIST_STAGES_MAX = 8;
   localparam int unsigned MBIST_STAGES_DEFAULT = 2;
+  // Schedule figures, each plus a multiple of MBIST_STAGES as in the specification
   localparam int unsigned MBIST_COLLAR_LATENCY = 4;  // command at the collar to its fail bit
-  localparam int unsigned MBIST_END_WAIT = 5;  // final command to the active level falling, plus 2 x stages
+  localparam int unsigned MBIST_ROUND_TRIP = 5;  // command out to fail bit sampled, + 2 stages
+  localparam int unsigned MBIST_PASS_GAP = 8;  // last operation to the next command, + 2 stages
+  localparam int unsigned MBIST_END_WAIT = 5;  // final command to the active level low, + 2 stages
+  localparam int unsigned MBIST_RELEASE_WAIT = 14;  // final command to RELEASE, + 3 stages
+  localparam int unsigned MBIST_ABORT_DISCARD = 2;  // abort edge to DISCARD out
 
   // Memory BIST: march table, backgrounds and result
   localparam int unsigned MARCH_ELEMENTS = 8;
@@ -535,16 +540,16 @@ package wkl_pkg;
 
   // MBIST configuration, locked during a session
   typedef struct packed {
-    logic                                 repair_enable;
-    logic                                 fresh;
-    logic [MBIST_BACKGROUNDS-1:0]         backgrounds;
-    mem_addr_t                            depth_cluster_m1;
-    mem_addr_t                            depth_shared_m1;
-    position_mask_t                       positions_cluster;
-    position_mask_t                       positions_shared;
-    logic [MARCH_LENGTH_WIDTH-1:0]        march_length;
-    logic [PAUSE_WIDTH-1:0]               pause_length;
-    march_element_t [MARCH_ELEMENTS-1:0]  march;
+    logic                                repair_enable;
+    logic                                fresh;
+    logic [MBIST_BACKGROUNDS-1:0]        backgrounds;
+    mem_addr_t                           depth_cluster_m1;
+    mem_addr_t                           depth_shared_m1;
+    position_mask_t                      positions_cluster;
+    position_mask_t                      positions_shared;
+    logic [MARCH_LENGTH_WIDTH-1:0]       march_length;
+    logic [PAUSE_WIDTH-1:0]              pause_length;
+    march_element_t [MARCH_ELEMENTS-1:0] march;
   } mbist_cfg_t;
 
   // MBIST session result, as read in MBIST_STATUS.RESULT
