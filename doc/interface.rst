@@ -1322,8 +1322,9 @@ Repair state
 
 Each collar keeps, per spare k, a committed repair (VALID, RETIRED, ADDR) and a pending
 repair with the same fields. The committed repair and the chain shift register are reset
-only by the collar's power-on reset. Every other collar flop except the spare words is
-reset by either reset. A spare is free in the pending repair when both its VALID and its
+only by the collar's power-on reset. The pending repair, the session state, the status,
+the valid bits of the collar's pipeline and its fail bit are reset by either reset. The
+data registers of the pipeline and the spare words have no reset. A spare is free in the pending repair when both its VALID and its
 RETIRED bits are clear.
 
 START copies the committed repair into the pending repair. START_FRESH does the same
