@@ -67,7 +67,7 @@ ci:
 
 # Lint
 # The collar ships beside the builds and is placed by the integrator, so it is
-# linted alone at its default, smallest and largest parameters.
+# linted and elaborated alone at its default, smallest and largest parameters.
 COLLAR_FILES := rtl/wkl_pkg.sv rtl/wkl_mbist_collar.sv rtl/checkers/wkl_mbist_collar_checker.sv
 COLLAR_PARAMS_default :=
 COLLAR_PARAMS_smallest := DEPTH=2 WIDTH=1 SPARES=0 SINGLE_PORT=1
@@ -90,7 +90,17 @@ lint-%:
 	@echo "PASS lint $*"
 
 # Elaboration
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-collar-,$(COLLAR_LINT_SIZES))
+
+elab-collar-%:
+	@mkdir -p $(BUILD_DIR)/elab/collar_$*
+	@{ $(foreach param,$(COLLAR_PARAMS_$*),echo "-G $(param)";) cat rtl/wkl_mbist_collar.f; } \
+	  > $(BUILD_DIR)/elab/wkl_mbist_collar_$*.f
+	ELAB_TOP=wkl_mbist_collar ELAB_FILELIST=$(BUILD_DIR)/elab/wkl_mbist_collar_$*.f \
+	  ELAB_DIR=$(BUILD_DIR)/elab/collar_$* TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/wkl_mbist_collar_$*.log -c syn/elab.tcl \
+	  || { tail -n 30 $(BUILD_DIR)/elab/wkl_mbist_collar_$*.log; echo "FAIL elab wkl_mbist_collar $*"; exit 1; }
+	@echo "PASS elab wkl_mbist_collar $*"
 
 elab-%:
 	@test -f "$(FILELIST_$*)" || { echo "FAIL elab $*: file list '$(FILELIST_$*)' is missing"; exit 1; }

@@ -414,17 +414,19 @@ module wkl_mbist_collar
       new_q <= '0;
       confirmed_q <= '0;
     end else begin
-      if (allocate) begin
-        pending_q[free_slot].addr <= fail_addr;
-        pending_q[free_slot].valid <= 1'b1;
-        new_q[free_slot] <= 1'b1;
-      end
-      if (retire) begin
-        pending_q[slot_3_q].valid   <= 1'b0;
-        pending_q[slot_3_q].retired <= 1'b1;
-      end
-      if (confirm) begin
-        confirmed_q[slot_3_q] <= 1'b1;
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (allocate && free_slot == SlotWidth'(slot)) begin
+          pending_q[slot].addr <= fail_addr;
+          pending_q[slot].valid <= 1'b1;
+          new_q[slot] <= 1'b1;
+        end
+        if (retire && slot_3_q == SlotWidth'(slot)) begin
+          pending_q[slot].valid   <= 1'b0;
+          pending_q[slot].retired <= 1'b1;
+        end
+        if (confirm && slot_3_q == SlotWidth'(slot)) begin
+          confirmed_q[slot] <= 1'b1;
+        end
       end
     end
   end
