@@ -161,13 +161,11 @@ module wkl_mbist_collar
 
   always_ff @(posedge clk) begin
     if (lbist_mem_active && lbist_mem_cmd.valid) begin
-      command_q <= '{
-          op: lbist_mem_cmd.op,
-          addr: lbist_mem_cmd.addr,
-          background: lbist_mem_cmd.background,
-          invert: lbist_mem_cmd.invert,
-          pass2: lbist_mem_cmd.pass2
-      };
+      command_q.op <= lbist_mem_cmd.op;
+      command_q.addr <= lbist_mem_cmd.addr;
+      command_q.background <= lbist_mem_cmd.background;
+      command_q.invert <= lbist_mem_cmd.invert;
+      command_q.pass2 <= lbist_mem_cmd.pass2;
     end
   end
 
