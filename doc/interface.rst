@@ -1420,10 +1420,12 @@ that begins RELEASE, ``COUNT_REPAIR`` grows by R when ``REPAIR`` is set and
 the session ends.
 
 An aborted MBIST session sets ``ERROR.ABORT`` (and ``ERROR.WATCHDOG`` or
-``ERROR.PARITY`` by its cause) and increments ``COUNT_ABORT``. Since no collar commits,
-every cluster with a bit set in its fail map word is fenced, and any set bit of the
-fail map, the shared word included, sets ``ERROR.MEMORY``. Neither repair counter
-changes.
+``ERROR.PARITY`` by its cause) and increments ``COUNT_ABORT``. Neither repair counter
+changes. When the abort came in MARCH or COLLECT, no collar commits, so every cluster
+with a bit set in its fail map word is fenced, and any set bit of the fail map, the
+shared word included, sets ``ERROR.MEMORY``. An abort in QUIESCE or HOLD fences nothing
+and sets no ``ERROR.MEMORY``, since the fail map still holds the previous session's
+fails.
 
 When the release times out (section "Phases"), the commit has already happened. The
 committed repairs stand and the repair and transient counters count them. The session
