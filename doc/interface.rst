@@ -1512,7 +1512,11 @@ Let a ``CHAIN_CTRL`` or ``CHAIN_DATA`` write end its access on edge W_a.
   W_a + 1 + j with data bit j of the written word, and every segment shifts on edge
   W_a + K + 2 + j. The block samples ``mem_lbist_chain`` for out bit j on edge
   W_a + 2K + 2 + j, and ``CHAIN_DATA`` reads the 32 out bits (bit j as out bit j) from
-  edge W_a + 2K + 34. Bytes with a clear strobe shift in 0.
+  edge W_a + 2K + 34, and the previous word until then. Bytes with a clear strobe shift
+  in 0.
+
+With ``CHAIN_SELECT`` above 16 the operations take the same time, reach no collar and
+shift out 0.
 
 ``STATUS.CHAIN_BUSY`` is high from edge W_a until edge W_a + K + 3 for a capture or
 update, and until edge W_a + 2K + 34 for a shift. While it is high a session start from
