@@ -455,9 +455,9 @@ never meets a COMMIT.
 
 The collar is synthesized alone at its largest size (4,096 words of 64 bits, four spares,
 16 words per row) by ``make synth-collar``, through the layout unit ``collar`` of
-``syn/config.mk`` and the block's SDC. It gives 4,836 cells and 691.7 um2, with a worst
-setup slack of +640.0 ps at the slow corner before placement, on the functional
-pass-through from ``acc_mem_rd_en`` to the macro. The worst path between flops, from the
-stage-3 tag through the compare to ``first_bits_q``, has +1,352.6 ps. The worst hold
-slack at the fast corner is -1.5 ps before clock-tree synthesis, as for the builds, and
-the collar has not been through ``make pnr``.
+``syn/config.mk`` and the block's SDC. It gives 4,843 cells and 687.7 um2, with a worst
+setup slack of +588.2 ps at the slow corner before placement, on the functional
+pass-through from ``acc_mem_rd_en`` to the macro. The worst path between flops, from ``active_q`` through the
+write match to a spare word, has +1,372.3 ps. The worst hold slack at the fast corner
+is -1.5 ps before clock-tree synthesis, as for the builds, and the collar has not been
+through ``make pnr``.
