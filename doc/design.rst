@@ -453,6 +453,14 @@ the chain input, so a shift is ``{chain_q[L-2:0], data}`` and the segment output
 top bit. A chain update writes ``committed_q`` directly, and the checker asserts that it
 never meets a COMMIT.
 
+Two smoke tests drive the collar alone at zero stages, next to a behavioural macro.
+``unit_collar_smoke`` runs directed March C- sessions (a stuck bit, a one-read
+corruption, more failing addresses than spares, the repaired functional read, the chain
+segment and each reset), also on a single-port bank. ``unit_collar_random`` runs random
+tables, backgrounds, faults in macro and spare words, fresh analyses and chain restores,
+and compares every fail bit and query answer with a small model of the rules in its
+testbench. Neither replaces the collar's own testbench and proof.
+
 The collar is synthesized alone at its largest size (4,096 words of 64 bits, four spares,
 16 words per row) by ``make synth-collar``, through the layout unit ``collar`` of
 ``syn/config.mk`` and the block's SDC. It gives 4,843 cells and 687.7 um2, with a worst
