@@ -1382,7 +1382,9 @@ made by an earlier read:
 In pass 2 nothing is allocated. A failing read sets UNREPAIRABLE, and that is the only
 way a collar becomes unrepairable. A pass-2 READ of an address held by a *new* pending
 spare k also compares the macro word behind the spare with the same expected word, and
-a mismatch there sets *confirmed* for spare k without making the fail bit high. PASS2
+a mismatch there sets *confirmed* for spare k without making the fail bit high. This
+holds for every *new* spare that holds the address, also one behind a lower-numbered
+spare that serves the read. PASS2
 sets the pass-2 mark.
 
 After pass 2, a *new* spare with *confirmed* set is *kept*, and a *new* spare with

@@ -347,11 +347,12 @@ module wkl_mbist_collar
   assign mismatch = tag_3_q.read && (difference != '0);
   assign macro_mismatch = (macro_data_3_q ^ expected) != '0;
 
-  // Allocation
+  // Allocation and confirmation
   // A failing pass-1 read takes the lowest free spare unless a pending spare already
   // holds its address. A read served by a starting spare that is still pending
   // retires that spare when a free one takes the address, and leaves it in service
-  // otherwise.
+  // otherwise. A pass-2 read confirms every new spare that holds its address, also
+  // one behind a lower-numbered spare that serves the read after a chain update.
   addr_t fail_addr;
   slots_t free_slots;
   slots_t held_slots;
@@ -359,7 +360,7 @@ module wkl_mbist_collar
   logic retire_case;
   logic allocate;
   logic retire;
-  logic confirm;
+  slots_t confirm_slots;
 
   assign fail_addr = tag_3_q.addr[AddrWidth-1:0];
 
@@ -376,8 +377,8 @@ module wkl_mbist_collar
   assign allocate = mismatch && !tag_3_q.pass2 && (free_slots != '0)
       && (retire_case || held_slots == '0);
   assign retire = allocate && retire_case;
-  assign confirm = tag_3_q.read && tag_3_q.pass2 && tag_3_q.served && new_q[slot_3_q]
-      && macro_mismatch;
+  assign confirm_slots = (tag_3_q.read && tag_3_q.pass2 && macro_mismatch) ?
+      held_slots & new_q : '0;
 
   // Fail bit
   logic fail_q;
@@ -422,7 +423,7 @@ module wkl_mbist_collar
           pending_q[slot].valid   <= 1'b0;
           pending_q[slot].retired <= 1'b1;
         end
-        if (confirm && slot_3_q == SlotWidth'(slot)) begin
+        if (confirm_slots[slot]) begin
           confirmed_q[slot] <= 1'b1;
         end
       end

@@ -145,8 +145,30 @@ module wkl_mbist_collar_checker
     end
   end
 
+  // A chain update can load any repair, two spares at one address or a retired spare
+  // in service included. The session's own rules keep a repair clean that START
+  // loaded clean, so the checks restart in the cycle after every START.
+  logic pending_clean;
+  logic start_loaded_q;
+  logic clean_loaded_q;
+
+  assign pending_clean = !pending_duplicate && (pending_retired & pending_valid) == '0;
+
+  always_ff @(posedge clk or negedge session_rst_n) begin
+    if (!session_rst_n) begin
+      start_loaded_q <= 1'b0;
+      clean_loaded_q <= 1'b1;
+    end else begin
+      start_loaded_q <= start_command;
+      if (start_loaded_q) begin
+        clean_loaded_q <= pending_clean;
+      end
+    end
+  end
+
   no_address_on_two_spares_a :
-  assert property (@(posedge clk) disable iff (!session_rst_n) !pending_duplicate);
+  assert property (@(posedge clk) disable iff (!session_rst_n)
+      !start_loaded_q && clean_loaded_q |-> !pending_duplicate);
 
   // No spare serves a read in the pass that allocated it
   new_spare_not_starting_a :
@@ -159,7 +181,7 @@ module wkl_mbist_collar_checker
   // A retired spare is never in service
   retired_not_pending_a :
   assert property (@(posedge clk) disable iff (!session_rst_n)
-      (pending_retired & pending_valid) == '0);
+      !start_loaded_q && clean_loaded_q |-> (pending_retired & pending_valid) == '0);
 
   // Retired bits come back only with the power-on reset or a chain update
   committed_retired_sticky_a :

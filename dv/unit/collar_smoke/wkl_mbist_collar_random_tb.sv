@@ -210,7 +210,10 @@ module wkl_mbist_collar_random_tb
         end
         if (command.pass2) begin
           if (fail) unrepairable = 1'b1;
-          if (served >= 0 && is_new[served] && macro_word != expected) confirmed[served] = 1'b1;
+          for (int k = 0; k < Spares; k++) begin
+            if (pending[k].valid && pending[k].addr == addr && is_new[k] && macro_word != expected)
+              confirmed[k] = 1'b1;
+          end
         end else if (fail) begin
           free = free_spare();
           held = 1'b0;
