@@ -4,8 +4,10 @@
 # (WKL_UNIT) and syn/constraints.sdc. Every run starts from a clean flow folder,
 # so that a change to the RTL, the configuration or the SDC is never missed.
 # A unit fails on any unrouted net, router DRC violation or negative setup or
-# hold slack at either corner, and on a missing result or metric.
-PNR_UNITS := occ tap slice seq regs cmp stimulus quiesce tester_io
+# hold slack at either corner, and on a missing result or metric. The memory
+# collar, which the integrator places outside the builds, is laid out at its
+# largest size as unit collar.
+PNR_UNITS := occ tap slice seq regs cmp stimulus quiesce tester_io collar
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= $(shell nproc)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
