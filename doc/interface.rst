@@ -67,7 +67,7 @@ Parameters: ``ACC_OUT_WIDTH`` (default 32) and ``ACC_IN_WIDTH`` (default 32) siz
 wrapper cells. ``ACC_OUT_CONTROL_MASK`` marks the accelerator outputs that are control
 bits, ``ACC_OUT_SAFE_VALUE`` gives their value while held, and ``ACC_IN_IDLE_VALUE``
 gives the values forced on the accelerator's inputs while held. ``MBIST_STAGES`` (0 to 8,
-default 2) is the number of register stages on each collar path (section "Command path").
+default 2) is the number of register stages on each collar path (section "Round trip").
 
 ================================  =====  ======  ===============  ==============================================
 port                              dir    width   reset value      meaning
