@@ -15,57 +15,14 @@ module wkl_mbist_collar_random_tb
   localparam int Width = 6;
   localparam int WordsPerRow = 4;
   localparam int Spares = 3;
+  localparam bit SinglePort = 1'b0;
   localparam int AddrWidth = $clog2(Depth);
   localparam int SegmentLength = 2 + Width + Spares * (AddrWidth + 2);
   localparam int FailDelay = 3;
 
   typedef logic [Width-1:0] word_t;
 
-  logic clk = 1'b0;
-  logic rst_core_n = 1'b0;
-  logic rst_por_n = 1'b0;
-  logic lbist_mem_active = 1'b0;
-  mem_cmd_t lbist_mem_cmd = '0;
-  logic mem_lbist_fail;
-  mem_chain_t lbist_mem_chain = '0;
-  logic mem_lbist_chain;
-  logic [Width-1:0] mem_acc_rd_data;
-  logic mem_macro_rd_en;
-  logic [AddrWidth-1:0] mem_macro_rd_addr;
-  word_t macro_mem_rd_data;
-  logic mem_macro_wr_en;
-  logic [AddrWidth-1:0] mem_macro_wr_addr;
-  word_t mem_macro_wr_data;
-
-  wkl_mbist_collar #(
-      .DEPTH        (Depth),
-      .WIDTH        (Width),
-      .WORDS_PER_ROW(WordsPerRow),
-      .SPARES       (Spares)
-  ) dut (
-      .clk              (clk),
-      .rst_core_n       (rst_core_n),
-      .rst_por_n        (rst_por_n),
-      .lbist_mem_active (lbist_mem_active),
-      .lbist_mem_cmd    (lbist_mem_cmd),
-      .mem_lbist_fail   (mem_lbist_fail),
-      .lbist_mem_chain  (lbist_mem_chain),
-      .mem_lbist_chain  (mem_lbist_chain),
-      .acc_mem_rd_en    (1'b0),
-      .acc_mem_rd_addr  ('0),
-      .mem_acc_rd_data  (mem_acc_rd_data),
-      .acc_mem_wr_en    (1'b0),
-      .acc_mem_wr_addr  ('0),
-      .acc_mem_wr_data  ('0),
-      .mem_macro_rd_en  (mem_macro_rd_en),
-      .mem_macro_rd_addr(mem_macro_rd_addr),
-      .macro_mem_rd_data(macro_mem_rd_data),
-      .mem_macro_wr_en  (mem_macro_wr_en),
-      .mem_macro_wr_addr(mem_macro_wr_addr),
-      .mem_macro_wr_data(mem_macro_wr_data)
-  );
-
-  always #5 clk = !clk;
+  `include "wkl_mbist_collar_tb_common.svh"
 
   // Faults, shared by the macro and the model
   int stuck_bit[Depth];  // -1 for none
@@ -131,23 +88,6 @@ module wkl_mbist_collar_random_tb
   logic fail_seen;
   logic unrepairable;
   word_t first_bits;
-
-  function automatic word_t background_data(int background, int addr, logic invert);
-    word_t word;
-    int row;
-    int column;
-    row = addr / WordsPerRow;
-    for (int bit_index = 0; bit_index < Width; bit_index++) begin
-      column = bit_index * WordsPerRow + addr % WordsPerRow;
-      case (background)
-        0: word[bit_index] = 1'b0;
-        1: word[bit_index] = 1'((row + column) % 2);
-        2: word[bit_index] = 1'(row % 2);
-        default: word[bit_index] = 1'(column % 2);
-      endcase
-    end
-    return word ^ {Width{invert}};
-  endfunction
 
   function automatic int applied_spare(int addr, logic pass2);
     for (int k = 0; k < Spares; k++) begin
@@ -309,20 +249,6 @@ module wkl_mbist_collar_random_tb
       errors++;
     end
   end
-
-  task automatic send(mem_op_e op, int addr, int background, logic invert, logic pass2);
-    @(negedge clk);
-    lbist_mem_cmd <= '{
-        valid: 1'b1,
-        op: op,
-        addr: MBIST_ADDR_WIDTH'(addr),
-        background: background_e'(background),
-        invert: invert,
-        pass2: pass2
-    };
-    @(posedge clk);
-    #1 lbist_mem_cmd <= '0;
-  endtask
 
   march_element_t table_elements[MARCH_ELEMENTS];
   int table_length;
