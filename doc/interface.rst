@@ -67,7 +67,7 @@ Parameters: ``ACC_OUT_WIDTH`` (default 32) and ``ACC_IN_WIDTH`` (default 32) siz
 wrapper cells. ``ACC_OUT_CONTROL_MASK`` marks the accelerator outputs that are control
 bits, ``ACC_OUT_SAFE_VALUE`` gives their value while held, and ``ACC_IN_IDLE_VALUE``
 gives the values forced on the accelerator's inputs while held. ``MBIST_STAGES`` (0 to 8,
-default 2) is the number of register stages on each collar path (section "Command path").
+default 2) is the number of register stages on each collar path (section "Round trip").
 
 ================================  =====  ======  ===============  ==============================================
 port                              dir    width   reset value      meaning
@@ -1057,8 +1057,8 @@ Positions and classes
 Each partition has 32 collar positions (``MBIST_POSITIONS``). Position j of every
 cluster holds the same macro, so the 16 clusters form the *cluster class* and receive
 identical commands, and the shared partition is a class of its own with its own
-positions. A position without a collar returns a fail bit of 0 and has no repair-chain
-segment. Positions are tested when they are set in ``MBIST_POS_CLU`` (cluster class) or
+positions. A position without a collar has its fail bit tied to 0 by the integrator
+and has no repair-chain segment. Positions are tested when they are set in ``MBIST_POS_CLU`` (cluster class) or
 ``MBIST_POS_SHR`` (shared partition). The depth registers give each class the number of
 addresses the controller counts (D_c and D_s, 1 to 4,096). A collar takes operations
 only at addresses below its own depth, so a class depth is normally set to the deepest
@@ -1127,7 +1127,13 @@ COMMIT from the edge COMMIT or DISCARD leaves, and RELEASE from the edge it begi
 The fail map, the memory fail FIFO, its drop count and ``MBIST_STATUS.PASS2`` clear on
 edge M, so a session aborted before MARCH leaves them as the previous session left them.
 ``lbist_chain_scan_in`` keeps its last value for the whole session, and every
-``lbist_part_se`` stays low, which is what makes that value harmless.
+``lbist_part_se`` stays low, which is what makes that value harmless. ``FENCE`` does not
+keep a cluster out of an MBIST session.
+
+In an LBIST session, and outside sessions, every active level and command valid bit is
+low, and ``lbist_part_macro_wblock`` keeps the accelerator's scan-driven writes away from
+the collars during LBIST sessions. An LBIST session therefore changes no committed
+repair, chain segment, spare word or macro word.
 
 March table
 ~~~~~~~~~~~
@@ -1186,8 +1192,9 @@ code b  background        f(b, a, i)
 ======  ================  ======================
 
 For example, with W = 4 and R = 2, address 5 lies in row 2 and its bits in columns 1,
-3, 5 and 7, so the checkerboard writes 0xF with v = 0, and address 6 (row 3, columns
-0, 2, 4 and 6) gets 0xF too. With R = 1 the column stripe alternates from bit to bit.
+3, 5 and 7, so the checkerboard writes 0xF with v = 0. Addresses 4, 5, 6 and 7 get 0x0,
+0xF, 0xF and 0x0, and the column stripe gives them 0x0, 0xF, 0x0 and 0xF. With R = 1
+the column stripe alternates from bit to bit (0xA for W = 4).
 
 Command schedule
 ~~~~~~~~~~~~~~~~
@@ -1261,8 +1268,8 @@ Round trip
 Let a command be on ``lbist_mem_cmd`` from edge T. It reaches the collar's input after
 the K stages, from edge T + K, and the collar registers it on edge T + K + 1 and drives
 the macro in that cycle. The macro returns read data from edge T + K + 2 (read latency
-one), the collar registers the data and the expected word on edge T + K + 3, compares in
-that cycle, and registers the fail bit on edge T + K + 4. The fail bit is on
+one), the collar registers the data on edge T + K + 3, compares it with the expected word in
+the cycle that follows, and registers the fail bit on edge T + K + 4. The fail bit is on
 ``mem_lbist_fail`` from edge T + 2K + 4 for one cycle, and the block samples it on edge
 T + 2K + 5. A QUERY's answer follows the same timing. So the round trip from a command
 leaving the block to its fail bit entering it is 2K + 5 edges, 5 at K = 0 and 21 at the
@@ -1321,24 +1328,26 @@ and address to ``mem_macro_rd_en | mem_macro_wr_en``, ``mem_macro_wr_en`` and
 Functional access
 ~~~~~~~~~~~~~~~~~
 
-While ``lbist_mem_active`` is low the collar passes the accelerator's accesses to the
-macro unchanged and applies the committed repair. A spare k is in service when its
+The collar samples ``lbist_mem_active`` on every edge. In a cycle that follows an edge
+that sampled it low, the collar passes the accelerator's accesses to the macro
+unchanged and applies the committed repair. A spare k is in service when its
 VALID bit is set. A read of an address held by a spare in service returns the spare
 word, and a write to it writes both the spare word and the macro word. The match is
 formed from the address in the access cycle and registered, so the read path gains only
 a multiplexer after the macro. When two spares hold one address (possible only after a
 repair-chain update), the lower-numbered serves the read and both take the write. A read
-and a write of one spare in the same cycle return the old spare word. While the active
-level is high the accelerator's accesses are ignored and ``mem_acc_rd_data`` is
-undefined. Spare words, like the macro, have no reset.
+and a write of one spare in the same cycle return the old spare word. In a cycle that follows an
+edge that sampled the active level high, the accelerator's accesses are ignored and
+``mem_acc_rd_data`` is undefined. Spare words, like the macro, have no reset.
 
 Repair state
 ~~~~~~~~~~~~
 
 Each collar keeps, per spare k, a committed repair (VALID, RETIRED, ADDR) and a pending
 repair with the same fields. The committed repair and the chain shift register are reset
-only by the collar's power-on reset. Every other collar flop except the spare words is
-reset by either reset. A spare is free in the pending repair when both its VALID and its
+only by the collar's power-on reset. The pending repair, the session state, the status,
+the valid bits of the collar's pipeline and its fail bit are reset by either reset. The
+data registers of the pipeline and the spare words have no reset. A spare is free in the pending repair when both its VALID and its
 RETIRED bits are clear.
 
 START copies the committed repair into the pending repair. START_FRESH does the same
@@ -1373,7 +1382,9 @@ made by an earlier read:
 In pass 2 nothing is allocated. A failing read sets UNREPAIRABLE, and that is the only
 way a collar becomes unrepairable. A pass-2 READ of an address held by a *new* pending
 spare k also compares the macro word behind the spare with the same expected word, and
-a mismatch there sets *confirmed* for spare k without making the fail bit high. PASS2
+a mismatch there sets *confirmed* for spare k without making the fail bit high. This
+holds for every *new* spare that holds the address, also one behind a lower-numbered
+spare that serves the read. PASS2
 sets the pass-2 mark.
 
 After pass 2, a *new* spare with *confirmed* set is *kept*, and a *new* spare with
@@ -1434,10 +1445,12 @@ that begins RELEASE, ``COUNT_REPAIR`` grows by R when ``REPAIR`` is set and
 the session ends.
 
 An aborted MBIST session sets ``ERROR.ABORT`` (and ``ERROR.WATCHDOG`` or
-``ERROR.PARITY`` by its cause) and increments ``COUNT_ABORT``. Since no collar commits,
-every cluster with a bit set in its fail map word is fenced, and any set bit of the
-fail map, the shared word included, sets ``ERROR.MEMORY``. Neither repair counter
-changes.
+``ERROR.PARITY`` by its cause) and increments ``COUNT_ABORT``. Neither repair counter
+changes. When the abort came in MARCH or COLLECT, no collar commits, so every cluster
+with a bit set in its fail map word is fenced, and any set bit of the fail map, the
+shared word included, sets ``ERROR.MEMORY``. An abort in QUIESCE or HOLD fences nothing
+and sets no ``ERROR.MEMORY``, since the fail map still holds the previous session's
+fails.
 
 When the release times out (section "Phases"), the commit has already happened. The
 committed repairs stand and the repair and transient counters count them. The session
@@ -1524,7 +1537,11 @@ Let a ``CHAIN_CTRL`` or ``CHAIN_DATA`` write end its access on edge W_a.
   W_a + 1 + j with data bit j of the written word, and every segment shifts on edge
   W_a + K + 2 + j. The block samples ``mem_lbist_chain`` for out bit j on edge
   W_a + 2K + 2 + j, and ``CHAIN_DATA`` reads the 32 out bits (bit j as out bit j) from
-  edge W_a + 2K + 34. Bytes with a clear strobe shift in 0.
+  edge W_a + 2K + 34, and the previous word until then. Bytes with a clear strobe shift
+  in 0.
+
+With ``CHAIN_SELECT`` above 16 the operations take the same time, reach no collar and
+shift out 0.
 
 ``STATUS.CHAIN_BUSY`` is high from edge W_a until edge W_a + K + 3 for a capture or
 update, and until edge W_a + 2K + 34 for a shift. While it is high a session start from
