@@ -613,4 +613,15 @@ package wkl_pkg;
     logic [CHAIN_WORD_WIDTH-1:0]         chain_data;
   } mbist_status_t;
 
+  // Operation tag, carried beside each collar command until its fail bit returns
+  typedef struct packed {
+    logic                                 read;   // a READ left, its fail bit is an entry candidate
+    logic                                 query;  // a QUERY left, its code is in addr[3:0]
+    logic                                 pass2;
+    background_e                          background;
+    logic [MARCH_ELEMENT_INDEX_WIDTH-1:0] element;
+    logic [MARCH_OP_INDEX_WIDTH-1:0]      operation;
+    mem_addr_t                            addr;
+  } mbist_tag_t;
+
 endpackage
