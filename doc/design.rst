@@ -413,6 +413,105 @@ or in a flop that loads a word held still under a synchronized handshake, and th
 keeps the skew between the bits of a word well below the synchronizer latency. Hold is
 not checked across the domains.
 
+Memory BIST controller
+----------------------
+
+``wkl_mbist`` runs the command side of an MBIST session on its own once the sequencer
+has started it. A schedule register walks through a pass, the drain after it, the
+status queries and the commit wait, and two march walks (``wkl_mbist_march``, one per
+class) produce the operations of a pass. Every command leaves through one output
+register per partition, so the cluster class has 16 identical copies and the shared
+partition its own. The copies carry ``keep``, like the stimulus registers, so that
+synthesis never merges them into one register that drives every cluster across the die.
+The active levels leave the same way, as the class position mask or 0.
+
+The sequencer and the controller meet on two pulses. ``seq_mbist.start`` is high in the
+cycle that ends on edge M, so START and the active levels are on the ports from M and
+the first operation from M + 1. ``seq_mbist.discard`` is high in the cycle that ends on
+the abort edge A, which is the cycle in which the sequencer accepts the abort. The
+controller registers it twice, so the operation of edge A + 1 still leaves and DISCARD
+takes edge A + 2. The phase flags in ``mbist_seq`` are decodes of the schedule register,
+so they change on the edges that the specification gives for the phases, and
+``mbist_seq.done`` is high in the cycle before RELEASE begins, with the result, the fence
+and the memory class beside it. The sequencer only needs to follow the flags.
+
+March walk
+~~~~~~~~~~
+
+Each walk holds the background, element, address and operation index of the operation
+that leaves on the next edge. At the last operation of an address the address steps, at
+the last address the element steps, and at the last element the background steps to
+the next one set in the mask, all in the same cycle, so there is never a gap. The
+current element's fields (operation list, last operation index, order, pause) sit in a
+register that is loaded whenever the walk moves to an element, from the table entry of
+the next element. The walk therefore compares only registers against registers, and the
+table read by index is off the step path. A pause loads a 20-bit down counter and the
+walk sends nothing until it reaches 1. A pause after the last element still runs,
+because the stream length in the specification counts it.
+
+A walk that has sent its last slot drops ``march_running``. When both walks have dropped
+it, the schedule waits 2K + 6 cycles and then sends PASS2, if the fail map has any bit,
+or query 0. The decision reads a registered OR of the fail map that includes every fail
+of the pass, since the last one enters the input register on X + 2K + 5, the map on the
+next edge and the OR one edge later.
+
+Fail logger
+~~~~~~~~~~~
+
+``wkl_mbist_log`` keeps one tag line per class, 2K + 6 registers long, loaded with the
+tag of each command as it enters the output registers. The tag at the end of the line
+is the one whose fail bits are in the input register. Only the read and query flags of
+the line have a reset.
+
+==========  ==============================================================================
+stage       what happens
+==========  ==============================================================================
+S           ``mem_lbist_fail`` registered, the tags at the end of the lines
+S + 1       fail-map bits set, per partition the lowest failing position and the count of
+            its fails (or of its query answers), the UNREPAIRABLE and KEPT answers stored
+S + 2       the lowest failing partition with its entry, and the sum of the 17 counts
+S + 3       the entry pushed, the drop increment (fails minus the accepted push) or the
+            repair or transient total updated
+S + 4       drop count saturating at 0xFFFF
+==========  ==============================================================================
+
+The count of a KEPT query leaves out collars whose UNREPAIRABLE answer was 1. Query 0
+comes first, so its answers are stored one edge before the first KEPT answer needs
+them. The 17 counts are added in a tree four adders deep, and the lowest position is
+found in groups of four, so no stage holds more than one short add or priority chain.
+The fail map, the FIFO, the drop count and the totals clear on edge M together with
+``MBIST_STATUS.PASS2``.
+
+The outcome is registered in every cycle of COMMIT. A completed session fails a
+partition that holds an unrepairable collar, or a collar that kept a spare while
+``MBIST_CFG.REPAIR`` is clear. An aborted session takes the fail map instead. The last
+query answer is counted by F + 2K + 8, well before done at F + 3K + 13.
+
+Repair chain
+~~~~~~~~~~~~
+
+``wkl_mbist_chain`` loads a request in the cycle of the register write (the wait cycle
+of an APB access, ending on W) and starts one busy counter at K + 3 for a capture or an
+update and at 2K + 34 for a shift, so ``STATUS.CHAIN_BUSY`` is exactly the counter being
+nonzero. A shift sends data bit j with shift j on edge W + 1 + j from a right-shifting
+copy of the written word. The chain outputs of all partitions are registered on every
+edge, and while the busy count is between 32 and 1 the selected partition's bit is
+shifted into the result, which is loaded whole with the 32nd bit on edge W + 2K + 34,
+so ``CHAIN_DATA`` never shows a partial word.
+
+Bound checker
+~~~~~~~~~~~~~
+
+``wkl_mbist_checker`` asserts that the 16 cluster copies agree, that a running walk
+that is not pausing sends a READ or WRITE on every edge, that the active levels are the
+class masks or 0 and rise only with START, that every command leaves while the active
+level is up, and that nothing follows COMMIT or DISCARD. For a discard accepted in
+MARCH or COLLECT before COMMIT can have left, it checks DISCARD on A + 2, no command for
+the rest of the session, the active level falling on A + 2K + 7 and done with result
+aborted in the cycle that ends on A + 3K + 16. It also checks that every sample with a
+READ fail pushes the lowest failing partition and position two edges later, and that
+nothing else is pushed.
+
 Outputs that do not leave a flop
 --------------------------------
 

@@ -144,8 +144,13 @@ module wkl_mbist_log
   position_mask_t [NUM_PARTITIONS-1:0] fail_map_q;
   logic fail_any_q;
   logic read_any;
+  logic [NUM_PARTITIONS-1:0] read_partitions;
 
-  assign read_any = (read_fail != '0);
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_read_any
+    assign read_partitions[partition] = (read_fail[partition] != '0);
+  end
+
+  assign read_any = (read_partitions != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

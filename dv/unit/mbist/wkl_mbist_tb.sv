@@ -667,7 +667,7 @@ module wkl_mbist_tb #(
         mem_chain_t control;
         acting = (cycle - STAGES - 1 + HistoryDepth) % HistoryDepth;
         chain_port[cycle%HistoryDepth][partition] = lbist_mem_chain[partition];
-        control = (cycle >= STAGES + 1) ? chain_port[acting][partition] : '0;
+        control = (cycle >= int'(STAGES) + 1) ? chain_port[acting][partition] : '0;
         if (control.capture) begin
           for (int index = 0; index < chain_length[partition]; index++) begin
             chain_bits[partition][index] = chain_image[partition][index];
@@ -686,7 +686,7 @@ module wkl_mbist_tb #(
           chain_bits[partition][0] = control.data;
         end
         chain_out[cycle%HistoryDepth][partition] = chain_bits[partition][chain_length[partition]-1];
-        mem_lbist_chain[partition] <= (cycle >= STAGES) ?
+        mem_lbist_chain[partition] <= (cycle >= int'(STAGES)) ?
             chain_out[(cycle - STAGES + HistoryDepth) % HistoryDepth][partition] : 1'b0;
       end
     end
