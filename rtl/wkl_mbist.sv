@@ -40,6 +40,7 @@ module wkl_mbist
   localparam int unsigned ActiveFall = MBIST_STAGES + 9;
   localparam int unsigned WaitWidth = $clog2(CommitWait + 1);
   localparam int unsigned QueryWidth = $clog2(MBIST_QUERIES + 1);
+  localparam int unsigned Classes = 2;
 
   typedef logic [WaitWidth-1:0] wait_t;
   typedef logic [QueryWidth-1:0] query_t;
@@ -72,9 +73,14 @@ module wkl_mbist
   logic commit_over;
   logic active_fall;
   logic march_start;
-  logic cluster_running;
-  logic shared_running;
   logic fail_any;
+
+  // March walk outputs, cluster class at index 0
+  mem_cmd_t [Classes-1:0] march_cmd;
+  mbist_tag_t [Classes-1:0] march_tag;
+  logic [Classes-1:0] march_pausing;
+  logic [Classes-1:0] march_running;
+  mem_addr_t [Classes-1:0] class_depth_m1;
 
   // The sequencer's discard comes in the cycle that ends on the abort edge A. Two flops
   // bring it to the cycle that ends on A + 2, so the operation of edge A + 1 still leaves
@@ -92,7 +98,7 @@ module wkl_mbist
   assign start = seq_mbist.start && (schedule_q == SCHEDULE_IDLE);
   assign abort_send = discard_q2 && (schedule_q inside {SCHEDULE_PASS, SCHEDULE_DRAIN,
                                                         SCHEDULE_COLLECT});
-  assign pass_over = (schedule_q == SCHEDULE_PASS) && !cluster_running && !shared_running;
+  assign pass_over = (schedule_q == SCHEDULE_PASS) && (march_running == '0);
   assign drain_over = (schedule_q == SCHEDULE_DRAIN) && (wait_q == '0) && !abort_send;
   assign pass2_send = drain_over && !pass2_q && fail_any;
   assign query_send = (drain_over && !pass2_send) ||
@@ -130,72 +136,47 @@ module wkl_mbist
     end
   end
 
-  // The pass-2 flag is the one that MBIST_STATUS shows, so it holds until the next start
+  // Session flags
+  // The pass-2 flag is the one that MBIST_STATUS shows, so it holds until the next start.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pass2_q <= 1'b0;
-    end else if (start || pass2_send) begin
-      pass2_q <= pass2_send;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+      pass2_q   <= 1'b0;
       aborted_q <= 1'b0;
-    end else if (start || abort_send) begin
-      aborted_q <= abort_send;
+      active_q  <= 1'b0;
+    end else begin
+      if (start || pass2_send) begin
+        pass2_q <= pass2_send;
+      end
+      if (start || abort_send) begin
+        aborted_q <= abort_send;
+      end
+      if (start || active_fall) begin
+        active_q <= start;
+      end
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else if (start || active_fall) begin
-      active_q <= start;
-    end
+  // March walks, cluster class first
+  assign class_depth_m1 = {regs_mbist_cfg.depth_shared_m1, regs_mbist_cfg.depth_cluster_m1};
+
+  for (genvar index = 0; index < Classes; index++) begin : g_march
+    wkl_mbist_march u_march (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .regs_march       (regs_mbist_cfg.march),
+        .regs_march_length(regs_mbist_cfg.march_length),
+        .regs_pause_length(regs_mbist_cfg.pause_length),
+        .regs_backgrounds (regs_mbist_cfg.backgrounds),
+        .regs_depth_m1    (class_depth_m1[index]),
+        .ctrl_march_start (march_start),
+        .ctrl_march_pass2 (pass2_send),
+        .ctrl_march_stop  (abort_send),
+        .march_cmd        (march_cmd[index]),
+        .march_tag        (march_tag[index]),
+        .march_pausing    (march_pausing[index]),
+        .march_running    (march_running[index])
+    );
   end
-
-  // March walks
-  mem_cmd_t march_cmd_cluster;
-  mem_cmd_t march_cmd_shared;
-  mbist_tag_t march_tag_cluster;
-  mbist_tag_t march_tag_shared;
-  logic cluster_pausing;
-  logic shared_pausing;
-
-  wkl_mbist_march u_march_cluster (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .regs_march       (regs_mbist_cfg.march),
-      .regs_march_length(regs_mbist_cfg.march_length),
-      .regs_pause_length(regs_mbist_cfg.pause_length),
-      .regs_backgrounds (regs_mbist_cfg.backgrounds),
-      .regs_depth_m1    (regs_mbist_cfg.depth_cluster_m1),
-      .ctrl_march_start (march_start),
-      .ctrl_march_pass2 (pass2_send),
-      .ctrl_march_stop  (abort_send),
-      .march_cmd        (march_cmd_cluster),
-      .march_tag        (march_tag_cluster),
-      .march_pausing    (cluster_pausing),
-      .march_running    (cluster_running)
-  );
-
-  wkl_mbist_march u_march_shared (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .regs_march       (regs_mbist_cfg.march),
-      .regs_march_length(regs_mbist_cfg.march_length),
-      .regs_pause_length(regs_mbist_cfg.pause_length),
-      .regs_backgrounds (regs_mbist_cfg.backgrounds),
-      .regs_depth_m1    (regs_mbist_cfg.depth_shared_m1),
-      .ctrl_march_start (march_start),
-      .ctrl_march_pass2 (pass2_send),
-      .ctrl_march_stop  (abort_send),
-      .march_cmd        (march_cmd_shared),
-      .march_tag        (march_tag_shared),
-      .march_pausing    (shared_pausing),
-      .march_running    (shared_running)
-  );
 
   // Session commands, the same for both classes
   mem_cmd_t   session_cmd;
@@ -231,10 +212,10 @@ module wkl_mbist
   mbist_tag_t tag_cluster_next;
   mbist_tag_t tag_shared_next;
 
-  assign cmd_cluster_next = session_cmd.valid ? session_cmd : march_cmd_cluster;
-  assign cmd_shared_next  = session_cmd.valid ? session_cmd : march_cmd_shared;
-  assign tag_cluster_next = session_cmd.valid ? session_tag : march_tag_cluster;
-  assign tag_shared_next  = session_cmd.valid ? session_tag : march_tag_shared;
+  assign cmd_cluster_next = session_cmd.valid ? session_cmd : march_cmd[0];
+  assign cmd_shared_next  = session_cmd.valid ? session_cmd : march_cmd[1];
+  assign tag_cluster_next = session_cmd.valid ? session_tag : march_tag[0];
+  assign tag_shared_next  = session_cmd.valid ? session_tag : march_tag[1];
 
   // Replicated output registers
   // The cluster copies are logically identical and synthesis would merge them, so every
@@ -266,9 +247,12 @@ module wkl_mbist
     assign lbist_mem_active[cluster] = cluster_active_q;
   end
 
+  // The shared copy keeps its own flops too. Its op bits above READ and WRITE equal the
+  // cluster copies' and would otherwise be merged into one of them.
   mem_cmd_t shared_cmd_q;
   position_mask_t shared_active_q;
 
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shared_cmd_q <= '0;
@@ -362,7 +346,7 @@ module wkl_mbist
     mbist_seq.collecting = (schedule_q == SCHEDULE_COLLECT);
     mbist_seq.committing = (schedule_q == SCHEDULE_COMMIT);
     mbist_seq.done = commit_over;
-    mbist_seq.progress = start || mbist_seq.marching || mbist_seq.collecting;
+    mbist_seq.progress = mbist_seq.marching || mbist_seq.collecting;
     if (commit_over) begin
       mbist_seq.result = result;
       mbist_seq.fence  = partition_failed_q[NUM_CLUSTERS-1:0];
@@ -370,12 +354,26 @@ module wkl_mbist
     end
   end
 
+  // The counts are posted with done from flops
+  logic [MBIST_REPAIR_COUNT_WIDTH-1:0] report_repairs_q;
+  logic [MBIST_REPAIR_COUNT_WIDTH-1:0] report_transients_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_repairs_q <= '0;
+      report_transients_q <= '0;
+    end else if (schedule_q == SCHEDULE_COMMIT) begin
+      report_repairs_q <= regs_mbist_cfg.repair_enable ? repairs : '0;
+      report_transients_q <= transients;
+    end
+  end
+
   always_comb begin
     mbist_report_count = '0;
     if (commit_over && !aborted_q) begin
       mbist_report_count.valid = 1'b1;
-      mbist_report_count.repairs = regs_mbist_cfg.repair_enable ? repairs : '0;
-      mbist_report_count.transients = transients;
+      mbist_report_count.repairs = report_repairs_q;
+      mbist_report_count.transients = report_transients_q;
     end
   end
 
@@ -413,6 +411,6 @@ module wkl_mbist
 
   // Only the checker reads these
   logic unused_status;
-  assign unused_status = ^{cluster_pausing, shared_pausing, log_busy};
+  assign unused_status = ^{march_pausing, log_busy};
 
 endmodule

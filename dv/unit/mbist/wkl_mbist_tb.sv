@@ -190,6 +190,7 @@ module wkl_mbist_tb #(
   int chain_accesses;
   int resets_mid_session;
   int popped_during_traffic;
+  mbist_result_e last_result;
 
   function automatic int class_of(input int partition);
     return (partition == SHARED_PARTITION) ? 1 : 0;
@@ -460,6 +461,7 @@ module wkl_mbist_tb #(
     else if (regs_mbist_cfg.repair_enable && repairs > 0) result = MBIST_RESULT_REPAIRED;
     else result = MBIST_RESULT_PASS;
     results_seen[result]++;
+    last_result = result;
 
     if (mbist_seq.result !== result) begin
       fail($sformatf("result %0d, expected %0d", mbist_seq.result, result));
@@ -819,11 +821,13 @@ module wkl_mbist_tb #(
         answer_unrepairable[partition][position] = 0;
         answer_kept[partition][position] = 0;
         answer_released[partition][position] = 0;
+        stuck_passes[partition][position] = '0;
       end
     end
     storm_rate = 0;
     transient_rate = 0;
     run_session(0, 0);
+    if (pass2_run || last_result != MBIST_RESULT_PASS) fail("clean March C- did not pass alone");
     stuck_addr[3][5] = 9;
     stuck_passes[3][5] = 2'b11;
     stuck_addr[SHARED_PARTITION][0] = 4095;
@@ -831,6 +835,7 @@ module wkl_mbist_tb #(
     answer_kept[3][5] = 4'b0001;
     answer_released[SHARED_PARTITION][0] = 4'b0001;
     run_session(0, 0);
+    if (!pass2_run || last_result != MBIST_RESULT_REPAIRED) fail("March C- with faults not repaired");
 
     // Random tables, fault plans, aborts, storms and pops
     for (int session = 0; session < int'(SESSIONS); session++) begin
@@ -872,16 +877,17 @@ module wkl_mbist_tb #(
       $display("PASS wkl_mbist: K=%0d, %0d sessions (%0d with pass 2, %0d aborted, %0d full FIFO), %0d chain accesses, %0d resets",
                STAGES, sessions_run, sessions_pass2, sessions_aborted, sessions_full_fifo,
                chain_accesses, resets_mid_session);
+      $finish;
     end else begin
       $display("FAIL wkl_mbist: %0d errors", errors);
+      $fatal(1);
     end
-    $finish;
   end
 
   initial begin
     #(HalfPeriod * 2 * 3_000_000);
     $display("FAIL wkl_mbist: time-out");
-    $finish;
+    $fatal(1);
   end
 
 endmodule
