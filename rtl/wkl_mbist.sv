@@ -96,8 +96,8 @@ module wkl_mbist
   end
 
   assign start = seq_mbist.start && (schedule_q == SCHEDULE_IDLE);
-  assign abort_send = discard_q2 && (schedule_q inside {SCHEDULE_PASS, SCHEDULE_DRAIN,
-                                                        SCHEDULE_COLLECT});
+  assign abort_send = discard_q2 && ((schedule_q == SCHEDULE_PASS) ||
+      (schedule_q == SCHEDULE_DRAIN) || (schedule_q == SCHEDULE_COLLECT));
   assign pass_over = (schedule_q == SCHEDULE_PASS) && (march_running == '0);
   assign drain_over = (schedule_q == SCHEDULE_DRAIN) && (wait_q == '0) && !abort_send;
   assign pass2_send = drain_over && !pass2_q && fail_any;
@@ -186,7 +186,7 @@ module wkl_mbist
     session_cmd = '0;
     session_cmd.valid = start || pass2_send || query_send || commit_send || abort_send;
     if (start) begin
-      session_cmd.op = regs_mbist_cfg.fresh ? MEM_OP_START_FRESH : MEM_OP_START;
+      session_cmd.op = mem_op_e'(regs_mbist_cfg.fresh ? MEM_OP_START_FRESH : MEM_OP_START);
     end else if (abort_send) begin
       session_cmd.op = MEM_OP_DISCARD;
     end else if (pass2_send) begin
@@ -195,7 +195,7 @@ module wkl_mbist
       session_cmd.op = MEM_OP_QUERY;
       session_cmd.addr[3:0] = (schedule_q == SCHEDULE_COLLECT) ? 4'(query_q) : '0;
     end else if (commit_send) begin
-      session_cmd.op = regs_mbist_cfg.repair_enable ? MEM_OP_COMMIT : MEM_OP_DISCARD;
+      session_cmd.op = mem_op_e'(regs_mbist_cfg.repair_enable ? MEM_OP_COMMIT : MEM_OP_DISCARD);
     end
   end
 

@@ -227,7 +227,9 @@ module wkl_mbist_log
       kind_s2 <= '0;
     end else begin
       count_valid_s2 <= count_enable_s1 && !ctrl_log_clear;
-      kind_s2 <= '{read: read_any, kept: query_kept, released: query_released};
+      kind_s2.read <= read_any;
+      kind_s2.kept <= query_kept;
+      kind_s2.released <= query_released;
     end
   end
 

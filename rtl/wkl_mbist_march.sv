@@ -212,21 +212,18 @@ module wkl_mbist_march
   end
 
   // Operation of this cycle
+  // The operation index never passes the element's last operation, so the select stays
+  // inside the six entries.
   march_op_t operation;
+  logic [$bits(march_op_t)*MARCH_OPS-1:0] operations;
 
-  always_comb begin
-    operation = view_q.ops[0];
-    for (int index = 1; index < MARCH_OPS; index++) begin
-      if (op_q == op_index_t'(index)) begin
-        operation = view_q.ops[index];
-      end
-    end
-  end
+  assign operations = view_q.ops;
+  assign operation  = operations[$bits(march_op_t)*op_q+:$bits(march_op_t)];
 
   always_comb begin
     march_cmd = '0;
     march_cmd.valid = issue;
-    march_cmd.op = operation.write ? MEM_OP_WRITE : MEM_OP_READ;
+    march_cmd.op = mem_op_e'(operation.write ? MEM_OP_WRITE : MEM_OP_READ);
     march_cmd.addr = address_q;
     march_cmd.background = background_q;
     march_cmd.invert = operation.invert;
