@@ -84,6 +84,11 @@ module wkl_mbist_tb #(
     int          operation;
   } slot_t;
 
+  // The register file stores the element count and operation counts saturated
+  function automatic int saturate(input int value, input int maximum);
+    return (value < 1) ? 1 : (value > maximum) ? maximum : value;
+  endfunction
+
   function automatic slot_t empty_slot();
     slot_t slot;
     slot.valid = 0;
@@ -96,18 +101,23 @@ module wkl_mbist_tb #(
     return slot;
   endfunction
 
-  function automatic void build_stream(input mbist_cfg_t cfg, input int depth, ref slot_t stream[$]);
+  function automatic void build_stream(input mbist_cfg_t cfg, input int depth,
+                                       ref slot_t stream[$]);
     bit [3:0] mask;
     slot_t slot;
     stream.delete();
     mask = (cfg.backgrounds == 0) ? 4'b0001 : cfg.backgrounds;
     for (int background = 0; background < 4; background++) begin
       if (!mask[background]) continue;
-      for (int element = 0; element < int'(cfg.march_length); element++) begin
+      for (
+          int element = 0; element < saturate(int'(cfg.march_length), MARCH_ELEMENTS); element++
+      ) begin
         march_element_t fields = cfg.march[element];
         for (int step = 0; step < depth; step++) begin
           int address = fields.down ? depth - 1 - step : step;
-          for (int operation = 0; operation < int'(fields.op_count); operation++) begin
+          for (
+              int operation = 0; operation < saturate(int'(fields.op_count), MARCH_OPS); operation++
+          ) begin
             slot = empty_slot();
             slot.valid = 1;
             slot.write = fields.ops[operation].write;
@@ -192,10 +202,6 @@ module wkl_mbist_tb #(
   int popped_during_traffic;
   mbist_result_e last_result;
 
-  function automatic int class_of(input int partition);
-    return (partition == SHARED_PARTITION) ? 1 : 0;
-  endfunction
-
   // Stand-in collar outcome for one command, as it reaches the collars
   function automatic position_mask_t collar_fail(input int partition, input mem_cmd_t cmd,
                                                  input position_mask_t active);
@@ -262,48 +268,48 @@ module wkl_mbist_tb #(
 
   // Expected command on both classes at edge offset e from M
   function automatic void expected_commands(input int edge_offset, output mem_cmd_t cluster_cmd,
-                                            output mem_cmd_t shared_cmd,
-                                            output slot_t cluster_slot, output slot_t shared_slot);
+                                            output mem_cmd_t shared_cmd, output slot_t cluster_slot,
+                                            output slot_t shared_slot);
     int pass2_edge = stream_length + RoundTrip + 3;
     int pass2_end = pass2_run ? pass2_edge + stream_length : stream_length;
     int query_edge = pass2_end + RoundTrip + 3;
     int final_edge = query_edge + MBIST_QUERIES;
-    cluster_cmd = '0;
-    shared_cmd = '0;
+    cluster_cmd  = '0;
+    shared_cmd   = '0;
     cluster_slot = empty_slot();
-    shared_slot = empty_slot();
+    shared_slot  = empty_slot();
     if (edge_offset < 0) return;
     if (aborted && edge_offset > abort_edge + 1) begin
       if (edge_offset == abort_edge + 2) begin
         cluster_cmd = session_cmd(MEM_OP_DISCARD, 0);
-        shared_cmd = cluster_cmd;
+        shared_cmd  = cluster_cmd;
       end
       return;
     end
     if (edge_offset == 0) begin
       cluster_cmd = session_cmd(regs_mbist_cfg.fresh ? MEM_OP_START_FRESH : MEM_OP_START, 0);
-      shared_cmd = cluster_cmd;
+      shared_cmd  = cluster_cmd;
     end else if (edge_offset <= stream_length) begin
       int index = edge_offset - 1;
       if (index < stream_cluster.size()) cluster_slot = stream_cluster[index];
       if (index < stream_shared.size()) shared_slot = stream_shared[index];
       cluster_cmd = slot_cmd(cluster_slot, 0);
-      shared_cmd = slot_cmd(shared_slot, 0);
+      shared_cmd  = slot_cmd(shared_slot, 0);
     end else if (pass2_run && edge_offset == pass2_edge) begin
       cluster_cmd = session_cmd(MEM_OP_PASS2, 0);
-      shared_cmd = cluster_cmd;
+      shared_cmd  = cluster_cmd;
     end else if (pass2_run && edge_offset > pass2_edge && edge_offset <= pass2_end) begin
       int index = edge_offset - pass2_edge - 1;
       if (index < stream_cluster.size()) cluster_slot = stream_cluster[index];
       if (index < stream_shared.size()) shared_slot = stream_shared[index];
       cluster_cmd = slot_cmd(cluster_slot, 1);
-      shared_cmd = slot_cmd(shared_slot, 1);
+      shared_cmd  = slot_cmd(shared_slot, 1);
     end else if (edge_offset >= query_edge && edge_offset < final_edge) begin
       cluster_cmd = session_cmd(MEM_OP_QUERY, edge_offset - query_edge);
-      shared_cmd = cluster_cmd;
+      shared_cmd  = cluster_cmd;
     end else if (edge_offset == final_edge) begin
       cluster_cmd = session_cmd(regs_mbist_cfg.repair_enable ? MEM_OP_COMMIT : MEM_OP_DISCARD, 0);
-      shared_cmd = cluster_cmd;
+      shared_cmd  = cluster_cmd;
     end
   endfunction
 
@@ -343,7 +349,7 @@ module wkl_mbist_tb #(
           end
         end
         if (!aborted) commit_edge = final_edge_offset();
-        final_edge = commit_edge;
+        final_edge   = commit_edge;
         release_edge = final_edge + 3 * STAGES + 14;
 
         expected_commands(edge_offset, cluster_expected, shared_expected, cluster_slot,
@@ -358,12 +364,22 @@ module wkl_mbist_tb #(
           active_expected = (edge_offset >= 0 && edge_offset < final_edge + 2 * STAGES + 5) ?
               mask : '0;
           if (lbist_mem_cmd[partition] !== expected) begin
-            fail($sformatf("partition %0d command %h, expected %h at edge M + %0d", partition,
-                           lbist_mem_cmd[partition], expected, edge_offset));
+            fail($sformatf(
+                 "partition %0d command %h, expected %h at edge M + %0d",
+                 partition,
+                 lbist_mem_cmd[partition],
+                 expected,
+                 edge_offset
+                 ));
           end
           if (lbist_mem_active[partition] !== active_expected) begin
-            fail($sformatf("partition %0d active %h, expected %h at edge M + %0d", partition,
-                           lbist_mem_active[partition], active_expected, edge_offset));
+            fail($sformatf(
+                 "partition %0d active %h, expected %h at edge M + %0d",
+                 partition,
+                 lbist_mem_active[partition],
+                 active_expected,
+                 edge_offset
+                 ));
           end
         end
 
@@ -379,13 +395,24 @@ module wkl_mbist_tb #(
           expect_march = edge_offset >= 0 && !expect_collect && !expect_commit;
           if (mbist_seq.marching !== expect_march || mbist_seq.collecting !== expect_collect ||
               mbist_seq.committing !== expect_commit) begin
-            fail($sformatf("phase flags %b%b%b, expected %b%b%b at edge M + %0d",
-                           mbist_seq.marching, mbist_seq.collecting, mbist_seq.committing,
-                           expect_march, expect_collect, expect_commit, edge_offset));
+            fail($sformatf(
+                 "phase flags %b%b%b, expected %b%b%b at edge M + %0d",
+                 mbist_seq.marching,
+                 mbist_seq.collecting,
+                 mbist_seq.committing,
+                 expect_march,
+                 expect_collect,
+                 expect_commit,
+                 edge_offset
+                 ));
           end
           if (mbist_seq.done !== (edge_offset == release_edge - 1)) begin
-            fail($sformatf("done %b at edge M + %0d, release at M + %0d", mbist_seq.done,
-                           edge_offset, release_edge));
+            fail($sformatf(
+                 "done %b at edge M + %0d, release at M + %0d",
+                 mbist_seq.done,
+                 edge_offset,
+                 release_edge
+                 ));
           end
           if (edge_offset == release_edge - 1) begin
             check_outcome();
@@ -395,8 +422,7 @@ module wkl_mbist_tb #(
       end else begin
         for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
           if (lbist_mem_cmd[partition] !== '0 || lbist_mem_active[partition] !== '0) begin
-            fail($sformatf("partition %0d command or active level outside a session",
-                           partition));
+            fail($sformatf("partition %0d command or active level outside a session", partition));
           end
         end
         if (mbist_seq.done || mbist_seq.marching || mbist_seq.collecting ||
@@ -407,8 +433,8 @@ module wkl_mbist_tb #(
 
       // Collar stand-ins answer the commands of this edge a round trip later
       for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
-        bits[partition] = collar_fail(partition, lbist_mem_cmd[partition],
-                                      lbist_mem_active[partition]);
+        bits[partition] =
+            collar_fail(partition, lbist_mem_cmd[partition], lbist_mem_active[partition]);
       end
       fail_schedule[(cycle+FailDelay)%HistoryDepth] = bits;
       if (in_session) begin
@@ -479,9 +505,13 @@ module wkl_mbist_tb #(
       int expected_repairs = regs_mbist_cfg.repair_enable ? repairs : 0;
       if (int'(mbist_report_count.repairs) != expected_repairs ||
           int'(mbist_report_count.transients) != transients) begin
-        fail($sformatf("repairs %0d transients %0d, expected %0d and %0d",
-                       mbist_report_count.repairs, mbist_report_count.transients,
-                       expected_repairs, transients));
+        fail($sformatf(
+             "repairs %0d transients %0d, expected %0d and %0d",
+             mbist_report_count.repairs,
+             mbist_report_count.transients,
+             expected_repairs,
+             transients
+             ));
       end
     end
     begin
@@ -508,7 +538,7 @@ module wkl_mbist_tb #(
     element.down = 1'(random_below(2));
     element.pause = (random_below(4) == 0);
     for (int operation = 0; operation < MARCH_OPS; operation++) begin
-      element.ops[operation].write = 1'(random_below(2));
+      element.ops[operation].write  = 1'(random_below(2));
       element.ops[operation].invert = 1'(random_below(2));
     end
     return element;
@@ -540,6 +570,11 @@ module wkl_mbist_tb #(
     for (int element = 0; element < MARCH_ELEMENTS; element++) begin
       regs_mbist_cfg.march[element] = random_element();
     end
+
+    // Now and then a value beyond the stored range, which the walk saturates itself
+    if (random_below(8) == 0)
+      regs_mbist_cfg.march_length = random_below(2) == 0 ? 4'd0 : 4'(9 + random_below(7));
+    if (random_below(8) == 0) regs_mbist_cfg.march[0].op_count = random_below(2) == 0 ? 3'd0 : 3'd7;
   endtask
 
   // Fault plan: a few stuck addresses, optionally a storm that overflows the FIFO
@@ -556,7 +591,7 @@ module wkl_mbist_tb #(
     for (int fault = 0; fault < int'(random_below(4)); fault++) begin
       int partition = random_below(NUM_PARTITIONS);
       int position = random_below(MBIST_POSITIONS);
-      stuck_addr[partition][position] = random_below(24);
+      stuck_addr[partition][position]   = random_below(24);
       stuck_passes[partition][position] = 2'(1 + random_below(3));
     end
     storm_rate = storm ? 1 + random_below(30) : 0;
@@ -601,7 +636,7 @@ module wkl_mbist_tb #(
       if (regs_mbist.fifo_pop) popped++;
       @(negedge clk);
     end
-    seq_mbist.discard = 1'b0;
+    seq_mbist.discard   = 1'b0;
     regs_mbist.fifo_pop = 1'b0;
     if (aborted) sessions_aborted++;
     if (pass2_run) sessions_pass2++;
@@ -618,18 +653,23 @@ module wkl_mbist_tb #(
     if (!popped_some) begin
       int expected_saturated = (expected_drops > DropSaturation) ? DropSaturation : expected_drops;
       if (int'(mbist_regs.fifo_count) != expected_entries.size()) begin
-        fail($sformatf("FIFO holds %0d entries, expected %0d", mbist_regs.fifo_count,
-                       expected_entries.size()));
+        fail($sformatf(
+             "FIFO holds %0d entries, expected %0d", mbist_regs.fifo_count, expected_entries.size()
+             ));
       end
       if (int'(mbist_regs.fifo_dropped) != expected_saturated) begin
-        fail($sformatf("drop count %0d, expected %0d", mbist_regs.fifo_dropped,
-                       expected_saturated));
+        fail($sformatf("drop count %0d, expected %0d", mbist_regs.fifo_dropped, expected_saturated
+             ));
       end
       if (expected_entries.size() == MaxEntries) sessions_full_fifo++;
       foreach (expected_entries[index]) begin
         if (mbist_regs.fifo_head !== expected_entries[index]) begin
-          fail($sformatf("FIFO entry %0d is %h, expected %h", index, mbist_regs.fifo_head,
-                         expected_entries[index]));
+          fail($sformatf(
+               "FIFO entry %0d is %h, expected %h",
+               index,
+               mbist_regs.fifo_head,
+               expected_entries[index]
+               ));
         end
         pop_one();
       end
@@ -638,8 +678,13 @@ module wkl_mbist_tb #(
       int remaining = int'(mbist_regs.fifo_count);
       if (popped + remaining + int'(mbist_regs.fifo_dropped) != total_read_fails &&
           total_read_fails < DropSaturation) begin
-        fail($sformatf("popped %0d + held %0d + dropped %0d is not the %0d fails", popped,
-                       remaining, mbist_regs.fifo_dropped, total_read_fails));
+        fail($sformatf(
+             "popped %0d + held %0d + dropped %0d is not the %0d fails",
+             popped,
+             remaining,
+             mbist_regs.fifo_dropped,
+             total_read_fails
+             ));
       end
       while (mbist_regs.fifo_count != 0) pop_one();
     end
@@ -726,7 +771,7 @@ module wkl_mbist_tb #(
       chain_length[partition] = 1 + random_below(MaxChain);
       for (int index = 0; index < MaxChain; index++) begin
         chain_image[partition][index] = 1'(random_below(2));
-        chain_bits[partition][index] = 1'(random_below(2));
+        chain_bits[partition][index]  = 1'(random_below(2));
       end
       chain_updates[partition] = 0;
     end
@@ -740,18 +785,24 @@ module wkl_mbist_tb #(
 
       // Capture, then shift some words and compare each word's out bits
       chain_write(1, 0, 0, partition, '0);
-      for (int index = 0; index < length; index++) expected_content[index] = chain_image[partition][index];
+      for (int index = 0; index < length; index++)
+      expected_content[index] = chain_image[partition][index];
       for (int word = 0; word < words; word++) begin
         data = random_word();
         for (int bit_index = 0; bit_index < 32; bit_index++) begin
           expected_out[bit_index] = expected_content[length-1];
-          for (int index = length - 1; index > 0; index--) expected_content[index] = expected_content[index-1];
+          for (int index = length - 1; index > 0; index--)
+          expected_content[index] = expected_content[index-1];
           expected_content[0] = data[bit_index];
         end
         chain_write(0, 0, 1, partition, data);
         if (mbist_regs.chain_data !== expected_out) begin
-          fail($sformatf("partition %0d chain word %h, expected %h", partition,
-                         mbist_regs.chain_data, expected_out));
+          fail($sformatf(
+               "partition %0d chain word %h, expected %h",
+               partition,
+               mbist_regs.chain_data,
+               expected_out
+               ));
         end
       end
 
@@ -835,7 +886,8 @@ module wkl_mbist_tb #(
     answer_kept[3][5] = 4'b0001;
     answer_released[SHARED_PARTITION][0] = 4'b0001;
     run_session(0, 0);
-    if (!pass2_run || last_result != MBIST_RESULT_REPAIRED) fail("March C- with faults not repaired");
+    if (!pass2_run || last_result != MBIST_RESULT_REPAIRED)
+      fail("March C- with faults not repaired");
 
     // Random tables, fault plans, aborts, storms and pops
     for (int session = 0; session < int'(SESSIONS); session++) begin
@@ -858,7 +910,7 @@ module wkl_mbist_tb #(
     reset_mid_session();
     default_config();
     regs_mbist_cfg.depth_cluster_m1 = 12'd31;
-    regs_mbist_cfg.depth_shared_m1 = 12'd7;
+    regs_mbist_cfg.depth_shared_m1  = 12'd7;
     random_faults(0);
     run_session(1, 0);
 
@@ -874,9 +926,10 @@ module wkl_mbist_tb #(
     if (chain_accesses == 0) fail("no chain access");
 
     if (errors == 0) begin
-      $display("PASS wkl_mbist: K=%0d, %0d sessions (%0d with pass 2, %0d aborted, %0d full FIFO), %0d chain accesses, %0d resets",
-               STAGES, sessions_run, sessions_pass2, sessions_aborted, sessions_full_fifo,
-               chain_accesses, resets_mid_session);
+      $display(
+          "PASS wkl_mbist: K=%0d, %0d sessions (%0d with pass 2, %0d aborted, %0d full FIFO), %0d chain accesses, %0d resets",
+          STAGES, sessions_run, sessions_pass2, sessions_aborted, sessions_full_fifo,
+          chain_accesses, resets_mid_session);
       $finish;
     end else begin
       $display("FAIL wkl_mbist: %0d errors", errors);
