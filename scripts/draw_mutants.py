@@ -38,6 +38,10 @@ UNIT_TEST = {
     "wkl_tap.sv": "unit_tap_cdc",
     "wkl_tap_cdc.sv": "unit_tap_cdc",
     "wkl_tester_io.sv": "comp_patterns",
+    "wkl_mbist.sv": "unit_mbist",
+    "wkl_mbist_march.sv": "unit_mbist",
+    "wkl_mbist_log.sv": "unit_mbist",
+    "wkl_mbist_chain.sv": "unit_mbist",
 }
 
 # A line is control logic when one of its identifiers has one of these words as an
