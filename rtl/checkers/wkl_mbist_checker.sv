@@ -13,6 +13,7 @@ module wkl_mbist_checker
     input mbist_result_e                                result,
     input logic                                         start,
     input logic                                         abort_send,
+    input logic                                         aborted_q,
     input logic                                         active_q,
     input logic           [                        2:0] schedule_q,
     input logic           [$clog2(MBIST_QUERIES+1)-1:0] query_q,
@@ -116,6 +117,20 @@ module wkl_mbist_checker
       discard_in_time |-> ##(3 * K + 16) done &&
       result == MBIST_RESULT_ABORTED);
 
+  // The aborted flag follows a discard of this session and nothing else, from reset on
+  logic discard_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard_seen_q <= 1'b0;
+    end else if (start || abort_send) begin
+      discard_seen_q <= abort_send;
+    end
+  end
+
+  aborted_flag_a :
+  assert property (@(posedge clk) disable iff (!rst_n) aborted_q == discard_seen_q);
+
   done_once_a :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
 
@@ -174,6 +189,7 @@ bind wkl_mbist wkl_mbist_checker #(
     .result           (mbist_seq.result),
     .start            (start),
     .abort_send       (abort_send),
+    .aborted_q        (aborted_q),
     .active_q         (active_q),
     .schedule_q       (schedule_q),
     .query_q          (query_q),
