@@ -67,6 +67,18 @@ at the time. Their share of 30 rows would be about five, so we drew the minimum 
 eight, half of each class. The draw took four lines of ``wkl_decomp``, three of
 ``wkl_tap_cdc``, one of ``wkl_tap`` and none of ``wkl_tester_io``.
 
+The memory BIST controller added four files, and rows M41 to M48 were drawn from them
+alone, once its unit test passed::
+
+   scripts/draw_mutants.py --table dv/mutants.tsv --seed wakatipu-4 --first-id 41 \
+     --control 4 --datapath 4 \
+     --files wkl_mbist.sv wkl_mbist_march.sv wkl_mbist_log.sv wkl_mbist_chain.sv >> dv/mutants.tsv
+
+The four files held 72 control and 109 datapath candidates, and we drew the same
+minimum of eight, half of each class. The draw took three lines of ``wkl_mbist``, three
+of ``wkl_mbist_log``, two of ``wkl_mbist_march`` and none of ``wkl_mbist_chain``. Every
+row names ``unit_mbist``, the controller's unit test at two register stages.
+
 Every unit that was drawn has a unit test, so every row names one. ``wkl_decomp`` is
 tested by ``unit_decomp``, and ``wkl_tap`` and ``wkl_tap_cdc`` by ``unit_tap_cdc``.
 ``wkl_tester_io`` has no unit test of its own, so the script names the hybrid top-level
@@ -178,6 +190,14 @@ M37   wkl_decomp.sv:111         datapath  invert if condition       unit_decomp 
 M38   wkl_tap_cdc.sv:195        datapath  invert if condition       unit_tap_cdc                  killed
 M39   wkl_tap.sv:123            datapath  invert if condition       unit_tap_cdc                  killed
 M40   wkl_decomp.sv:62          control   swap && and ||            unit_decomp                   equivalent
+M41   wkl_mbist_log.sv:295      control   swap + and -              unit_mbist                    killed
+M42   wkl_mbist_march.sv:187    control   invert if condition       unit_mbist                    killed
+M43   wkl_mbist.sv:150          control   invert if condition       unit_mbist                    killed
+M44   wkl_mbist_log.sv:355      control   replace 1'b0 with 1'b1    unit_mbist                    killed
+M45   wkl_mbist.sv:144          datapath  replace 1'b0 with 1'b1    unit_mbist                    killed
+M46   wkl_mbist.sv:347          datapath  swap == and !=            unit_mbist                    killed
+M47   wkl_mbist_march.sv:159    datapath  invert if condition       unit_mbist                    killed
+M48   wkl_mbist_log.sv:262      datapath  index + 1                 unit_mbist                    killed
 ====  ========================  ========  ========================  ============================  ===============
 
 The results of the in-system rows come from these runs on the committed table::
@@ -219,6 +239,18 @@ hung run only at 100 ms of simulated time, which the unoptimized copy does not r
 in 300 s. A passing run ends by 6 ms, so the watchdog now stops at 20 ms. In the
 second run, with that change, M33 is killed in 76 s by the testbench's failed checks
 and its watchdog, and M35 survives again (``1 passed, 1 failed``).
+
+The controller's rows were run on the commit that added them::
+
+   scripts/run_mutants.py --jobs 1 --timeout 300 --work build/mutants/mbist M41 M42 M43 M44 M45 M46 M47 M48
+   scripts/run_mutants.py --jobs 1 --timeout 300 --work build/mutants/m45 M45
+
+The first run ended with ``7 passed, 1 failed`` in 291 s, M45 surviving. M45 changes the
+reset value of the controller's aborted flag from 0 to 1. Every start writes the flag
+before the outcome reads it, so no output of the unit differs, but the flag then claims
+an abort that never happened. The controller's bound checker now asserts that the flag
+is set exactly when a discard of the current session was sent, and the second run killed
+M45 through that assertion.
 
 Retired rows and survivors
 --------------------------
@@ -294,8 +326,10 @@ apart. This is a written argument, and we ran neither eqy nor mcy on it.
 CI
 --
 
-``make test`` runs every live row but M22 and M40, 36 rows, as the twelve tests
-``mutants_NAME``, each with its own unmutated run. In the run of ``.ci/run`` on two
+``make test`` runs every live row but M22 and M40, 44 rows, as the thirteen tests
+``mutants_NAME``, each with its own unmutated run. The figures below are from the run
+before the controller's eight rows joined as ``mutants_unit_mbist``, whose unmutated run
+and eight copies took 291 s on one core in the run above. In the run of ``.ci/run`` on two
 cores of a loaded eight-core machine that the README gives, all twelve passed and took
 1,414 s together, two tests at a time among the other tests. The longest were
 ``mutants_tap_trst_long_after_update`` (282 s), whose two copies build the hybrid
