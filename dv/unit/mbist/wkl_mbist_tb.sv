@@ -201,6 +201,11 @@ module wkl_mbist_tb #(
   int resets_mid_session;
   int popped_during_traffic;
   mbist_result_e last_result;
+  localparam int NoOffset = -1000;
+  int late_offset = NoOffset;
+  int aborts_after_commit;
+  int aborts_in_collect;
+  int final_edge_offset_completed;
 
   // Stand-in collar outcome for one command, as it reaches the collars
   function automatic position_mask_t collar_fail(input int partition, input mem_cmd_t cmd,
@@ -343,6 +348,7 @@ module wkl_mbist_tb #(
 
         // The abort lands before COMMIT has left, or changes nothing
         if (abort_planned && !aborted && edge_offset == abort_edge + 1) begin
+          final_edge_offset_completed = final_edge_offset() - MBIST_QUERIES;
           if (final_edge_offset() > abort_edge + 1) begin
             aborted = 1;
             commit_edge = abort_edge + 2;
@@ -389,8 +395,8 @@ module wkl_mbist_tb #(
           bit expect_collect;
           bit expect_commit;
           bit expect_march;
-          query_edge = final_edge - MBIST_QUERIES;
-          expect_collect = !aborted && edge_offset >= query_edge && edge_offset < final_edge;
+          query_edge = final_edge_offset() - MBIST_QUERIES;
+          expect_collect = edge_offset >= query_edge && edge_offset < final_edge;
           expect_commit = edge_offset >= final_edge;
           expect_march = edge_offset >= 0 && !expect_collect && !expect_commit;
           if (mbist_seq.marching !== expect_march || mbist_seq.collecting !== expect_collect ||
@@ -614,13 +620,16 @@ module wkl_mbist_tb #(
     int cluster_depth = int'(regs_mbist_cfg.depth_cluster_m1) + 1;
     int shared_depth = int'(regs_mbist_cfg.depth_shared_m1) + 1;
     int popped = 0;
+    bit late_abort = with_abort && (late_offset != NoOffset || random_below(2) == 0);
+    bit late_placed = 0;
     build_stream(regs_mbist_cfg, cluster_depth, stream_cluster);
     build_stream(regs_mbist_cfg, shared_depth, stream_shared);
     stream_length = (stream_cluster.size() > stream_shared.size()) ? stream_cluster.size() :
         stream_shared.size();
     clear_expectations();
     abort_planned = with_abort;
-    abort_edge = with_abort ? 1 + random_below(2 * stream_length + 4 * RoundTrip + 40) : 0;
+    abort_edge = !with_abort ? 0 :
+        late_abort ? 32'h7FFF_FFFF : 1 + random_below(2 * stream_length + 4 * RoundTrip + 40);
 
     @(negedge clk);
     seq_mbist.start = 1'b1;
@@ -630,6 +639,12 @@ module wkl_mbist_tb #(
     seq_mbist.start = 1'b0;
     sessions_run++;
     while (in_session) begin
+      // A late abort is placed around the queries once the schedule after pass 1 is known
+      if (late_abort && pass2_decided && !late_placed) begin
+        late_placed = 1;
+        abort_edge = final_edge_offset() - MBIST_QUERIES +
+            ((late_offset != NoOffset) ? late_offset : int'(random_below(20)) - 3);
+      end
       if (with_abort && cycle + 1 == march_edge + abort_edge) seq_mbist.discard = 1'b1;
       else seq_mbist.discard = 1'b0;
       regs_mbist.fifo_pop = pop_during && (random_below(8) == 0) && mbist_regs.fifo_count != 0;
@@ -639,6 +654,8 @@ module wkl_mbist_tb #(
     seq_mbist.discard   = 1'b0;
     regs_mbist.fifo_pop = 1'b0;
     if (aborted) sessions_aborted++;
+    if (with_abort && !aborted) aborts_after_commit++;
+    if (aborted && abort_edge + 2 > final_edge_offset_completed) aborts_in_collect++;
     if (pass2_run) sessions_pass2++;
     popped_during_traffic += popped;
     repeat (6) @(negedge clk);
@@ -852,6 +869,16 @@ module wkl_mbist_tb #(
     rst_n = 1'b0;
     cycle = 0;
     errors = 0;
+    sessions_run = 0;
+    sessions_pass2 = 0;
+    sessions_aborted = 0;
+    sessions_full_fifo = 0;
+    results_seen = '{default: 0};
+    chain_accesses = 0;
+    resets_mid_session = 0;
+    popped_during_traffic = 0;
+    aborts_after_commit = 0;
+    aborts_in_collect = 0;
     march_edge = 0;
     in_session = 0;
     checks_off = 0;
@@ -914,6 +941,13 @@ module wkl_mbist_tb #(
     random_faults(0);
     run_session(1, 0);
 
+    // Aborts in the middle of the queries and one edge after COMMIT has left
+    late_offset = 4;
+    run_session(1, 0);
+    late_offset = MBIST_QUERIES;
+    run_session(1, 0);
+    late_offset = NoOffset;
+
     // Coverage of the traffic itself
     if (sessions_pass2 == 0) fail("no session ran pass 2");
     if (sessions_aborted == 0) fail("no session was aborted");
@@ -923,13 +957,15 @@ module wkl_mbist_tb #(
       fail("not every result was reached");
     end
     if (popped_during_traffic == 0) fail("no pop met the traffic");
+    if (aborts_after_commit == 0) fail("no abort came after COMMIT had left");
+    if (aborts_in_collect == 0) fail("no abort met the status queries");
     if (chain_accesses == 0) fail("no chain access");
 
     if (errors == 0) begin
       $display(
-          "PASS wkl_mbist: K=%0d, %0d sessions (%0d with pass 2, %0d aborted, %0d full FIFO), %0d chain accesses, %0d resets",
-          STAGES, sessions_run, sessions_pass2, sessions_aborted, sessions_full_fifo,
-          chain_accesses, resets_mid_session);
+          "PASS wkl_mbist: K=%0d, %0d sessions (%0d with pass 2, %0d aborted, %0d of them in the queries, %0d aborts after COMMIT, %0d full FIFO), %0d chain accesses, %0d resets",
+          STAGES, sessions_run, sessions_pass2, sessions_aborted, aborts_in_collect,
+          aborts_after_commit, sessions_full_fifo, chain_accesses, resets_mid_session);
       $finish;
     end else begin
       $display("FAIL wkl_mbist: %0d errors", errors);
