@@ -482,7 +482,8 @@ found in groups of four, so no stage holds more than one short add or priority c
 The fail map, the FIFO, the drop count and the totals clear on edge M together with
 ``MBIST_STATUS.PASS2``.
 
-The outcome is registered in every cycle of COMMIT. A completed session fails a
+The outcome and the two counts are registered in every cycle of COMMIT, so everything
+posted with done leaves flops. A completed session fails a
 partition that holds an unrepairable collar, or a collar that kept a spare while
 ``MBIST_CFG.REPAIR`` is clear. An aborted session takes the fail map instead. The last
 query answer is counted by F + 2K + 8, well before done at F + 3K + 13.
@@ -509,8 +510,31 @@ level is up, and that nothing follows COMMIT or DISCARD. For a discard accepted 
 MARCH or COLLECT before COMMIT can have left, it checks DISCARD on A + 2, no command for
 the rest of the session, the active level falling on A + 2K + 7 and done with result
 aborted in the cycle that ends on A + 3K + 16. It also checks that every sample with a
-READ fail pushes the lowest failing partition and position two edges later, and that
-nothing else is pushed.
+READ fail pushes the lowest failing partition and position two edges later, that
+nothing else is pushed, and that the aborted flag is set exactly when a discard of the
+current session was sent.
+
+Unit tests
+~~~~~~~~~~
+
+``unit_mbist``, ``unit_mbist_k0`` and ``unit_mbist_k8`` run ``dv/unit/mbist/wkl_mbist_tb.sv``
+at two, zero and eight register stages, with the bound checker. The testbench builds
+each class's stream from the table by its own loops and compares every command of every
+partition, the active levels and the phase flags with the edges of the specification,
+cycle by cycle. Stand-ins for the collars answer each command a round trip later with
+stuck addresses per pass, rare transients, storms that fail every collar at once, and
+random query answers, and the testbench predicts the fail map, the FIFO entries in order,
+the drop count, the pass-2 decision and the outcome from what it injected. A session of
+March C- over 4,096 words comes first, clean and then with faults, followed by 40
+sessions of random tables, depths, masks and pauses, some with a discard at a random
+edge, around the queries or after COMMIT, some with FIFO pops during the traffic, and
+a few with a core reset in mid-session. The chain part captures, shifts and updates
+chains of random lengths behind the same stages and checks busy, every out bit and the
+updated contents. ``unit_mbist_reset_icarus`` runs a short session and a chain access in
+Icarus from unknown flops and checks that every output is known from reset on.
+
+Built by hand with the coverage flags of the coverage flow, the three Verilator tests
+together reach every line and branch point of the four controller files.
 
 Outputs that do not leave a flop
 --------------------------------

@@ -251,6 +251,8 @@ before the outcome reads it, so no output of the unit differs, but the flag then
 an abort that never happened. The controller's bound checker now asserts that the flag
 is set exactly when a discard of the current session was sent, and the second run killed
 M45 through that assertion.
+A last run of all eight on the final unit test, with ``--work build/mutants/final``,
+ended with ``8 passed, 0 failed`` in 207 s.
 
 Retired rows and survivors
 --------------------------

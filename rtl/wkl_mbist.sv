@@ -37,7 +37,7 @@ module wkl_mbist
   localparam int unsigned RoundTrip = 2 * MBIST_STAGES + MBIST_COLLAR_LATENCY + 1;
   localparam int unsigned DrainWait = RoundTrip + 1;
   localparam int unsigned CommitWait = 3 * MBIST_STAGES + 13;
-  localparam int unsigned ActiveFall = MBIST_STAGES + 9;
+  localparam int unsigned ActiveFall = CommitWait + 1 - (2 * MBIST_STAGES + MBIST_END_WAIT);
   localparam int unsigned WaitWidth = $clog2(CommitWait + 1);
   localparam int unsigned QueryWidth = $clog2(MBIST_QUERIES + 1);
   localparam int unsigned Classes = 2;
