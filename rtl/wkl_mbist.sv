@@ -228,43 +228,36 @@ module wkl_mbist
   assign active_cluster_next = active_next ? regs_mbist_cfg.positions_cluster : '0;
   assign active_shared_next = active_next ? regs_mbist_cfg.positions_shared : '0;
 
-  for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_cluster_copy
-    mem_cmd_t cluster_cmd_q;
-    position_mask_t cluster_active_q;
+  // The shared copy carries keep too, because its op bits above READ and WRITE equal the
+  // cluster copies' and would otherwise be merged into one of them.
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_copy
+    mem_cmd_t cmd_next;
+    position_mask_t active_partition_next;
+    mem_cmd_t cmd_q;
+    position_mask_t active_partition_q;
+
+    if (partition == SHARED_PARTITION) begin : g_shared
+      assign cmd_next = cmd_shared_next;
+      assign active_partition_next = active_shared_next;
+    end else begin : g_cluster
+      assign cmd_next = cmd_cluster_next;
+      assign active_partition_next = active_cluster_next;
+    end
 
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cluster_cmd_q <= '0;
-        cluster_active_q <= '0;
+        cmd_q <= '0;
+        active_partition_q <= '0;
       end else begin
-        cluster_cmd_q <= cmd_cluster_next;
-        cluster_active_q <= active_cluster_next;
+        cmd_q <= cmd_next;
+        active_partition_q <= active_partition_next;
       end
     end
 
-    assign lbist_mem_cmd[cluster] = cluster_cmd_q;
-    assign lbist_mem_active[cluster] = cluster_active_q;
+    assign lbist_mem_cmd[partition] = cmd_q;
+    assign lbist_mem_active[partition] = active_partition_q;
   end
-
-  // The shared copy keeps its own flops too. Its op bits above READ and WRITE equal the
-  // cluster copies' and would otherwise be merged into one of them.
-  mem_cmd_t shared_cmd_q;
-  position_mask_t shared_active_q;
-
-  (* keep *)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      shared_cmd_q <= '0;
-      shared_active_q <= '0;
-    end else begin
-      shared_cmd_q <= cmd_shared_next;
-      shared_active_q <= active_shared_next;
-    end
-  end
-
-  assign lbist_mem_cmd[SHARED_PARTITION] = shared_cmd_q;
-  assign lbist_mem_active[SHARED_PARTITION] = shared_active_q;
 
   // Fail logger
   position_mask_t [NUM_PARTITIONS-1:0] fail_map;
