@@ -482,8 +482,10 @@ found in groups of four, so no stage holds more than one short add or priority c
 The fail map, the FIFO, the drop count and the totals clear on edge M together with
 ``MBIST_STATUS.PASS2``.
 
-The outcome and the two counts are registered in every cycle of COMMIT, so everything
-posted with done leaves flops. A completed session fails a
+The outcome and the two counts are registered in every cycle of COMMIT, and done is a
+flop set on the edge where the commit wait reaches 0, so everything posted with done
+leaves flops. The outcome fields hold the last session's values between sessions, and
+only done and the count's valid bit say when to take them. A completed session fails a
 partition that holds an unrepairable collar, or a collar that kept a spare while
 ``MBIST_CFG.REPAIR`` is clear. An aborted session takes the fail map instead. The last
 query answer is counted by F + 2K + 8, well before done at F + 3K + 13.

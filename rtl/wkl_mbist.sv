@@ -105,7 +105,6 @@ module wkl_mbist
       ((schedule_q == SCHEDULE_COLLECT) && (query_q != query_t'(MBIST_QUERIES)) && !abort_send);
   assign commit_send = (schedule_q == SCHEDULE_COLLECT) &&
       (query_q == query_t'(MBIST_QUERIES)) && !abort_send;
-  assign commit_over = (schedule_q == SCHEDULE_COMMIT) && (wait_q == '0);
   assign active_fall = (schedule_q == SCHEDULE_COMMIT) && (wait_q == wait_t'(ActiveFall));
   assign march_start = start || pass2_send;
 
@@ -318,33 +317,52 @@ module wkl_mbist
     end
   end
 
-  mbist_result_e result;
+  // Result, posted with done. Done is a flop too, set on the edge where the commit wait
+  // reaches 0, so everything the sequencer takes at done leaves flops.
+  mbist_result_e result_q;
+  logic memory_q;
+  logic done_q;
 
-  always_comb begin
-    if (aborted_q) begin
-      result = MBIST_RESULT_ABORTED;
-    end else if (partition_failed_q != '0) begin
-      result = MBIST_RESULT_FAIL;
-    end else if (repaired_q) begin
-      result = MBIST_RESULT_REPAIRED;
-    end else begin
-      result = MBIST_RESULT_PASS;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_q <= MBIST_RESULT_NONE;
+      memory_q <= 1'b0;
+    end else if (schedule_q == SCHEDULE_COMMIT) begin
+      memory_q <= (partition_failed_q != '0);
+      if (aborted_q) begin
+        result_q <= MBIST_RESULT_ABORTED;
+      end else if (partition_failed_q != '0) begin
+        result_q <= MBIST_RESULT_FAIL;
+      end else if (repaired_q) begin
+        result_q <= MBIST_RESULT_REPAIRED;
+      end else begin
+        result_q <= MBIST_RESULT_PASS;
+      end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= (schedule_q == SCHEDULE_COMMIT) && (wait_q == wait_t'(1));
+    end
+  end
+
+  assign commit_over = done_q;
+
   // Sequencer side
+  // The outcome fields hold the last session's values and count only with done.
   always_comb begin
     mbist_seq = '0;
     mbist_seq.marching = (schedule_q == SCHEDULE_PASS) || (schedule_q == SCHEDULE_DRAIN);
     mbist_seq.collecting = (schedule_q == SCHEDULE_COLLECT);
     mbist_seq.committing = (schedule_q == SCHEDULE_COMMIT);
-    mbist_seq.done = commit_over;
+    mbist_seq.done = done_q;
     mbist_seq.progress = mbist_seq.marching || mbist_seq.collecting;
-    if (commit_over) begin
-      mbist_seq.result = result;
-      mbist_seq.fence  = partition_failed_q[NUM_CLUSTERS-1:0];
-      mbist_seq.memory = (partition_failed_q != '0);
-    end
+    mbist_seq.result = result_q;
+    mbist_seq.fence = partition_failed_q[NUM_CLUSTERS-1:0];
+    mbist_seq.memory = memory_q;
   end
 
   // The counts are posted with done from flops
@@ -363,11 +381,9 @@ module wkl_mbist
 
   always_comb begin
     mbist_report_count = '0;
-    if (commit_over && !aborted_q) begin
-      mbist_report_count.valid = 1'b1;
-      mbist_report_count.repairs = report_repairs_q;
-      mbist_report_count.transients = report_transients_q;
-    end
+    mbist_report_count.valid = done_q && !aborted_q;
+    mbist_report_count.repairs = report_repairs_q;
+    mbist_report_count.transients = report_transients_q;
   end
 
   // Repair chain
