@@ -74,7 +74,21 @@ COLLAR_PARAMS_smallest := DEPTH=2 WIDTH=1 SPARES=0 SINGLE_PORT=1
 COLLAR_PARAMS_largest := DEPTH=4096 WIDTH=64 SPARES=4 WORDS_PER_ROW=16
 COLLAR_LINT_SIZES := default smallest largest
 
-lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-collar-,$(COLLAR_LINT_SIZES))
+# The controller is also linted and elaborated alone at the smallest, default and largest
+# stage counts, since the builds hold it at their own parameter only
+MBIST_FILES := rtl/wkl_pkg.sv rtl/wkl_fifo.sv rtl/wkl_mbist_march.sv rtl/wkl_mbist_log.sv \
+  rtl/wkl_mbist_chain.sv rtl/wkl_mbist.sv
+MBIST_CHECKERS := rtl/checkers/wkl_fifo_checker.sv rtl/checkers/wkl_mbist_checker.sv
+MBIST_LINT_STAGES := 0 2 8
+
+lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-collar-,$(COLLAR_LINT_SIZES)) \
+  $(addprefix lint-mbist-,$(MBIST_LINT_STAGES))
+
+lint-mbist-%:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module wkl_mbist -GMBIST_STAGES=$* \
+	  $(MBIST_FILES) $(MBIST_CHECKERS)
+	$(SLANG) -q -Werror --top wkl_mbist -G MBIST_STAGES=$* $(MBIST_FILES) $(MBIST_CHECKERS)
+	@echo "PASS lint wkl_mbist MBIST_STAGES=$*"
 
 lint-collar-%:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module wkl_mbist_collar \
@@ -90,7 +104,17 @@ lint-%:
 	@echo "PASS lint $*"
 
 # Elaboration
-elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-collar-,$(COLLAR_LINT_SIZES))
+elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-collar-,$(COLLAR_LINT_SIZES)) \
+  $(addprefix elab-mbist-,$(MBIST_LINT_STAGES))
+
+elab-mbist-%:
+	@mkdir -p $(BUILD_DIR)/elab/mbist_$*
+	@{ echo "-G MBIST_STAGES=$*"; printf '%s\n' $(MBIST_FILES); } > $(BUILD_DIR)/elab/wkl_mbist_$*.f
+	ELAB_TOP=wkl_mbist ELAB_FILELIST=$(BUILD_DIR)/elab/wkl_mbist_$*.f \
+	  ELAB_DIR=$(BUILD_DIR)/elab/mbist_$* TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/wkl_mbist_$*.log -c syn/elab.tcl \
+	  || { tail -n 30 $(BUILD_DIR)/elab/wkl_mbist_$*.log; echo "FAIL elab wkl_mbist $*"; exit 1; }
+	@echo "PASS elab wkl_mbist MBIST_STAGES=$*"
 
 elab-collar-%:
 	@mkdir -p $(BUILD_DIR)/elab/collar_$*

@@ -31,12 +31,13 @@ module wkl_mbist
   end
 
   // Schedule, counted in edges from the last slot X of a pass and from COMMIT or DISCARD F
-  //   X + 2K + 8      PASS2 or query 0
-  //   F + 2K + 5      active levels fall
-  //   F + 3K + 14     RELEASE begins, done in the cycle before
-  localparam int unsigned RoundTrip = 2 * MBIST_STAGES + MBIST_COLLAR_LATENCY + 1;
-  localparam int unsigned DrainWait = RoundTrip + 1;
-  localparam int unsigned CommitWait = 3 * MBIST_STAGES + 13;
+  //   X + 2K + 8      PASS2 or query 0 (MBIST_PASS_GAP)
+  //   F + 2K + 5      active levels fall (MBIST_END_WAIT)
+  //   F + 3K + 14     RELEASE begins, done in the cycle before (MBIST_RELEASE_WAIT)
+  // The drain wait is loaded on X + 1 and acts when it reads 0, and the commit wait is
+  // loaded on F and sets done when it reads 1.
+  localparam int unsigned DrainWait = 2 * MBIST_STAGES + MBIST_PASS_GAP - 2;
+  localparam int unsigned CommitWait = 3 * MBIST_STAGES + MBIST_RELEASE_WAIT - 1;
   localparam int unsigned ActiveFall = CommitWait + 1 - (2 * MBIST_STAGES + MBIST_END_WAIT);
   localparam int unsigned WaitWidth = $clog2(CommitWait + 1);
   localparam int unsigned QueryWidth = $clog2(MBIST_QUERIES + 1);
@@ -59,8 +60,6 @@ module wkl_mbist
   logic pass2_q;
   logic aborted_q;
   logic active_q;
-  logic discard_q;
-  logic discard_q2;
 
   // Events of this cycle, each for the command that leaves on the coming edge
   logic start;
@@ -82,21 +81,21 @@ module wkl_mbist
   logic [Classes-1:0] march_running;
   mem_addr_t [Classes-1:0] class_depth_m1;
 
-  // The sequencer's discard comes in the cycle that ends on the abort edge A. Two flops
-  // bring it to the cycle that ends on A + 2, so the operation of edge A + 1 still leaves
-  // and DISCARD takes edge A + 2.
+  // The sequencer's discard comes in the cycle that ends on the abort edge A. A line of
+  // MBIST_ABORT_DISCARD flops brings it to the cycle that ends on A + 2, so the operation
+  // of edge A + 1 still leaves and DISCARD takes edge A + 2.
+  logic [MBIST_ABORT_DISCARD-1:0] discard_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      discard_q  <= 1'b0;
-      discard_q2 <= 1'b0;
+      discard_q <= '0;
     end else begin
-      discard_q  <= seq_mbist.discard;
-      discard_q2 <= discard_q;
+      discard_q <= {discard_q[MBIST_ABORT_DISCARD-2:0], seq_mbist.discard};
     end
   end
 
   assign start = seq_mbist.start && (schedule_q == SCHEDULE_IDLE);
-  assign abort_send = discard_q2 && ((schedule_q == SCHEDULE_PASS) ||
+  assign abort_send = discard_q[MBIST_ABORT_DISCARD-1] && ((schedule_q == SCHEDULE_PASS) ||
       (schedule_q == SCHEDULE_DRAIN) || (schedule_q == SCHEDULE_COLLECT));
   assign pass_over = (schedule_q == SCHEDULE_PASS) && (march_running == '0);
   assign drain_over = (schedule_q == SCHEDULE_DRAIN) && (wait_q == '0) && !abort_send;

@@ -32,7 +32,7 @@ module wkl_mbist_log
 );
 
   // Command on the port at edge T, fail bit in the input register at edge T + 2K + 5
-  localparam int unsigned TagDelay = 2 * STAGES + MBIST_COLLAR_LATENCY + 1;
+  localparam int unsigned TagDelay = 2 * STAGES + MBIST_ROUND_TRIP;
   localparam int unsigned PositionCountWidth = $clog2(MBIST_POSITIONS + 1);
   localparam int unsigned TotalWidth = $clog2(NUM_PARTITIONS * MBIST_POSITIONS + 1);
   localparam int unsigned RepairWidth = MBIST_REPAIR_COUNT_WIDTH;
