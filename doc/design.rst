@@ -429,8 +429,8 @@ The sequencer and the controller meet on two pulses. ``seq_mbist.start`` is high
 cycle that ends on edge M, so START and the active levels are on the ports from M and
 the first operation from M + 1. ``seq_mbist.discard`` is high in the cycle that ends on
 the abort edge A, which is the cycle in which the sequencer accepts the abort. The
-controller registers it twice, so the operation of edge A + 1 still leaves and DISCARD
-takes edge A + 2. The phase flags in ``mbist_seq`` are decodes of the schedule register,
+controller delays it by ``MBIST_ABORT_DISCARD`` (two) flops, so the operation of edge
+A + 1 still leaves and DISCARD takes edge A + 2. The phase flags in ``mbist_seq`` are decodes of the schedule register,
 so they change on the edges that the specification gives for the phases, and
 ``mbist_seq.done`` is high in the cycle before RELEASE begins, with the result, the fence
 and the memory class beside it. The sequencer only needs to follow the flags.

@@ -192,10 +192,10 @@ M39   wkl_tap.sv:123            datapath  invert if condition       unit_tap_cdc
 M40   wkl_decomp.sv:62          control   swap && and ||            unit_decomp                   equivalent
 M41   wkl_mbist_log.sv:295      control   swap + and -              unit_mbist                    killed
 M42   wkl_mbist_march.sv:187    control   invert if condition       unit_mbist                    killed
-M43   wkl_mbist.sv:149          control   invert if condition       unit_mbist                    killed
+M43   wkl_mbist.sv:148          control   invert if condition       unit_mbist                    killed
 M44   wkl_mbist_log.sv:355      control   replace 1'b0 with 1'b1    unit_mbist                    killed
-M45   wkl_mbist.sv:143          datapath  replace 1'b0 with 1'b1    unit_mbist                    killed
-M46   wkl_mbist.sv:360          datapath  swap == and !=            unit_mbist                    killed
+M45   wkl_mbist.sv:142          datapath  replace 1'b0 with 1'b1    unit_mbist                    killed
+M46   wkl_mbist.sv:359          datapath  swap == and !=            unit_mbist                    killed
 M47   wkl_mbist_march.sv:159    datapath  invert if condition       unit_mbist                    killed
 M48   wkl_mbist_log.sv:262      datapath  index + 1                 unit_mbist                    killed
 ====  ========================  ========  ========================  ============================  ===============
@@ -252,7 +252,7 @@ an abort that never happened. The controller's bound checker now asserts that th
 is set exactly when a discard of the current session was sent, and the second run killed
 M45 through that assertion.
 A last run of all eight on the final controller and unit test, with ``--work
-build/mutants/final``, ended with ``8 passed, 0 failed`` in 253 s, and the table gives
+build/mutants/final2``, ended with ``8 passed, 0 failed`` in 201 s, and the table gives
 the lines of that run.
 
 Retired rows and survivors
@@ -332,7 +332,7 @@ CI
 ``make test`` runs every live row but M22 and M40, 44 rows, as the thirteen tests
 ``mutants_NAME``, each with its own unmutated run. The figures below are from the run
 before the controller's eight rows joined as ``mutants_unit_mbist``, whose unmutated run
-and eight copies took 253 s on one core in the last run above. In the run of ``.ci/run`` on two
+and eight copies took 201 s on one core in the last run above. In the run of ``.ci/run`` on two
 cores of a loaded eight-core machine that the README gives, all twelve passed and took
 1,414 s together, two tests at a time among the other tests. The longest were
 ``mutants_tap_trst_long_after_update`` (282 s), whose two copies build the hybrid
