@@ -80,7 +80,8 @@ module wkl_occ_formal
       .lbist_part_clk        (part_clk),
       .lbist_part_se         (part_se),
       .lbist_part_macro_hold (part_macro_hold),
-      .lbist_clu_pe_clk_force(pe_clk_force)
+      .lbist_clu_pe_clk_force(pe_clk_force),
+      .quiesce_occ_pe_force  (1'b0)
   );
 
   // Start in reset

@@ -39,6 +39,8 @@ module wkl_quiesce_formal
       .occ_functional         (occ_functional),
       .regs_quiesce_compressed(compressed),
       .regs_quiesce_iso_off   (iso_off),
+      .seq_quiesce_mbist      (1'b0),
+      .quiesce_occ_pe_force   (),
       .quiesce_seq            (quiesce_seq),
       .lbist_acc_quiesce_req  (request),
       .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),

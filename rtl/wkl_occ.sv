@@ -29,7 +29,8 @@ module wkl_occ
     output logic        [NUM_PARTITIONS-1:0] lbist_part_clk,
     output logic        [NUM_PARTITIONS-1:0] lbist_part_se,
     output logic        [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
-    output logic        [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force
+    output logic        [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force,
+    input  logic                             quiesce_occ_pe_force
 );
 
   localparam int unsigned CountWidth = SETTLE_WIDTH + 1;
@@ -420,7 +421,9 @@ module wkl_occ
 
   assign lbist_part_se = scan_enable_q2;
   assign lbist_part_macro_hold = macro_hold_q2;
-  assign lbist_clu_pe_clk_force = pe_force_q2;
+  // The MBIST force comes from the quiesce unit's flop, which is low in every LBIST
+  // session, so the OR behind the output stage never glitches.
+  assign lbist_clu_pe_clk_force = pe_force_q2 | {NUM_CLUSTERS{quiesce_occ_pe_force}};
 
   // Stimulus advance and scan-out sample
   logic advance_q;

@@ -4,7 +4,9 @@
 // isolation and macro write block from HOLD, and in RESTORE every partition reset at
 // once when the clock controller returns to functional clocks, then released in order.
 // RELEASE undoes the wrappers and isolation first and drops the request a cycle later.
-// A compressed session with ISO_OFF keeps isolation off throughout.
+// A compressed session with ISO_OFF keeps isolation off throughout. An MBIST session
+// holds the wrappers, the macro write block and the PE clock force from HOLD to RELEASE,
+// with no isolation and no functional reset.
 module wkl_quiesce
   import wkl_pkg::*;
 #(
@@ -20,6 +22,7 @@ module wkl_quiesce
     input  logic                              occ_functional,
     input  logic                              regs_quiesce_compressed,
     input  logic                              regs_quiesce_iso_off,
+    input  logic                              seq_quiesce_mbist,
     output quiesce_seq_t                      quiesce_seq,
     output logic                              lbist_acc_quiesce_req,
     input  logic                              acc_lbist_quiesce_ack,
@@ -29,7 +32,8 @@ module wkl_quiesce
     output logic         [  ACC_IN_WIDTH-1:0] wrap_acc_in,
     output logic         [NUM_PARTITIONS-1:0] lbist_part_rst_n,
     output logic         [NUM_PARTITIONS-1:0] lbist_part_iso,
-    output logic         [NUM_PARTITIONS-1:0] lbist_part_macro_wblock
+    output logic         [NUM_PARTITIONS-1:0] lbist_part_macro_wblock,
+    output logic                              quiesce_occ_pe_force
 );
 
   // occ_functional rises two cycles before the first functional pulse reaches the
@@ -50,8 +54,10 @@ module wkl_quiesce
 
   assign phase_quiesce = (seq_phase == PHASE_QUIESCE);
   assign phase_hold = (seq_phase == PHASE_HOLD);
-  assign phase_held = seq_phase inside {PHASE_HOLD, PHASE_SWITCH, PHASE_SEED, PHASE_SYNC,
-                                        PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE};
+  // The phases of an MBIST session after HOLD are the MBIST ones
+  assign phase_held = (seq_phase inside {PHASE_HOLD, PHASE_SWITCH, PHASE_SEED, PHASE_SYNC,
+                                         PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE}) ||
+      (seq_quiesce_mbist && !(seq_phase inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_RELEASE}));
   assign phase_restore = (seq_phase == PHASE_RESTORE);
   assign phase_release = (seq_phase == PHASE_RELEASE);
 
@@ -114,11 +120,25 @@ module wkl_quiesce
     if (!rst_n) begin
       iso_q <= 1'b0;
     end else if (wrapper_enable) begin
-      iso_q <= hold_entry && !iso_off;
+      iso_q <= hold_entry && !iso_off && !seq_quiesce_mbist;
     end
   end
 
   assign lbist_part_iso = {NUM_PARTITIONS{iso_q}};
+
+  // PE clock force of an MBIST session, engaged and dropped with the wrappers, so that no
+  // idle PE's data-gating clock gate stops a register file under test
+  logic pe_force_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pe_force_q <= 1'b0;
+    end else if (wrapper_enable) begin
+      pe_force_q <= hold_entry && seq_quiesce_mbist;
+    end
+  end
+
+  assign quiesce_occ_pe_force = pe_force_q;
 
   // Ordered functional reset
   // The resets are asserted on the edge after occ_functional is first seen, which is

@@ -4,9 +4,11 @@
 // the release, and every unit follows it. The clock controller times each pass, and we
 // count passes on its pass_start pulses to tag the response path, time the reseeds and
 // mark the last pass. A compressed session loads no seed and waits in SYNC for the
-// tester's start word, and it has no snapshots, golden check or fence. An abort is acted
-// on in the cycle it is seen, and the result with its error classes and failed clusters
-// is posted once the accelerator has been released.
+// tester's start word, and it has no snapshots, golden check or fence. An MBIST session
+// goes from HOLD to MARCH, where the MBIST controller runs its passes, queries and commit
+// with the clocks left functional, and on to RELEASE. An abort is acted on in the cycle
+// it is seen, and the result with its error classes and failed clusters is posted once
+// the accelerator has been released.
 
 module wkl_seq
   import wkl_pkg::*;
@@ -15,12 +17,15 @@ module wkl_seq
     input  logic                                  rst_n,
     input  cfg_t                                  regs_cfg,
     input  logic                                  regs_seq_start,
+    input  logic                                  regs_seq_mbist,
     input  logic                                  regs_seq_abort,
     input  logic                                  report_seq_sched_start,
+    input  logic                                  report_seq_sched_mbist,
     input  logic                                  sync_abort_pin,
     input  logic                                  sync_pll_lock,
     input  logic                                  regs_seq_parity_error,
     input  logic                                  regs_seq_config_ok,
+    input  logic                                  regs_seq_parity_ok,
     output seq_occ_t                              seq_occ,
     input  occ_seq_t                              occ_seq,
     input  sample_t                               occ_sample,
@@ -42,7 +47,16 @@ module wkl_seq
     input  master_e                               regs_seq_hist_master,
     output seq_status_t                           seq_regs_status,
     output session_event_t                        seq_report_event,
-    output logic                                  lbist_soc_busy
+    output logic                                  lbist_soc_busy,
+    // Memory BIST sessions
+    output seq_mbist_t                            seq_mbist,
+    input  mbist_seq_t                            mbist_seq,
+    input  logic                                  mbist_seq_chain_busy,
+    output logic                                  seq_mbist_session,
+    output logic                                  seq_mbist_start_allowed,
+    output mbist_result_e                         seq_regs_mbist_result,
+    output logic                                  seq_report_memory,
+    output logic                                  seq_report_mbist_start
 );
 
   localparam int unsigned PassWidth = PATTERN_WIDTH + 1;
@@ -57,6 +71,13 @@ module wkl_seq
     CHECK_FINISH
   } check_state_e;
 
+  // STATUS.PHASE codes of an MBIST session. The sequencer itself stays in MARCH while the
+  // controller runs, and shows COLLECT and COMMIT from the controller's own flags so that
+  // the phase changes on the edges that the commands leave.
+  localparam phase_e PhaseMarch = phase_e'(4'd11);
+  localparam phase_e PhaseCollect = phase_e'(4'd12);
+  localparam phase_e PhaseCommit = phase_e'(4'd13);
+
   phase_e phase_q;
   phase_e phase_next;
   logic   phase_change;
@@ -66,6 +87,13 @@ module wkl_seq
   assign in_session = (phase_q != PHASE_IDLE) && (phase_q != PHASE_RESTORE) &&
       (phase_q != PHASE_RELEASE);
   assign in_loop = (phase_q == PHASE_SHIFT) || (phase_q == PHASE_CAPTURE);
+
+  // MBIST run, and its last part, in which an abort changes nothing
+  logic mbist_run;
+  logic mbist_closing;
+
+  assign mbist_run = (phase_q == PhaseMarch);
+  assign mbist_closing = mbist_run && (mbist_seq.committing || mbist_seq.done);
 
   // The configuration is locked from the start to the return to IDLE, so the mode holds
   // for the whole session.
@@ -77,13 +105,31 @@ module wkl_seq
   // The register file's flop covers the parity check and the compare rule. A stale
   // acknowledge refuses the start, so a session never begins with a handshake that the
   // accelerator has not finished.
+  // An MBIST start skips the compare rule, and a repair-chain operation refuses both.
   logic start_allowed;
   logic start_accept;
+  logic start_common;
+  logic mbist_start_allowed;
+  logic start_mbist;
 
-  assign start_allowed = (phase_q == PHASE_IDLE) && !sync_abort_pin && sync_pll_lock &&
-      regs_seq_config_ok && !quiesce_seq.ack_stale;
-  assign start_accept = (regs_seq_start || report_seq_sched_start) && start_allowed &&
-      !regs_seq_abort;
+  assign start_common = (phase_q == PHASE_IDLE) && !sync_abort_pin && sync_pll_lock &&
+      !quiesce_seq.ack_stale && !mbist_seq_chain_busy;
+  assign start_allowed = start_common && regs_seq_config_ok;
+  assign mbist_start_allowed = start_common && regs_seq_parity_ok;
+  assign start_mbist = regs_seq_start ? regs_seq_mbist : report_seq_sched_mbist;
+  assign start_accept = (regs_seq_start || report_seq_sched_start) &&
+      (start_mbist ? mbist_start_allowed : start_allowed) && !regs_seq_abort;
+
+  // Session type, kept after the session for STATUS.MBIST
+  logic mbist_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbist_q <= 1'b0;
+    end else if (start_accept) begin
+      mbist_q <= start_mbist;
+    end
+  end
 
   // Abort sources
   logic   watchdog_fire;
@@ -95,7 +141,7 @@ module wkl_seq
 
   assign abort_request = regs_seq_abort || sync_abort_pin || !sync_pll_lock ||
       regs_seq_parity_error || watchdog_fire;
-  assign abort_accept = in_session && abort_request;
+  assign abort_accept = in_session && abort_request && !mbist_closing;
 
   always_comb begin
     abort_errors = '0;
@@ -255,15 +301,17 @@ module wkl_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       watchdog_count_q <= '0;
-    end else if (phase_q == PHASE_IDLE || phase_change || pass_end) begin
+    end else if (phase_q == PHASE_IDLE || phase_change || pass_end ||
+                 (mbist_run && mbist_seq.progress)) begin
       watchdog_count_q <= '0;
     end else if (watchdog_count_q != '1) begin
       watchdog_count_q <= watchdog_count_q + 1'b1;
     end
   end
 
-  // The quiesce wait has its own timeout, so the watchdog leaves QUIESCE alone
-  assign watchdog_fire = in_session && (phase_q != PHASE_QUIESCE) &&
+  // The quiesce wait has its own timeout, so the watchdog leaves QUIESCE alone, and it
+  // leaves an MBIST session alone once the commit has gone out.
+  assign watchdog_fire = in_session && (phase_q != PHASE_QUIESCE) && !mbist_closing &&
       (regs_cfg.watchdog_limit != '0) && (watchdog_count_q == regs_cfg.watchdog_limit);
 
   // Golden signature check, one partition per cycle in two stages
@@ -370,7 +418,13 @@ module wkl_seq
         if (abort_request) begin
           phase_next = PHASE_RELEASE;
         end else if (quiesce_seq.held) begin
-          phase_next = PHASE_SWITCH;
+          phase_next = mbist_q ? PhaseMarch : PHASE_SWITCH;
+        end
+      end
+      // The controller drains an abort itself and ends with done either way
+      PhaseMarch: begin
+        if (mbist_seq.done) begin
+          phase_next = PHASE_RELEASE;
         end
       end
       PHASE_SWITCH: begin
@@ -469,13 +523,13 @@ module wkl_seq
   error_t outcome_errors;
   error_t event_errors_q;
   cluster_mask_t event_failed_q;
+  logic event_memory_q;
+  mbist_result_e mbist_status_result_q;
   cluster_mask_t failed_clusters;
   logic session_done;
   logic aborted;
   error_t errors;
 
-  assign failed_clusters = (session_cleared_q && !compressed) ?
-      (cmp_seq_failed | golden_failed_q) : '0;
   assign session_done = (phase_q == PHASE_RELEASE) && (quiesce_seq.released || release_timeout);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -491,10 +545,54 @@ module wkl_seq
     end
   end
 
+  // MBIST controller hand-off
+  // START goes out with the edge that enters MARCH, and DISCARD is asked for once, on the
+  // first abort accepted in MARCH or COLLECT. The outcome comes back with done.
+  logic marched_q;
+  mbist_result_e mbist_result_q;
+  cluster_mask_t mbist_fence_q;
+  logic mbist_memory_q;
+  logic mbist_enter;
+
+  assign mbist_enter = (phase_q == PHASE_HOLD) && (phase_next == PhaseMarch);
+
+  always_comb begin
+    seq_mbist         = '0;
+    seq_mbist.start   = mbist_enter;
+    seq_mbist.discard = mbist_run && abort_accept && !aborted_q;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marched_q <= 1'b0;
+    end else if (start_accept || mbist_enter) begin
+      marched_q <= mbist_enter;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbist_result_q <= MBIST_RESULT_NONE;
+      mbist_fence_q  <= '0;
+      mbist_memory_q <= 1'b0;
+    end else if (start_accept || (mbist_run && mbist_seq.done)) begin
+      mbist_result_q <= start_accept ? MBIST_RESULT_NONE : mbist_seq.result;
+      mbist_fence_q  <= start_accept ? '0 : mbist_seq.fence;
+      mbist_memory_q <= !start_accept && mbist_seq.memory;
+    end
+  end
+
+  assign failed_clusters = mbist_q ? mbist_fence_q : (session_cleared_q && !compressed) ?
+      (cmp_seq_failed | golden_failed_q) : '0;
+
   // A release timeout ends the session in the cycle it fires, so the outcome takes it
-  // beside the registers it also sets.
-  assign aborted = aborted_q || release_timeout;
-  assign errors  = errors_q | (release_timeout ? abort_errors : '0);
+  // beside the registers it also sets. An abort that met the MBIST commit on its way out
+  // was ignored by the controller, which then reports a completed session.
+  logic abort_ignored;
+
+  assign abort_ignored = mbist_q && marched_q && (mbist_result_q != MBIST_RESULT_ABORTED);
+  assign aborted = (aborted_q && !abort_ignored) || release_timeout;
+  assign errors = (abort_ignored ? '0 : errors_q) | (release_timeout ? abort_errors : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -519,6 +617,8 @@ module wkl_seq
     end else if (failed_q) begin
       outcome_result = RESULT_FAIL;
       outcome_errors[ERROR_SIGNATURE] = 1'b1;
+    end else if (mbist_q && (mbist_result_q == MBIST_RESULT_FAIL)) begin
+      outcome_result = RESULT_FAIL;
     end else begin
       outcome_result = RESULT_PASS;
     end
@@ -537,10 +637,21 @@ module wkl_seq
       result_q       <= RESULT_NONE;
       event_errors_q <= '0;
       event_failed_q <= '0;
+      event_memory_q <= 1'b0;
     end else if (session_done) begin
       result_q       <= outcome_result;
       event_errors_q <= outcome_errors;
       event_failed_q <= failed_clusters;
+      event_memory_q <= mbist_q && mbist_memory_q;
+    end
+  end
+
+  // MBIST_STATUS.RESULT changes with MBIST sessions only
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbist_status_result_q <= MBIST_RESULT_NONE;
+    end else if (session_done && mbist_q) begin
+      mbist_status_result_q <= aborted ? MBIST_RESULT_ABORTED : mbist_result_q;
     end
   end
 
@@ -552,6 +663,9 @@ module wkl_seq
     seq_report_event.errors          = event_errors_q;
     seq_report_event.failed_clusters = event_failed_q;
   end
+
+  assign seq_report_memory = event_memory_q;
+  assign seq_report_mbist_start = start_accept && start_mbist;
 
   // Snapshots and history
   logic [VOTED_COUNT_WIDTH-1:0] intervals_voted;
@@ -588,9 +702,14 @@ module wkl_seq
   );
 
   // Status
+  phase_e phase_shown;
+
+  assign phase_shown = !mbist_run ? phase_q : mbist_closing ? PhaseCommit :
+      mbist_seq.collecting ? PhaseCollect : PhaseMarch;
+
   always_comb begin
     seq_regs_status                  = '0;
-    seq_regs_status.phase            = phase_q;
+    seq_regs_status.phase            = phase_shown;
     seq_regs_status.busy             = busy_q;
     seq_regs_status.result           = result_q;
     seq_regs_status.start_allowed    = start_allowed;
@@ -603,8 +722,11 @@ module wkl_seq
     seq_regs_status.hist_data_tap    = history_data_tap;
   end
 
-  assign seq_phase = phase_q;
+  assign seq_phase = phase_shown;
   assign lbist_soc_busy = busy_q;
+  assign seq_mbist_session = mbist_q;
+  assign seq_mbist_start_allowed = mbist_start_allowed;
+  assign seq_regs_mbist_result = mbist_status_result_q;
 
   // Configuration fields read by other units
   logic unused_cfg;
@@ -623,7 +745,8 @@ module wkl_seq
       regs_cfg.mask_entries,
       regs_cfg.init_cycles,
       regs_cfg.chan_cluster_enable,
-      occ_seq.functional
+      occ_seq.functional,
+      mbist_seq.marching
   };
 
 endmodule

@@ -8,6 +8,8 @@ module wkl_quiesce_checker
     input logic                        occ_functional,
     input logic                        regs_quiesce_compressed,
     input logic                        regs_quiesce_iso_off,
+    input logic                        seq_quiesce_mbist,
+    input logic                        quiesce_occ_pe_force,
     input logic                        acked,
     input logic                        held,
     input logic                        restored,
@@ -83,12 +85,21 @@ module wkl_quiesce_checker
 
   // Wrappers, isolation and write block
   // The configuration is locked while the wrappers hold, so isolation follows the
-  // wrappers unless a compressed session turns it off.
+  // wrappers unless a compressed session turns it off. An MBIST session has none.
   iso_with_wrappers_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       (lbist_part_iso == {NUM_PARTITIONS{
-      wrapper_hold_q && !(regs_quiesce_compressed && regs_quiesce_iso_off)
+      wrapper_hold_q && !(regs_quiesce_compressed && regs_quiesce_iso_off) && !seq_quiesce_mbist
   }}));
+
+  // An MBIST session holds the PE clock force and the write block with the wrappers
+  mbist_pe_force_with_wrappers_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      quiesce_occ_pe_force == (wrapper_hold_q && seq_quiesce_mbist));
+
+  mbist_wblock_with_wrappers_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_quiesce_mbist |-> lbist_part_macro_wblock == {NUM_PARTITIONS{wrapper_hold_q}});
 
   iso_all_or_none_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -157,6 +168,8 @@ bind wkl_quiesce wkl_quiesce_checker quiesce_checker (
     .occ_functional         (occ_functional),
     .regs_quiesce_compressed(regs_quiesce_compressed),
     .regs_quiesce_iso_off   (regs_quiesce_iso_off),
+    .seq_quiesce_mbist      (seq_quiesce_mbist),
+    .quiesce_occ_pe_force   (quiesce_occ_pe_force),
     .acked                  (quiesce_seq.acked),
     .held                   (quiesce_seq.held),
     .restored               (quiesce_seq.restored),

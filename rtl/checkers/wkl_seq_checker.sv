@@ -30,7 +30,16 @@ module wkl_seq_checker
     input logic                             snapshot_valid,
     input logic                             cmp_seq_busy,
     input session_event_t                   seq_report_event,
-    input logic                             lbist_soc_busy
+    input logic                             lbist_soc_busy,
+    input logic                             mbist_session,
+    input logic                             start_mbist,
+    input logic                             mbist_start_allowed,
+    input logic                             mbist_start,
+    input logic                             mbist_discard,
+    input logic                             mbist_committing,
+    input phase_e                           phase_march,
+    input phase_e                           phase_collect,
+    input phase_e                           phase_commit
 );
 
   logic abort_level;
@@ -43,7 +52,7 @@ module wkl_seq_checker
     unique case (from)
       PHASE_IDLE:    return to == PHASE_QUIESCE;
       PHASE_QUIESCE: return to inside {PHASE_HOLD, PHASE_RELEASE};
-      PHASE_HOLD:    return to inside {PHASE_SWITCH, PHASE_RELEASE};
+      PHASE_HOLD:    return to inside {PHASE_SWITCH, PHASE_RELEASE} || to == phase_march;
       PHASE_SWITCH:  return to inside {PHASE_SEED, PHASE_RESTORE};
       PHASE_SEED:    return to inside {PHASE_SHIFT, PHASE_SYNC, PHASE_RESTORE};
       PHASE_SYNC:    return to inside {PHASE_SHIFT, PHASE_RESTORE};
@@ -52,13 +61,21 @@ module wkl_seq_checker
       PHASE_CHECK:   return to == PHASE_RESTORE;
       PHASE_RESTORE: return to == PHASE_RELEASE;
       PHASE_RELEASE: return to == PHASE_IDLE;
-      default:       return 1'b0;
+      default: begin
+        if (from == phase_march) return to == phase_collect || to == phase_commit;
+        if (from == phase_collect) return to == phase_commit;
+        if (from == phase_commit) return to == PHASE_RELEASE;
+        return 1'b0;
+      end
     endcase
   endfunction
 
   // Phase walk
   phase_known_a :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_phase <= PHASE_SYNC);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbist_session ? (seq_phase inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_HOLD, PHASE_RELEASE} ||
+                       seq_phase == phase_march || seq_phase == phase_collect ||
+                       seq_phase == phase_commit) : seq_phase <= PHASE_SYNC);
 
   phase_edge_a :
   assert property (@(posedge clk) disable iff (!rst_n) seq_phase != $past(
@@ -74,7 +91,8 @@ module wkl_seq_checker
   // Start
   start_only_when_allowed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_accept |-> start_allowed && !regs_seq_abort && !abort_level);
+      start_accept |-> (start_mbist ? mbist_start_allowed : start_allowed) && !regs_seq_abort &&
+      !abort_level);
 
   start_event_a :
   assert property (@(posedge clk) disable iff (!rst_n) seq_report_event.start == start_accept);
@@ -84,7 +102,8 @@ module wkl_seq_checker
       start_accept |=> seq_phase == PHASE_QUIESCE && lbist_soc_busy);
 
   allowed_only_idle_a :
-  assert property (@(posedge clk) disable iff (!rst_n) start_allowed |-> seq_phase == PHASE_IDLE);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_allowed || mbist_start_allowed |-> seq_phase == PHASE_IDLE);
 
   no_start_on_stale_ack_a :
   assert property (@(posedge clk) disable iff (!rst_n) ack_stale |-> !start_allowed);
@@ -216,7 +235,7 @@ module wkl_seq_checker
 
   compressed_no_fence_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_report_event.done && compressed_session_q |->
+      seq_report_event.done && compressed_session_q && !mbist_session |->
       seq_report_event.failed_clusters == '0 && seq_report_event.result != RESULT_FAIL &&
       !seq_report_event.errors[ERROR_SIGNATURE]);
 
@@ -246,12 +265,35 @@ module wkl_seq_checker
   fail_has_class_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_report_event.done && seq_report_event.result == RESULT_FAIL |->
-      seq_report_event.errors[ERROR_SIGNATURE] && !seq_report_event.errors[ERROR_ABORT]);
+      (seq_report_event.errors[ERROR_SIGNATURE] != mbist_session) &&
+      !seq_report_event.errors[ERROR_ABORT]);
 
   pass_is_clean_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_report_event.done && seq_report_event.result == RESULT_PASS |->
       seq_report_event.errors == '0 && seq_report_event.failed_clusters == '0);
+
+  // MBIST sessions
+  mbist_start_enters_march_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbist_start |-> seq_phase == PHASE_HOLD && mbist_session ##1 seq_phase == phase_march);
+
+  mbist_discard_in_run_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbist_discard |-> seq_phase == phase_march || seq_phase == phase_collect);
+
+  mbist_no_scan_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mbist_session |-> !seq_occ.test_mode && !seq_prpg_load && !seq_session_clear);
+
+  mbist_type_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |=> mbist_session == $past(
+      start_mbist
+  ));
+
+  watchdog_not_in_commit_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      watchdog_fire |-> !(mbist_session && mbist_committing));
 
   controls_known_a :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -298,5 +340,14 @@ bind wkl_seq wkl_seq_checker seq_checker (
     .snapshot_valid       (seq_cmp_snapshot.valid),
     .cmp_seq_busy         (cmp_seq_busy),
     .seq_report_event     (seq_report_event),
-    .lbist_soc_busy       (lbist_soc_busy)
+    .lbist_soc_busy       (lbist_soc_busy),
+    .mbist_session        (mbist_q),
+    .start_mbist          (start_mbist),
+    .mbist_start_allowed  (mbist_start_allowed),
+    .mbist_start          (seq_mbist.start),
+    .mbist_discard        (seq_mbist.discard),
+    .mbist_committing     (mbist_seq.committing),
+    .phase_march          (PhaseMarch),
+    .phase_collect        (PhaseCollect),
+    .phase_commit         (PhaseCommit)
 );

@@ -85,7 +85,8 @@ module wkl_decomp_tb
       .lbist_part_clk        (lbist_part_clk),
       .lbist_part_se         (lbist_part_se),
       .lbist_part_macro_hold (lbist_part_macro_hold),
-      .lbist_clu_pe_clk_force(lbist_clu_pe_clk_force)
+      .lbist_clu_pe_clk_force(lbist_clu_pe_clk_force),
+      .quiesce_occ_pe_force  (1'b0)
   );
 
   wkl_decomp u_decomp (

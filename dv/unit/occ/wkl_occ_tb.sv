@@ -47,7 +47,8 @@ module wkl_occ_tb
       .lbist_part_clk        (lbist_part_clk),
       .lbist_part_se         (lbist_part_se),
       .lbist_part_macro_hold (lbist_part_macro_hold),
-      .lbist_clu_pe_clk_force(lbist_clu_pe_clk_force)
+      .lbist_clu_pe_clk_force(lbist_clu_pe_clk_force),
+      .quiesce_occ_pe_force  (1'b0)
   );
 
   // Port trace

@@ -50,6 +50,8 @@ module wkl_quiesce_tb
       .occ_functional         (occ_functional),
       .regs_quiesce_compressed(regs_quiesce_compressed),
       .regs_quiesce_iso_off   (regs_quiesce_iso_off),
+      .seq_quiesce_mbist      (1'b0),
+      .quiesce_occ_pe_force   (),
       .quiesce_seq            (quiesce_seq),
       .lbist_acc_quiesce_req  (lbist_acc_quiesce_req),
       .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),

@@ -46,40 +46,61 @@ module wkl_seq_tb;
   seq_status_t seq_regs_status;
   session_event_t seq_report_event;
   logic lbist_soc_busy;
+  logic regs_seq_mbist;
+  logic report_seq_sched_mbist;
+  seq_mbist_t seq_mbist;
+  mbist_seq_t mbist_seq;
+  logic mbist_chain_busy;
+  logic seq_mbist_session;
+  logic seq_mbist_start_allowed;
+  mbist_result_e seq_regs_mbist_result;
+  logic seq_report_memory;
+  logic seq_report_mbist_start;
 
   wkl_seq dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .regs_cfg              (cfg),
-      .regs_seq_start        (regs_seq_start),
-      .regs_seq_abort        (regs_seq_abort),
-      .report_seq_sched_start(report_seq_sched_start),
-      .sync_abort_pin        (sync_abort_pin),
-      .sync_pll_lock         (sync_pll_lock),
-      .regs_seq_parity_error (regs_seq_parity_error),
-      .regs_seq_config_ok    (regs_seq_config_ok),
-      .seq_occ               (seq_occ),
-      .occ_seq               (occ_seq),
-      .occ_sample            (occ_sample),
-      .seq_resp_tag          (seq_resp_tag),
-      .seq_phase             (seq_phase),
-      .seq_prpg_load         (seq_prpg_load),
-      .seq_prpg_seed         (seq_prpg_seed),
-      .seq_session_clear     (seq_session_clear),
-      .misr_seq_tag          (misr_seq_tag),
-      .misr_seq_signature    (misr_seq_signature),
-      .seq_cmp_snapshot      (seq_cmp_snapshot),
-      .cmp_seq_vote          (cmp_seq_vote),
-      .cmp_seq_failed        (cmp_seq_failed),
-      .cmp_seq_busy          (cmp_seq_busy),
-      .quiesce_seq           (quiesce_seq),
-      .decomp_synced         (decomp_synced),
-      .regs_seq_hist_read    (regs_seq_hist_read),
-      .regs_seq_hist_index   (regs_seq_hist_index),
-      .regs_seq_hist_master  (regs_seq_hist_master),
-      .seq_regs_status       (seq_regs_status),
-      .seq_report_event      (seq_report_event),
-      .lbist_soc_busy        (lbist_soc_busy)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .regs_cfg               (cfg),
+      .regs_seq_start         (regs_seq_start),
+      .regs_seq_abort         (regs_seq_abort),
+      .report_seq_sched_start (report_seq_sched_start),
+      .sync_abort_pin         (sync_abort_pin),
+      .sync_pll_lock          (sync_pll_lock),
+      .regs_seq_parity_error  (regs_seq_parity_error),
+      .regs_seq_config_ok     (regs_seq_config_ok),
+      .seq_occ                (seq_occ),
+      .occ_seq                (occ_seq),
+      .occ_sample             (occ_sample),
+      .seq_resp_tag           (seq_resp_tag),
+      .seq_phase              (seq_phase),
+      .seq_prpg_load          (seq_prpg_load),
+      .seq_prpg_seed          (seq_prpg_seed),
+      .seq_session_clear      (seq_session_clear),
+      .misr_seq_tag           (misr_seq_tag),
+      .misr_seq_signature     (misr_seq_signature),
+      .seq_cmp_snapshot       (seq_cmp_snapshot),
+      .cmp_seq_vote           (cmp_seq_vote),
+      .cmp_seq_failed         (cmp_seq_failed),
+      .cmp_seq_busy           (cmp_seq_busy),
+      .quiesce_seq            (quiesce_seq),
+      .decomp_synced          (decomp_synced),
+      .regs_seq_hist_read     (regs_seq_hist_read),
+      .regs_seq_hist_index    (regs_seq_hist_index),
+      .regs_seq_hist_master   (regs_seq_hist_master),
+      .seq_regs_status        (seq_regs_status),
+      .seq_report_event       (seq_report_event),
+      .lbist_soc_busy         (lbist_soc_busy),
+      .regs_seq_mbist         (regs_seq_mbist),
+      .report_seq_sched_mbist (report_seq_sched_mbist),
+      .regs_seq_parity_ok     (!regs_seq_parity_error),
+      .seq_mbist              (seq_mbist),
+      .mbist_seq              (mbist_seq),
+      .mbist_seq_chain_busy   (mbist_chain_busy),
+      .seq_mbist_session      (seq_mbist_session),
+      .seq_mbist_start_allowed(seq_mbist_start_allowed),
+      .seq_regs_mbist_result  (seq_regs_mbist_result),
+      .seq_report_memory      (seq_report_memory),
+      .seq_report_mbist_start (seq_report_mbist_start)
   );
 
   // Register file stand-in for the start permission
@@ -385,6 +406,80 @@ module wkl_seq_tb;
     end
   end
 
+  // MBIST controller model
+  // It follows the controller's hand-off: passes while marching, nine query cycles while
+  // collecting, then committing, and done with the outcome. A discard during the passes
+  // or the queries goes to committing two cycles later with result aborted. A discard
+  // that meets committing is ignored.
+  localparam int MbistQueryCycles = 9;
+  int mbist_march_cycles = 40;
+  int mbist_commit_cycles = 6;
+  bit mbist_stall = 1'b0;
+  mbist_result_e mbist_model_result = MBIST_RESULT_PASS;
+  cluster_mask_t mbist_model_fence = '0;
+  bit mbist_model_memory = 1'b0;
+  int mbist_count;
+  int mbist_discard_count;
+  int mbist_starts;
+  bit mbist_aborting;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbist_seq <= '0;
+      mbist_count = 0;
+      mbist_aborting = 1'b0;
+    end else begin
+      mbist_seq.done <= 1'b0;
+      mbist_seq.progress <= 1'b0;
+      if (seq_mbist.start) begin
+        check(!mbist_seq.marching && !mbist_seq.collecting && !mbist_seq.committing,
+              "MBIST start while the controller runs");
+        mbist_starts++;
+        mbist_seq.marching <= 1'b1;
+        mbist_count = 0;
+        mbist_aborting = 1'b0;
+      end else if (seq_mbist.discard && (mbist_seq.marching || mbist_seq.collecting) &&
+                   !mbist_aborting) begin
+        mbist_discard_count++;
+        mbist_aborting = 1'b1;
+        mbist_count = 0;
+      end else if (mbist_aborting && (mbist_seq.marching || mbist_seq.collecting)) begin
+        mbist_count++;
+        if (mbist_count == 2) begin
+          mbist_seq.marching   <= 1'b0;
+          mbist_seq.collecting <= 1'b0;
+          mbist_seq.committing <= 1'b1;
+          mbist_count = 0;
+        end
+      end else if (mbist_seq.marching) begin
+        mbist_seq.progress <= !mbist_stall;
+        mbist_count++;
+        if (mbist_count == mbist_march_cycles) begin
+          mbist_seq.marching   <= 1'b0;
+          mbist_seq.collecting <= 1'b1;
+          mbist_count = 0;
+        end
+      end else if (mbist_seq.collecting) begin
+        mbist_seq.progress <= 1'b1;
+        mbist_count++;
+        if (mbist_count == MbistQueryCycles) begin
+          mbist_seq.collecting <= 1'b0;
+          mbist_seq.committing <= 1'b1;
+          mbist_count = 0;
+        end
+      end else if (mbist_seq.committing) begin
+        mbist_count++;
+        if (mbist_count == mbist_commit_cycles) begin
+          mbist_seq.committing <= 1'b0;
+          mbist_seq.done <= 1'b1;
+          mbist_seq.result <= mbist_aborting ? MBIST_RESULT_ABORTED : mbist_model_result;
+          mbist_seq.fence <= mbist_model_fence;
+          mbist_seq.memory <= mbist_model_memory;
+        end
+      end
+    end
+  end
+
   // Quiesce model
   int quiesce_count;
   phase_e quiesce_phase;
@@ -442,6 +537,8 @@ module wkl_seq_tb;
       .occ_functional         (occ_seq.functional),
       .regs_quiesce_compressed(cfg.compressed),
       .regs_quiesce_iso_off   (cfg.iso_off),
+      .seq_quiesce_mbist      (1'b0),
+      .quiesce_occ_pe_force   (),
       .quiesce_seq            (quiesce_unit_seq),
       .lbist_acc_quiesce_req  (lbist_acc_quiesce_req),
       .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),
@@ -599,8 +696,11 @@ module wkl_seq_tb;
   task automatic reset_all();
     rst_n = 1'b0;
     regs_seq_start = 1'b0;
+    regs_seq_mbist = 1'b0;
     regs_seq_abort = 1'b0;
     report_seq_sched_start = 1'b0;
+    report_seq_sched_mbist = 1'b0;
+    mbist_chain_busy = 1'b0;
     sync_abort_pin = 1'b0;
     sync_pll_lock = 1'b1;
     regs_seq_parity_error = 1'b0;
@@ -633,6 +733,12 @@ module wkl_seq_tb;
     pass_stall = 1'b0;
     sync_delay = 7;
     sync_never = 1'b0;
+    mbist_march_cycles = 40;
+    mbist_commit_cycles = 6;
+    mbist_stall = 1'b0;
+    mbist_model_result = MBIST_RESULT_PASS;
+    mbist_model_fence = '0;
+    mbist_model_memory = 1'b0;
   endtask
 
   task automatic clear_monitors();
@@ -1275,6 +1381,195 @@ module wkl_seq_tb;
     check(tap_data == '0, "TAP read of an unwritten entry");
   endtask
 
+  // MBIST sessions
+  localparam phase_e PhaseMarch = phase_e'(4'd11);
+  localparam phase_e PhaseCollect = phase_e'(4'd12);
+  localparam phase_e PhaseCommit = phase_e'(4'd13);
+
+  task automatic pulse_mbist_start();
+    check(seq_mbist_start_allowed, "MBIST start allowed before a start");
+    regs_seq_start = 1'b1;
+    regs_seq_mbist = 1'b1;
+    @(negedge clk);
+    regs_seq_start = 1'b0;
+    regs_seq_mbist = 1'b0;
+  endtask
+
+  task automatic wait_mbist_phase(phase_e phase);
+    int waited = 0;
+    while (seq_phase != phase && waited < SessionCycleLimit) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(seq_phase == phase, $sformatf("MBIST phase %0d never reached", int'(phase)));
+  endtask
+
+  task automatic check_mbist_outcome(string name, result_e result, error_t errors,
+                                     cluster_mask_t failed, bit memory,
+                                     mbist_result_e mbist_result);
+    check(done_seen && done_event.result == result, $sformatf(
+          "%s: result %s, expected %s", name, done_event.result.name(), result.name()));
+    check(done_event.errors == errors, $sformatf(
+          "%s: errors %b, expected %b", name, done_event.errors, errors));
+    check(done_event.failed_clusters == failed, $sformatf(
+          "%s: failed clusters %h, expected %h", name, done_event.failed_clusters, failed));
+    check(seq_regs_mbist_result == mbist_result, $sformatf(
+          "%s: MBIST result %0d, expected %0d", name, seq_regs_mbist_result, mbist_result));
+    check(seq_mbist_session, $sformatf("%s: STATUS.MBIST clear", name));
+    check(memory_posted == memory, $sformatf("%s: memory class %0d", name, memory_posted));
+  endtask
+
+  bit memory_posted;
+  int mbist_start_events;
+  bit mbist_test_mode_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (seq_report_event.done) memory_posted = seq_report_memory;
+      if (seq_report_mbist_start) mbist_start_events++;
+      if (seq_mbist_session && seq_occ.test_mode) mbist_test_mode_seen = 1'b1;
+    end
+  end
+
+  task automatic test_mbist();
+    error_t abort_class;
+    phase_e mbist_trace [$];
+
+    // A clean session walks QUIESCE, HOLD, MARCH, COLLECT, COMMIT, RELEASE
+    default_cfg();
+    clear_monitors();
+    mbist_start_events = 0;
+    mbist_starts = 0;
+    mbist_test_mode_seen = 1'b0;
+    pulse_mbist_start();
+    wait_done();
+    mbist_trace = '{
+        PHASE_QUIESCE,
+        PHASE_HOLD,
+        PhaseMarch,
+        PhaseCollect,
+        PhaseCommit,
+        PHASE_RELEASE,
+        PHASE_IDLE
+    };
+    check(trace_is(mbist_trace), {"MBIST phase trace:", trace_text()});
+    check(mbist_starts == 1 && mbist_start_events == 1, "one MBIST start");
+    check(!mbist_test_mode_seen && session_clears == 0 && pass_starts == 0,
+          "MBIST session switched to test clocks");
+    check_mbist_outcome("MBIST pass", RESULT_PASS, '0, '0, 1'b0, MBIST_RESULT_PASS);
+
+    // Repaired reads as pass, and a failed collar fails with memory and its fence
+    mbist_model_result = MBIST_RESULT_REPAIRED;
+    run_mbist_session();
+    check_mbist_outcome("MBIST repaired", RESULT_PASS, '0, '0, 1'b0, MBIST_RESULT_REPAIRED);
+    mbist_model_result = MBIST_RESULT_FAIL;
+    mbist_model_fence  = 16'h0024;
+    mbist_model_memory = 1'b1;
+    run_mbist_session();
+    check_mbist_outcome("MBIST fail", RESULT_FAIL, '0, 16'h0024, 1'b1, MBIST_RESULT_FAIL);
+
+    // The compare rule does not apply, a chain operation refuses both types
+    default_cfg();
+    cfg.compare_enable = 16'h0003;
+    @(negedge clk);
+    check(!seq_regs_status.start_allowed && seq_mbist_start_allowed,
+          "compare rule applied to an MBIST start");
+    run_mbist_session();
+    check_mbist_outcome("MBIST with two clusters", RESULT_PASS, '0, '0, 1'b0, MBIST_RESULT_PASS);
+    default_cfg();
+    mbist_chain_busy = 1'b1;
+    @(negedge clk);
+    check(!seq_regs_status.start_allowed && !seq_mbist_start_allowed,
+          "start allowed during a chain operation");
+    regs_seq_start = 1'b1;
+    regs_seq_mbist = 1'b1;
+    @(negedge clk);
+    regs_seq_start = 1'b0;
+    regs_seq_mbist = 1'b0;
+    check(seq_phase == PHASE_IDLE && !lbist_soc_busy, "start taken during a chain operation");
+    mbist_chain_busy = 1'b0;
+    @(negedge clk);
+
+    // An LBIST session clears STATUS.MBIST and leaves the MBIST result alone
+    test_normal(2, 2, 0);
+    check(!seq_mbist_session && seq_regs_mbist_result == MBIST_RESULT_PASS,
+          "LBIST session after MBIST");
+
+    // Abort in MARCH and in COLLECT discards once, abort in COMMIT changes nothing
+    abort_class = '0;
+    abort_class[ERROR_ABORT] = 1'b1;
+    for (int phase = 0; phase < 3; phase++) begin
+      default_cfg();
+      mbist_model_result  = MBIST_RESULT_FAIL;
+      mbist_model_fence   = 16'h8001;
+      mbist_model_memory  = 1'b1;
+      mbist_commit_cycles = 12;
+      clear_monitors();
+      mbist_discard_count = 0;
+      pulse_mbist_start();
+      wait_mbist_phase(phase == 0 ? PhaseMarch : phase == 1 ? PhaseCollect : PhaseCommit);
+      repeat (2) @(negedge clk);
+      regs_seq_abort = 1'b1;
+      @(negedge clk);
+      regs_seq_abort = 1'b0;
+      wait_done();
+      if (phase < 2) begin
+        check(mbist_discard_count == 1, $sformatf("discards after abort %0d", phase));
+        check_mbist_outcome("MBIST abort", RESULT_ABORTED, abort_class, 16'h8001, 1'b1,
+                            MBIST_RESULT_ABORTED);
+      end else begin
+        check(mbist_discard_count == 0, "discard in COMMIT");
+        check_mbist_outcome("MBIST abort in COMMIT", RESULT_FAIL, '0, 16'h8001, 1'b1,
+                            MBIST_RESULT_FAIL);
+      end
+    end
+
+    // An abort level before MARCH undoes the hold and never starts the controller
+    default_cfg();
+    clear_monitors();
+    mbist_starts = 0;
+    pulse_mbist_start();
+    wait_mbist_phase(PHASE_HOLD);
+    sync_abort_pin = 1'b1;
+    wait_done();
+    sync_abort_pin = 1'b0;
+    repeat (3) @(negedge clk);
+    check(mbist_starts == 0, "controller started after an abort in HOLD");
+    check_mbist_outcome("MBIST abort in HOLD", RESULT_ABORTED, abort_class, '0, 1'b0,
+                        MBIST_RESULT_ABORTED);
+
+    // The watchdog follows the controller's progress and stays out of COMMIT
+    default_cfg();
+    cfg.watchdog_limit  = 20'd8;
+    mbist_commit_cycles = 30;
+    run_mbist_session();
+    check_mbist_outcome("MBIST long commit", RESULT_PASS, '0, '0, 1'b0, MBIST_RESULT_PASS);
+    default_cfg();
+    cfg.watchdog_limit = 20'd8;
+    mbist_stall = 1'b1;
+    run_mbist_session();
+    abort_class[ERROR_WATCHDOG] = 1'b1;
+    check_mbist_outcome("MBIST stall", RESULT_ABORTED, abort_class, '0, 1'b0, MBIST_RESULT_ABORTED);
+
+    // The scheduler's type goes with its start
+    default_cfg();
+    clear_monitors();
+    mbist_starts = 0;
+    report_seq_sched_start = 1'b1;
+    report_seq_sched_mbist = 1'b1;
+    @(negedge clk);
+    report_seq_sched_start = 1'b0;
+    report_seq_sched_mbist = 1'b0;
+    wait_done();
+    check(mbist_starts == 1 && seq_mbist_session, "scheduled MBIST session");
+  endtask
+
+  task automatic run_mbist_session();
+    clear_monitors();
+    pulse_mbist_start();
+    wait_done();
+  endtask
+
   initial begin
     reset_all();
     default_cfg();
@@ -1299,6 +1594,7 @@ module wkl_seq_tb;
     test_release_timeout();
     test_release_wait();
     test_history_masters();
+    test_mbist();
     test_normal(64 * 130 + 17, 1, 2);
 
     // A core reset in mid-session leaves the sequencer idle
