@@ -6,38 +6,56 @@
 // locked while a session runs, seeds and goldens carry an even parity bit each, and the
 // registers of the other units are read from their status ports or forwarded as writes.
 // Each master reads the fail FIFO and the history through its own copies, so that APB
-// and TAP reads can interleave.
+// and TAP reads can interleave. The MBIST registers sit in their own unit below.
 
 module wkl_regs
   import wkl_pkg::*;
 #(
     parameter bit HYBRID = 1'b0
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  reg_req_t                                apb_regs_req,
-    output reg_rsp_t                                regs_apb_rsp,
-    input  reg_req_t                                tap_regs_req,
-    output reg_rsp_t                                regs_tap_rsp,
-    input  logic                                    sync_abort_pin,
-    input  logic                                    sync_pll_lock,
-    input  logic                                    report_regs_sched_allowed,
-    input  seq_status_t                             seq_regs_status,
-    input  cmp_status_t                             cmp_regs_status,
-    input  report_status_t                          report_regs_status,
-    input  signature_t       [  NUM_PARTITIONS-1:0] misr_regs_signature,
-    output cfg_t                                    regs_cfg,
-    output logic                                    regs_seq_start,
-    output logic                                    regs_seq_abort,
-    output logic                                    regs_seq_parity_error,
-    output logic                                    regs_seq_config_ok,
-    output logic                                    regs_seq_hist_read,
-    output logic             [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
-    output master_e                                 regs_seq_hist_master,
-    output logic                                    regs_cmp_fifo_pop,
-    output report_write_t                           regs_report_write,
-    output logic                                    regs_report_parity_rise,
-    output tap_core_status_t                        regs_cdc_status
+    input logic clk,
+    input logic rst_n,
+    input reg_req_t apb_regs_req,
+    output reg_rsp_t regs_apb_rsp,
+    input reg_req_t tap_regs_req,
+    output reg_rsp_t regs_tap_rsp,
+    input logic sync_abort_pin,
+    input logic sync_pll_lock,
+    input logic report_regs_sched_allowed,
+    input seq_status_t seq_regs_status,
+    input logic seq_regs_mbist,
+    input logic seq_regs_mbist_allowed,
+    input mbist_result_e seq_regs_mbist_result,
+    input cmp_status_t cmp_regs_status,
+    input report_status_t report_regs_status,
+    input logic report_regs_memory,
+    input logic report_regs_irq_memory,
+    input logic [MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched,
+    input logic [2:0][COUNTER_WIDTH-1:0] report_regs_mbist_count,
+    input mbist_status_t mbist_regs_status,
+    input signature_t [NUM_PARTITIONS-1:0] misr_regs_signature,
+    output cfg_t regs_cfg,
+    output mbist_cfg_t regs_mbist_cfg,
+    output regs_mbist_t regs_mbist,
+    output logic regs_seq_start,
+    output logic regs_seq_mbist,
+    output logic regs_seq_abort,
+    output logic regs_seq_parity_error,
+    output logic regs_seq_config_ok,
+    output logic regs_seq_parity_ok,
+    output logic regs_seq_hist_read,
+    output logic [HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
+    output master_e regs_seq_hist_master,
+    output logic regs_cmp_fifo_pop,
+    output report_write_t regs_report_write,
+    output logic regs_report_memory_clear,
+    output logic regs_report_irq_memory,
+    output logic [2:0] regs_report_mbist_counter_clear,
+    output logic regs_report_mbist_sched_write,
+    output logic [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
+    output logic regs_report_parity_rise,
+    output tap_core_status_t regs_cdc_status,
+    output logic [1:0] regs_cdc_mbist_status
 );
 
   localparam int unsigned WordAddrWidth = REG_ADDR_WIDTH - 2;
@@ -91,6 +109,8 @@ module wkl_regs
   localparam word_addr_t AddrStaticMask3 = word_at(12'h30C);
   localparam word_addr_t AddrWindow0 = word_at(12'h340);
   localparam word_addr_t AddrWindow15 = word_at(12'h37C);
+  localparam word_addr_t AddrMbistFirst = word_at(12'h400);
+  localparam word_addr_t AddrMbistLast = word_at(12'h4A8);
 
   // Fixed values
   localparam word_t IdValue = 32'h574B_4C01;
@@ -233,6 +253,7 @@ module wkl_regs
   logic in_static_mask;
   logic in_window;
   logic in_hybrid_cfg;
+  logic in_mbist;
 
   assign in_settings = (word_addr >= AddrPatterns) && (word_addr <= AddrWatchdogLimit);
   assign in_hist_no_majority = (word_addr >= AddrHistNoMajority0) &&
@@ -245,11 +266,16 @@ module wkl_regs
   assign in_window = (word_addr >= AddrWindow0) && (word_addr <= AddrWindow15);
   assign in_hybrid_cfg = HYBRID &&
       ((word_addr == AddrCompCfg) || (word_addr == AddrChanClusterEnable));
+  assign in_mbist = (word_addr >= AddrMbistFirst) && (word_addr <= AddrMbistLast);
 
   // Address decode
   logic addr_mapped;
   logic addr_writable;
   logic addr_locked;
+  logic mbist_mapped;
+  logic mbist_writable;
+  logic mbist_locked;
+  logic mbist_refused;
 
   always_comb begin
     addr_mapped   = 1'b1;
@@ -265,10 +291,11 @@ module wkl_regs
         addr_writable = 1'b1;
       end
       default: begin
-        addr_locked = in_settings || in_protected || in_static_mask || in_window || in_hybrid_cfg;
-        addr_writable = addr_locked;
+        addr_locked = in_settings || in_protected || in_static_mask || in_window ||
+            in_hybrid_cfg || (in_mbist && mbist_locked);
+        addr_writable = addr_locked || (in_mbist && mbist_writable);
         addr_mapped = addr_locked || in_hist_no_majority || in_first_fail || in_vote_fail ||
-            in_signature;
+            in_signature || (in_mbist && mbist_mapped);
       end
     endcase
   end
@@ -280,7 +307,9 @@ module wkl_regs
   logic config_lock;
   logic ctrl_write;
   logic ctrl_start;
+  logic ctrl_mbist;
   logic ctrl_abort;
+  logic start_requested;
   logic start_refused;
   logic access_error;
   logic write_valid;
@@ -291,12 +320,18 @@ module wkl_regs
   assign ctrl_write = access_valid && access_write && (word_addr == AddrCtrl);
   assign ctrl_start = write_data[0] && write_strobe[0];
   assign ctrl_abort = write_data[1] && write_strobe[0];
-  assign start_refused = ctrl_start && (!seq_regs_status.start_allowed || ctrl_abort);
+  assign ctrl_mbist = write_data[2] && write_strobe[0];
+  assign start_requested = ctrl_start || ctrl_mbist;
+
+  // START and MBIST_START together fail and start nothing
+  assign start_refused = start_requested && (ctrl_abort || (ctrl_start && ctrl_mbist) ||
+      (ctrl_mbist ? !seq_regs_mbist_allowed : !seq_regs_status.start_allowed));
 
   assign access_error = !addr_mapped ||
       (access_write && !addr_writable) ||
       (access_write && addr_locked && config_lock) ||
-      (ctrl_write && start_refused);
+      (ctrl_write && start_refused) ||
+      (in_mbist && mbist_refused);
 
   // Write enables are decoded beside the error, not through it. Only a locked register
   // can fail a write to a mapped writable address, and CTRL holds no state here, so the
@@ -307,7 +342,8 @@ module wkl_regs
   // Session control
   // START and ABORT in one write fails the access, yet the abort still goes out. The
   // abort wins over the start, and while idle it does nothing anyway.
-  assign regs_seq_start = ctrl_write && ctrl_start && !start_refused;
+  assign regs_seq_start = ctrl_write && start_requested && !start_refused;
+  assign regs_seq_mbist = ctrl_mbist;
   assign regs_seq_abort = ctrl_write && ctrl_abort;
 
   // Settings
@@ -529,6 +565,19 @@ module wkl_regs
 
   assign regs_seq_config_ok = config_ok_q;
 
+  // An MBIST start needs the parity check alone
+  logic parity_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_ok_q <= 1'b1;
+    end else begin
+      parity_ok_q <= !(|parity_status_next);
+    end
+  end
+
+  assign regs_seq_parity_ok = parity_ok_q;
+
   // Configuration out
   always_comb begin
     regs_cfg.patterns_m1         = settings_q[SettingPatterns][PATTERN_WIDTH-1:0];
@@ -558,6 +607,8 @@ module wkl_regs
   end
 
   // Writes forwarded to reporting
+  localparam int unsigned IrqMemoryBit = NUM_ERROR_CLASSES + 1;
+
   logic report_error_write;
   logic report_done_write;
   logic report_fence_write;
@@ -587,6 +638,11 @@ module wkl_regs
     regs_report_write.sched_period = sched_period_merged;
     regs_report_write.counter_clear = report_counter_write ? written_ones[3:0] : '0;
   end
+
+  assign regs_report_memory_clear = report_error_write && written_ones[ERROR_MEMORY];
+  assign regs_report_irq_memory = write_mask[IrqMemoryBit] ? write_data[IrqMemoryBit] :
+      report_regs_irq_memory;
+  assign regs_report_mbist_counter_clear = report_counter_write ? written_ones[6:4] : '0;
 
   // Fail entry copies and history indexes, one per master
   logic fifo_not_empty;
@@ -627,6 +683,33 @@ module wkl_regs
       .copies_regs_hist_index    (hist_index_read)
   );
 
+  // MBIST registers
+  word_t mbist_read_data;
+
+  wkl_regs_mbist u_mbist (
+      .clk                          (clk),
+      .rst_n                        (rst_n),
+      .regs_mbist_access            (access_valid),
+      .regs_mbist_write             (access_write),
+      .regs_mbist_word_addr         (word_addr),
+      .regs_mbist_write_data        (write_data),
+      .regs_mbist_write_mask        (write_mask),
+      .regs_mbist_config_lock       (config_lock),
+      .mbist_regs_status            (mbist_regs_status),
+      .seq_regs_mbist_result        (seq_regs_mbist_result),
+      .report_regs_mbist_sched      (report_regs_mbist_sched),
+      .report_regs_mbist_count      (report_regs_mbist_count),
+      .mbist_regs_mapped            (mbist_mapped),
+      .mbist_regs_writable          (mbist_writable),
+      .mbist_regs_locked            (mbist_locked),
+      .mbist_regs_refused           (mbist_refused),
+      .mbist_regs_read_data         (mbist_read_data),
+      .regs_mbist_cfg               (regs_mbist_cfg),
+      .regs_mbist                   (regs_mbist),
+      .regs_report_mbist_sched_write(regs_report_mbist_sched_write),
+      .regs_report_mbist_sched      (regs_report_mbist_sched)
+  );
+
   // Read sources
   word_t status_word;
   word_t fail_entry_lo_word;
@@ -650,7 +733,9 @@ module wkl_regs
   vote_fail_t vote_fail_read;
 
   assign status_word = {
-    17'd0,
+    15'd0,
+    mbist_regs_status.chain_busy,
+    seq_regs_mbist,
     seq_regs_status.start_allowed,
     seq_regs_status.hist_unrecorded,
     cmp_regs_status.no_majority,
@@ -731,16 +816,17 @@ module wkl_regs
       ({REG_DATA_WIDTH{in_signature}} & signature_word) |
       ({REG_DATA_WIDTH{in_protected}} & protected_word) |
       ({REG_DATA_WIDTH{in_static_mask}} & static_mask_q[word_addr[1:0]]) |
-      ({REG_DATA_WIDTH{in_window}} & word_t'(window_q[word_addr[3:0]]));
+      ({REG_DATA_WIDTH{in_window}} & word_t'(window_q[word_addr[3:0]])) |
+      ({REG_DATA_WIDTH{in_mbist}} & mbist_read_data);
 
   always_comb begin
     unique case (word_addr)
       AddrId: read_data = IdValue;
       AddrBuild: read_data = BuildValue;
       AddrStatus: read_data = status_word;
-      AddrError: read_data = word_t'(report_regs_status.errors);
+      AddrError: read_data = word_t'({report_regs_memory, report_regs_status.errors});
       AddrIrqStatus: read_data = word_t'(report_regs_status.done);
-      AddrIrqEnable: read_data = word_t'(report_regs_status.irq_enable);
+      AddrIrqEnable: read_data = word_t'({report_regs_irq_memory, report_regs_status.irq_enable});
       AddrFence: read_data = word_t'(report_regs_status.fence);
       AddrSchedPeriod: read_data = report_regs_status.sched_period;
       AddrCountRun: read_data = report_regs_status.count_run;
@@ -766,8 +852,10 @@ module wkl_regs
   // Core status for the TAP's STATUS register, registered ahead of the crossing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      regs_cdc_status <= '0;
+      regs_cdc_status       <= '0;
+      regs_cdc_mbist_status <= '0;
     end else begin
+      regs_cdc_mbist_status         <= {mbist_regs_status.chain_busy, report_regs_memory};
       regs_cdc_status.start_allowed <= seq_regs_status.start_allowed;
       regs_cdc_status.errors        <= report_regs_status.errors;
       regs_cdc_status.result        <= seq_regs_status.result;

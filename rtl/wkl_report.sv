@@ -4,25 +4,39 @@
 // fence mask, and software clears them through the register file. A parity error that
 // appears sets its class at once, in any phase. The scheduler counts SCHED_PERIOD cycles
 // and attempts a start at the end of each period, and an attempt that is not accepted is
-// counted as a skip.
+// counted as a skip. MBIST_SCHED picks which accepted scheduler starts are MBIST sessions.
 
 module wkl_report
   import wkl_pkg::*;
 (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  session_event_t                         seq_report_event,
-    input  logic                                   seq_start_allowed,
-    input  logic                                   regs_seq_start,
-    input  logic                                   regs_seq_abort,
-    input  report_write_t                          regs_report_write,
-    input  logic                                   regs_report_parity_rise,
-    output logic                                   report_regs_sched_allowed,
-    output logic                                   report_seq_sched_start,
-    output report_status_t                         report_regs_status,
-    output logic                                   lbist_soc_irq,
-    output logic           [NUM_ERROR_CLASSES-1:0] lbist_soc_alarm,
-    output logic           [     NUM_CLUSTERS-1:0] lbist_soc_fence
+    input logic clk,
+    input logic rst_n,
+    input session_event_t seq_report_event,
+    input logic seq_report_memory,
+    input logic seq_report_mbist_start,
+    input logic seq_start_allowed,
+    input logic seq_mbist_start_allowed,
+    input logic regs_seq_start,
+    input logic regs_seq_abort,
+    input report_write_t regs_report_write,
+    input logic regs_report_memory_clear,
+    input logic regs_report_irq_memory,
+    input logic [2:0] regs_report_mbist_counter_clear,
+    input logic regs_report_mbist_sched_write,
+    input logic [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
+    input logic regs_report_parity_rise,
+    input mbist_count_t mbist_report_count,
+    output logic report_regs_sched_allowed,
+    output logic report_seq_sched_start,
+    output logic report_seq_sched_mbist,
+    output report_status_t report_regs_status,
+    output logic report_regs_memory,
+    output logic report_regs_irq_memory,
+    output logic [MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched,
+    output logic [2:0][COUNTER_WIDTH-1:0] report_regs_mbist_count,
+    output logic lbist_soc_irq,
+    output logic [MBIST_ERROR_CLASSES-1:0] lbist_soc_alarm,
+    output logic [NUM_CLUSTERS-1:0] lbist_soc_fence
 );
 
   localparam int unsigned NumCounters = 4;
@@ -50,6 +64,10 @@ module wkl_report
   logic [NUM_ERROR_CLASSES:0] irq_enable_q;
   logic [NUM_ERROR_CLASSES:0] irq_enable_next;
   logic irq_q;
+  logic memory_q;
+  logic memory_next;
+  logic irq_memory_q;
+  logic irq_memory_next;
 
   always_comb begin
     errors_set = session_done ? seq_report_event.errors : '0;
@@ -63,13 +81,21 @@ module wkl_report
   assign irq_enable_next = regs_report_write.irq_enable_write ? regs_report_write.irq_enable :
       irq_enable_q;
 
+  // ERROR.MEMORY and IRQ_ENABLE.MEMORY sit beside the four classes of the LBIST session
+  assign memory_next = (memory_q && !regs_report_memory_clear) ||
+      (session_done && seq_report_memory);
+  assign irq_memory_next = regs_report_write.irq_enable_write ? regs_report_irq_memory :
+      irq_memory_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       errors_q <= '0;
+      memory_q <= 1'b0;
       done_q   <= 1'b0;
       fence_q  <= '0;
     end else begin
       errors_q <= errors_next;
+      memory_q <= memory_next;
       done_q   <= done_next;
       fence_q  <= fence_next;
     end
@@ -78,8 +104,10 @@ module wkl_report
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       irq_enable_q <= '0;
+      irq_memory_q <= 1'b0;
     end else if (regs_report_write.irq_enable_write) begin
       irq_enable_q <= regs_report_write.irq_enable;
+      irq_memory_q <= regs_report_irq_memory;
     end
   end
 
@@ -90,12 +118,12 @@ module wkl_report
     if (!rst_n) begin
       irq_q <= 1'b0;
     end else begin
-      irq_q <= |(irq_enable_next &{done_next, errors_next});
+      irq_q <= (|(irq_enable_next &{done_next, errors_next})) || (irq_memory_next && memory_next);
     end
   end
 
   assign lbist_soc_irq   = irq_q;
-  assign lbist_soc_alarm = errors_q;
+  assign lbist_soc_alarm = {memory_q, errors_q};
   assign lbist_soc_fence = fence_q;
 
   // Scheduler
@@ -147,9 +175,39 @@ module wkl_report
   // An APB or TAP start or abort in the same cycle takes precedence. The register file
   // locks on the attempt before that precedence, which keeps its lock off the path from
   // its own decode, and the two differ only in a cycle that serves a CTRL write.
-  assign report_regs_sched_allowed = attempt_q && seq_start_allowed;
+  assign report_regs_sched_allowed = attempt_q &&
+      (report_seq_sched_mbist ? seq_mbist_start_allowed : seq_start_allowed);
   assign report_seq_sched_start = report_regs_sched_allowed && !regs_seq_start && !regs_seq_abort;
   assign sched_skip = attempt_q && !report_seq_sched_start;
+
+  // Session type of the scheduler's next start
+  // sched_left_q counts the accepted scheduler starts still to go before the next MBIST
+  // session, so start k is an MBIST session when k is a multiple of EVERY. A write
+  // restarts the count, also in the cycle of an accepted start.
+  logic [MBIST_SCHED_WIDTH-1:0] mbist_every_q;
+  logic [MBIST_SCHED_WIDTH-1:0] sched_left_q;
+  logic sched_left_enable;
+
+  assign report_seq_sched_mbist = (mbist_every_q != '0) && (sched_left_q == MBIST_SCHED_WIDTH'(1));
+  assign sched_left_enable = regs_report_mbist_sched_write ||
+      (report_seq_sched_start && (mbist_every_q != '0));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbist_every_q <= '0;
+    end else if (regs_report_mbist_sched_write) begin
+      mbist_every_q <= regs_report_mbist_sched;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_left_q <= '0;
+    end else if (sched_left_enable) begin
+      sched_left_q <= regs_report_mbist_sched_write ? regs_report_mbist_sched :
+          report_seq_sched_mbist ? mbist_every_q : sched_left_q - 1'b1;
+    end
+  end
 
   // Counters
   // A clear in the same cycle as an increment clears.
@@ -173,7 +231,41 @@ module wkl_report
     end
   end
 
+  // MBIST counters: sessions started, spare words committed and spare words released as
+  // transient, the last two by the counts the controller posts as RELEASE begins
+  localparam int unsigned NumMbistCounters = 3;
+  localparam int unsigned CounterMbist = 0;
+  localparam int unsigned CounterRepair = 1;
+  localparam int unsigned CounterTransient = 2;
+
+  logic [NumMbistCounters-1:0][COUNTER_WIDTH-1:0] mbist_counter_q;
+  logic [NumMbistCounters-1:0][COUNTER_WIDTH-1:0] mbist_counter_step;
+  logic [NumMbistCounters-1:0] mbist_counter_enable;
+
+  assign mbist_counter_step[CounterMbist] = COUNTER_WIDTH'(1);
+  assign mbist_counter_step[CounterRepair] = COUNTER_WIDTH'(mbist_report_count.repairs);
+  assign mbist_counter_step[CounterTransient] = COUNTER_WIDTH'(mbist_report_count.transients);
+  assign mbist_counter_enable[CounterMbist] = seq_report_mbist_start;
+  assign mbist_counter_enable[CounterRepair] = mbist_report_count.valid;
+  assign mbist_counter_enable[CounterTransient] = mbist_report_count.valid;
+
+  for (genvar counter = 0; counter < NumMbistCounters; counter++) begin : g_mbist_counter
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mbist_counter_q[counter] <= '0;
+      end else if (regs_report_mbist_counter_clear[counter] || mbist_counter_enable[counter]) begin
+        mbist_counter_q[counter] <= regs_report_mbist_counter_clear[counter] ? '0 :
+            mbist_counter_q[counter] + mbist_counter_step[counter];
+      end
+    end
+  end
+
   // Status
+  assign report_regs_memory = memory_q;
+  assign report_regs_irq_memory = irq_memory_q;
+  assign report_regs_mbist_sched = mbist_every_q;
+  assign report_regs_mbist_count = mbist_counter_q;
+
   always_comb begin
     report_regs_status.errors       = errors_q;
     report_regs_status.done         = done_q;

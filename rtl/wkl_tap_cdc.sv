@@ -9,18 +9,19 @@
 module wkl_tap_cdc
   import wkl_pkg::*;
 (
-    input  logic             tck,
-    input  logic             trst_n,
-    input  logic             clk_core,
-    input  logic             rst_core_n,
-    input  logic             rst_n,
-    input  tap_access_t      tap_cdc_access,
-    input  logic             tap_cdc_reset,
-    output tap_result_t      cdc_tap_result,
-    output tap_status_t      cdc_tap_status,
-    output reg_req_t         cdc_regs_req,
-    input  reg_rsp_t         regs_cdc_rsp,
-    input  tap_core_status_t regs_cdc_status
+    input  logic                   tck,
+    input  logic                   trst_n,
+    input  logic                   clk_core,
+    input  logic                   rst_core_n,
+    input  logic                   rst_n,
+    input  tap_access_t            tap_cdc_access,
+    input  logic                   tap_cdc_reset,
+    output tap_result_t            cdc_tap_result,
+    output tap_status_t            cdc_tap_status,
+    output reg_req_t               cdc_regs_req,
+    input  reg_rsp_t               regs_cdc_rsp,
+    input  tap_core_status_t       regs_cdc_status,
+    input  logic             [1:0] regs_cdc_mbist_status
 );
 
   // Core reset on tck
@@ -428,6 +429,8 @@ module wkl_tap_cdc
   logic snap_load;
   tap_core_status_t core_snap_q;
   tap_core_status_t snap_q;
+  logic [1:0] core_mbist_snap_q;
+  logic [1:0] mbist_snap_q;
 
   wkl_sync #(
       .WIDTH      (1),
@@ -442,11 +445,13 @@ module wkl_tap_cdc
 
   always_ff @(posedge clk_core or negedge rst_n) begin
     if (!rst_n) begin
-      core_snap_ack_q <= 1'b0;
-      core_snap_q     <= '0;
+      core_snap_ack_q   <= 1'b0;
+      core_snap_q       <= '0;
+      core_mbist_snap_q <= '0;
     end else if (sync_snap_req != core_snap_ack_q) begin
-      core_snap_ack_q <= sync_snap_req;
-      core_snap_q     <= regs_cdc_status;
+      core_snap_ack_q   <= sync_snap_req;
+      core_snap_q       <= regs_cdc_status;
+      core_mbist_snap_q <= regs_cdc_mbist_status;
     end
   end
 
@@ -465,15 +470,18 @@ module wkl_tap_cdc
 
   always_ff @(posedge tck or negedge tck_rst_n) begin
     if (!tck_rst_n) begin
-      snap_req_q <= 1'b0;
-      snap_q     <= '0;
+      snap_req_q   <= 1'b0;
+      snap_q       <= '0;
+      mbist_snap_q <= '0;
     end else if (snap_load) begin
-      snap_req_q <= !snap_req_q;
-      snap_q     <= core_snap_q;
+      snap_req_q   <= !snap_req_q;
+      snap_q       <= core_snap_q;
+      mbist_snap_q <= core_mbist_snap_q;
     end
   end
 
-  assign cdc_tap_status.zero           = '0;
+  // CHAIN_BUSY and MEMORY sit in bits 15 and 14, the two lowest of the zero field
+  assign cdc_tap_status.zero           = {16'd0, sync_core_up ? mbist_snap_q : 2'b00};
   assign cdc_tap_status.access_pending = view_in_flight;
   assign cdc_tap_status.core_reset     = !sync_core_up;
   assign cdc_tap_status.core           = sync_core_up ? snap_q : '0;

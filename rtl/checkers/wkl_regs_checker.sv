@@ -4,32 +4,41 @@ module wkl_regs_checker
 #(
     parameter bit HYBRID = 1'b0
 ) (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic                                       apb_request_valid,
-    input logic                                       apb_granted,
-    input reg_req_t                                   tap_regs_req,
-    input logic                                       tap_granted,
-    input logic                                       report_regs_sched_allowed,
-    input logic                                       session_busy,
-    input logic                                       start_allowed,
-    input logic             [   FAIL_COUNT_WIDTH-1:0] fifo_count,
-    input cfg_t                                       regs_cfg,
-    input logic                                       regs_seq_start,
-    input logic                                       regs_seq_abort,
-    input logic                                       regs_cmp_fifo_pop,
-    input logic                                       access_valid,
-    input logic                                       access_write,
-    input logic                                       access_error,
-    input logic                                       report_write_any,
-    input logic             [NUM_PROTECTED_WORDS-1:0] parity_status,
-    input logic                                       regs_seq_config_ok,
-    input logic                                       regs_report_parity_rise,
-    input logic                                       fail_hi_read,
-    input logic                                       served_copy_valid,
-    input logic                                       served_copy_stale,
-    input tap_core_status_t                           cdc_status_source,
-    input tap_core_status_t                           regs_cdc_status
+    input logic                                        clk,
+    input logic                                        rst_n,
+    input logic                                        apb_request_valid,
+    input logic                                        apb_granted,
+    input reg_req_t                                    tap_regs_req,
+    input logic                                        tap_granted,
+    input logic                                        report_regs_sched_allowed,
+    input logic                                        session_busy,
+    input logic                                        start_allowed,
+    input logic             [    FAIL_COUNT_WIDTH-1:0] fifo_count,
+    input cfg_t                                        regs_cfg,
+    input logic                                        regs_seq_start,
+    input logic                                        regs_seq_abort,
+    input logic                                        regs_cmp_fifo_pop,
+    input logic                                        access_valid,
+    input logic                                        access_write,
+    input logic                                        access_error,
+    input logic                                        report_write_any,
+    input logic             [ NUM_PROTECTED_WORDS-1:0] parity_status,
+    input logic                                        regs_seq_config_ok,
+    input logic                                        regs_report_parity_rise,
+    input logic                                        fail_hi_read,
+    input logic                                        served_copy_valid,
+    input logic                                        served_copy_stale,
+    input tap_core_status_t                            cdc_status_source,
+    input tap_core_status_t                            regs_cdc_status,
+    input logic                                        regs_seq_mbist,
+    input logic                                        mbist_start_allowed,
+    input mbist_cfg_t                                  regs_mbist_cfg,
+    // Only the request pulses are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input regs_mbist_t                                 regs_mbist,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                        mbist_chain_busy,
+    input logic             [MEM_FAIL_COUNT_WIDTH-1:0] mbist_fifo_count
 );
 
   logic config_lock;
@@ -67,6 +76,30 @@ module wkl_regs_checker
   config_locked_a :
   assert property (@(posedge clk) disable iff (!rst_n) config_lock |=> $stable(regs_cfg));
 
+  mbist_locked_a :
+  assert property (@(posedge clk) disable iff (!rst_n) config_lock |=> $stable(regs_mbist_cfg));
+
+  mbist_failed_write_no_change_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_valid && access_write && access_error |=> $stable(
+      regs_mbist_cfg
+  ));
+
+  // Chain operations start only between sessions and chain operations
+  chain_request_allowed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_mbist.chain_capture || regs_mbist.chain_update || regs_mbist.chain_shift |->
+      !config_lock && !mbist_chain_busy && access_valid && access_write && !access_error);
+
+  chain_request_one_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {regs_mbist.chain_capture, regs_mbist.chain_update, regs_mbist.chain_shift}
+  ));
+
+  mem_fifo_pop_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_mbist.fifo_pop |-> mbist_fifo_count != '0 && access_valid && !access_write);
+
   failed_write_no_change_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_valid && access_write && access_error |=> $stable(
@@ -84,7 +117,8 @@ module wkl_regs_checker
   // Session control
   start_accepted_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_seq_start |-> start_allowed && !regs_seq_abort && !access_error);
+      regs_seq_start |-> (regs_seq_mbist ? mbist_start_allowed : start_allowed) &&
+      !regs_seq_abort && !access_error);
 
   control_from_access_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -186,5 +220,13 @@ bind wkl_regs wkl_regs_checker #(
                              regs_report_write.done_clear ||
                              (regs_report_write.error_clear != '0) ||
                              (regs_report_write.fence_clear != '0) ||
-                             (regs_report_write.counter_clear != '0))
+                             (regs_report_write.counter_clear != '0) ||
+                             regs_report_memory_clear || regs_report_mbist_sched_write ||
+                             (regs_report_mbist_counter_clear != '0)),
+    .regs_seq_mbist(regs_seq_mbist),
+    .mbist_start_allowed(seq_regs_mbist_allowed),
+    .regs_mbist_cfg(regs_mbist_cfg),
+    .regs_mbist(regs_mbist),
+    .mbist_chain_busy(mbist_regs_status.chain_busy),
+    .mbist_fifo_count(mbist_regs_status.fifo_count)
 );

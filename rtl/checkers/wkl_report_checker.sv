@@ -2,30 +2,36 @@
 module wkl_report_checker
   import wkl_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  event_done,
-    input error_t                                event_errors,
-    input cluster_mask_t                         event_failed,
-    input logic                                  seq_start_allowed,
-    input logic                                  regs_seq_start,
-    input logic                                  regs_seq_abort,
-    input logic                                  sched_period_write,
-    input error_t                                error_clear,
-    input logic                                  parity_rise,
-    input cluster_mask_t                         fence_clear,
-    input logic                                  report_seq_sched_start,
-    input error_t                                errors,
-    input logic                                  done,
-    input logic          [  NUM_ERROR_CLASSES:0] irq_enable,
-    input cluster_mask_t                         fence,
-    input logic          [                 31:0] sched_period,
-    input logic                                  lbist_soc_irq,
-    input logic          [NUM_ERROR_CLASSES-1:0] lbist_soc_alarm,
-    input logic          [     NUM_CLUSTERS-1:0] lbist_soc_fence,
-    input logic                                  attempt_q,
-    input logic                                  period_enabled_q,
-    input logic          [                 31:0] count_q
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    event_done,
+    input error_t                                  event_errors,
+    input cluster_mask_t                           event_failed,
+    input logic                                    seq_start_allowed,
+    input logic                                    seq_mbist_start_allowed,
+    input logic                                    event_memory,
+    input logic                                    memory_clear,
+    input logic                                    memory,
+    input logic                                    irq_memory,
+    input logic                                    report_seq_sched_mbist,
+    input logic                                    regs_seq_start,
+    input logic                                    regs_seq_abort,
+    input logic                                    sched_period_write,
+    input error_t                                  error_clear,
+    input logic                                    parity_rise,
+    input cluster_mask_t                           fence_clear,
+    input logic                                    report_seq_sched_start,
+    input error_t                                  errors,
+    input logic                                    done,
+    input logic          [    NUM_ERROR_CLASSES:0] irq_enable,
+    input cluster_mask_t                           fence,
+    input logic          [                   31:0] sched_period,
+    input logic                                    lbist_soc_irq,
+    input logic          [MBIST_ERROR_CLASSES-1:0] lbist_soc_alarm,
+    input logic          [       NUM_CLUSTERS-1:0] lbist_soc_fence,
+    input logic                                    attempt_q,
+    input logic                                    period_enabled_q,
+    input logic          [                   31:0] count_q
 );
 
   // Reference period count, restarted by a write and by every attempt
@@ -59,29 +65,33 @@ module wkl_report_checker
 
   sched_start_qualified_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      report_seq_sched_start |-> attempt_q && seq_start_allowed && !regs_seq_start &&
-      !regs_seq_abort);
+      report_seq_sched_start |-> attempt_q &&
+      (report_seq_sched_mbist ? seq_mbist_start_allowed : seq_start_allowed) &&
+      !regs_seq_start && !regs_seq_abort);
 
   // Outputs follow the registers
   irq_follows_status_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lbist_soc_irq == |(irq_enable & {done, errors}));
+      lbist_soc_irq == (|(irq_enable & {done, errors}) || (irq_memory && memory)));
 
   alarm_is_error_a :
-  assert property (@(posedge clk) disable iff (!rst_n) lbist_soc_alarm == errors);
+  assert property (@(posedge clk) disable iff (!rst_n) lbist_soc_alarm == {memory, errors});
 
   fence_is_register_a :
   assert property (@(posedge clk) disable iff (!rst_n) lbist_soc_fence == fence);
 
   // Sticky bits, one step at a time: a bit falls only on a clear and a set wins
   error_t errors_expected_q;
+  logic memory_expected_q;
   cluster_mask_t fence_expected_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       errors_expected_q <= '0;
+      memory_expected_q <= 1'b0;
       fence_expected_q  <= '0;
     end else begin
+      memory_expected_q <= (memory && !memory_clear) || (event_done && event_memory);
       errors_expected_q <= (errors & ~error_clear) | (event_done ? event_errors : '0) |
           (parity_rise ? error_t'(1 << ERROR_PARITY) : '0);
       fence_expected_q <= (fence & ~fence_clear) | (event_done ? event_failed : '0);
@@ -94,34 +104,43 @@ module wkl_report_checker
   parity_rise_sets_class_a :
   assert property (@(posedge clk) disable iff (!rst_n) parity_rise |=> errors[ERROR_PARITY]);
 
+  memory_sticky_a :
+  assert property (@(posedge clk) disable iff (!rst_n) memory == memory_expected_q);
+
   fence_sticky_a :
   assert property (@(posedge clk) disable iff (!rst_n) fence == fence_expected_q);
 
 endmodule
 
 bind wkl_report wkl_report_checker report_checker (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .event_done            (seq_report_event.done),
-    .event_errors          (seq_report_event.errors),
-    .event_failed          (seq_report_event.failed_clusters),
-    .seq_start_allowed     (seq_start_allowed),
-    .regs_seq_start        (regs_seq_start),
-    .regs_seq_abort        (regs_seq_abort),
-    .sched_period_write    (regs_report_write.sched_period_write),
-    .error_clear           (regs_report_write.error_clear),
-    .parity_rise           (regs_report_parity_rise),
-    .fence_clear           (regs_report_write.fence_clear),
-    .report_seq_sched_start(report_seq_sched_start),
-    .errors                (report_regs_status.errors),
-    .done                  (report_regs_status.done),
-    .irq_enable            (report_regs_status.irq_enable),
-    .fence                 (report_regs_status.fence),
-    .sched_period          (report_regs_status.sched_period),
-    .lbist_soc_irq         (lbist_soc_irq),
-    .lbist_soc_alarm       (lbist_soc_alarm),
-    .lbist_soc_fence       (lbist_soc_fence),
-    .attempt_q             (attempt_q),
-    .period_enabled_q      (period_enabled_q),
-    .count_q               (count_q)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .event_done             (seq_report_event.done),
+    .event_errors           (seq_report_event.errors),
+    .event_failed           (seq_report_event.failed_clusters),
+    .seq_start_allowed      (seq_start_allowed),
+    .seq_mbist_start_allowed(seq_mbist_start_allowed),
+    .event_memory           (seq_report_memory),
+    .memory_clear           (regs_report_memory_clear),
+    .memory                 (report_regs_memory),
+    .irq_memory             (report_regs_irq_memory),
+    .report_seq_sched_mbist (report_seq_sched_mbist),
+    .regs_seq_start         (regs_seq_start),
+    .regs_seq_abort         (regs_seq_abort),
+    .sched_period_write     (regs_report_write.sched_period_write),
+    .error_clear            (regs_report_write.error_clear),
+    .parity_rise            (regs_report_parity_rise),
+    .fence_clear            (regs_report_write.fence_clear),
+    .report_seq_sched_start (report_seq_sched_start),
+    .errors                 (report_regs_status.errors),
+    .done                   (report_regs_status.done),
+    .irq_enable             (report_regs_status.irq_enable),
+    .fence                  (report_regs_status.fence),
+    .sched_period           (report_regs_status.sched_period),
+    .lbist_soc_irq          (lbist_soc_irq),
+    .lbist_soc_alarm        (lbist_soc_alarm),
+    .lbist_soc_fence        (lbist_soc_fence),
+    .attempt_q              (attempt_q),
+    .period_enabled_q       (period_enabled_q),
+    .count_q                (count_q)
 );

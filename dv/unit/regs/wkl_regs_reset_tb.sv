@@ -36,7 +36,7 @@ module wkl_regs_reset_tb;
   logic report_seq_sched_start;
   logic report_regs_sched_allowed;
   logic lbist_soc_irq;
-  logic [NUM_ERROR_CLASSES-1:0] lbist_soc_alarm;
+  logic [MBIST_ERROR_CLASSES-1:0] lbist_soc_alarm;
   logic [NUM_CLUSTERS-1:0] lbist_soc_fence;
   seq_status_t seq_regs_status;
   int errors;
@@ -57,6 +57,26 @@ module wkl_regs_reset_tb;
       .rst_async_n(rst_core_n),
       .rst_sync_n (rst_n)
   );
+
+  // MBIST connections between the register file and reporting, controller idle
+  logic regs_seq_mbist;
+  logic regs_seq_parity_ok;
+  mbist_cfg_t regs_mbist_cfg;
+  regs_mbist_t regs_mbist;
+  logic report_regs_memory;
+  logic report_regs_irq_memory;
+  logic [MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched;
+  logic [2:0][COUNTER_WIDTH-1:0] report_regs_mbist_count;
+  logic regs_report_memory_clear;
+  logic regs_report_irq_memory;
+  logic [2:0] regs_report_mbist_counter_clear;
+  logic regs_report_mbist_sched_write;
+  logic [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched;
+  logic [1:0] regs_cdc_mbist_status;
+  logic report_seq_sched_mbist;
+  mbist_result_e seq_regs_mbist_result;
+
+  assign seq_regs_mbist_result = MBIST_RESULT_NONE;
 
   wkl_apb u_apb (
       .clk         (clk),
@@ -100,7 +120,25 @@ module wkl_regs_reset_tb;
       .regs_cmp_fifo_pop      (regs_cmp_fifo_pop),
       .regs_report_write      (regs_report_write),
       .regs_report_parity_rise(regs_report_parity_rise),
-      .regs_cdc_status        (regs_cdc_status)
+      .regs_cdc_status        (regs_cdc_status),
+      .seq_regs_mbist         (1'b0),
+      .seq_regs_mbist_allowed (1'b0),
+      .seq_regs_mbist_result  (seq_regs_mbist_result),
+      .report_regs_memory     (report_regs_memory),
+      .report_regs_irq_memory (report_regs_irq_memory),
+      .report_regs_mbist_sched(report_regs_mbist_sched),
+      .report_regs_mbist_count(report_regs_mbist_count),
+      .mbist_regs_status      ('0),
+      .regs_mbist_cfg         (regs_mbist_cfg),
+      .regs_mbist             (regs_mbist),
+      .regs_seq_mbist         (regs_seq_mbist),
+      .regs_seq_parity_ok     (regs_seq_parity_ok),
+      .regs_report_memory_clear(regs_report_memory_clear),
+      .regs_report_irq_memory (regs_report_irq_memory),
+      .regs_report_mbist_counter_clear(regs_report_mbist_counter_clear),
+      .regs_report_mbist_sched_write(regs_report_mbist_sched_write),
+      .regs_report_mbist_sched(regs_report_mbist_sched),
+      .regs_cdc_mbist_status  (regs_cdc_mbist_status)
   );
 
   wkl_report u_report (
@@ -117,7 +155,21 @@ module wkl_regs_reset_tb;
       .report_regs_status     (report_regs_status),
       .lbist_soc_irq          (lbist_soc_irq),
       .lbist_soc_alarm        (lbist_soc_alarm),
-      .lbist_soc_fence        (lbist_soc_fence)
+      .lbist_soc_fence        (lbist_soc_fence),
+      .seq_report_memory      (1'b0),
+      .seq_report_mbist_start (1'b0),
+      .seq_mbist_start_allowed(1'b0),
+      .regs_report_memory_clear(regs_report_memory_clear),
+      .regs_report_irq_memory (regs_report_irq_memory),
+      .regs_report_mbist_counter_clear(regs_report_mbist_counter_clear),
+      .regs_report_mbist_sched_write(regs_report_mbist_sched_write),
+      .regs_report_mbist_sched(regs_report_mbist_sched),
+      .mbist_report_count     ('0),
+      .report_seq_sched_mbist (report_seq_sched_mbist),
+      .report_regs_memory     (report_regs_memory),
+      .report_regs_irq_memory (report_regs_irq_memory),
+      .report_regs_mbist_sched(report_regs_mbist_sched),
+      .report_regs_mbist_count(report_regs_mbist_count)
   );
 
   task automatic check_known(input string what, input logic [1023:0] value);

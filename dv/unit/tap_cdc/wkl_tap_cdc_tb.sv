@@ -71,18 +71,19 @@ module wkl_tap_cdc_tb
   );
 
   wkl_tap_cdc u_tap_cdc (
-      .tck            (tck),
-      .trst_n         (trst_n),
-      .clk_core       (clk_core),
-      .rst_core_n     (rst_core_n),
-      .rst_n          (rst_n),
-      .tap_cdc_access (tap_cdc_access),
-      .tap_cdc_reset  (tap_cdc_reset),
-      .cdc_tap_result (cdc_tap_result),
-      .cdc_tap_status (cdc_tap_status),
-      .cdc_regs_req   (cdc_regs_req),
-      .regs_cdc_rsp   (regs_cdc_rsp),
-      .regs_cdc_status(regs_cdc_status)
+      .tck                  (tck),
+      .trst_n               (trst_n),
+      .clk_core             (clk_core),
+      .rst_core_n           (rst_core_n),
+      .rst_n                (rst_n),
+      .tap_cdc_access       (tap_cdc_access),
+      .tap_cdc_reset        (tap_cdc_reset),
+      .cdc_tap_result       (cdc_tap_result),
+      .cdc_tap_status       (cdc_tap_status),
+      .cdc_regs_req         (cdc_regs_req),
+      .regs_cdc_rsp         (regs_cdc_rsp),
+      .regs_cdc_status      (regs_cdc_status),
+      .regs_cdc_mbist_status(2'b00)
   );
 
   int errors;
