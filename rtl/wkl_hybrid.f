@@ -7,6 +7,7 @@ rtl/wkl_regfile_1r1w.sv
 rtl/wkl_fifo.sv
 rtl/wkl_apb.sv
 rtl/wkl_regs_copies.sv
+rtl/wkl_regs_mbist.sv
 rtl/wkl_regs.sv
 rtl/wkl_tap.sv
 rtl/wkl_tap_cdc.sv
@@ -23,6 +24,7 @@ rtl/wkl_cmp_vote.sv
 rtl/wkl_cmp.sv
 rtl/wkl_quiesce.sv
 rtl/wkl_report.sv
+rtl/wkl_mbist.sv
 rtl/wkl_tester_io.sv
 rtl/wkl_lbist.sv
 rtl/wkl_lbist_hybrid.sv

@@ -3,7 +3,9 @@
 // The sequencer walks a session through its phases and the clock controller times
 // every shift period and capture window. Stimulus comes from one ring generator through
 // the phase shifter, broadcast to all clusters. Each partition's response is masked,
-// compacted and signed in its own MISR, and the comparator votes the 16 clusters.
+// compacted and signed in its own MISR, and the comparator votes the 16 clusters. An
+// MBIST session hands the quiesced accelerator to the memory BIST controller, which
+// drives the collars beside the macros.
 
 module wkl_lbist
   import wkl_pkg::*;
@@ -14,57 +16,64 @@ module wkl_lbist
     parameter logic [ACC_OUT_WIDTH-1:0] ACC_OUT_CONTROL_MASK = '0,
     parameter logic [ACC_OUT_WIDTH-1:0] ACC_OUT_SAFE_VALUE = '0,
     parameter logic [ACC_IN_WIDTH-1:0] ACC_IN_IDLE_VALUE = '0,
-    parameter logic [TAP_IDCODE_WIDTH-1:0] TAP_IDCODE = TAP_IDCODE_DEFAULT
+    parameter logic [TAP_IDCODE_WIDTH-1:0] TAP_IDCODE = TAP_IDCODE_DEFAULT,
+    parameter int unsigned MBIST_STAGES = MBIST_STAGES_DEFAULT
 ) (
-    input  logic                         clk_core,
-    input  logic                         rst_core_n,
-    input  logic                         pll_lock,
-    input  logic                         soc_lbist_abort,
+    input  logic                                                      clk_core,
+    input  logic                                                      rst_core_n,
+    input  logic                                                      pll_lock,
+    input  logic                                                      soc_lbist_abort,
     // APB4
-    input  logic                         apb_psel,
-    input  logic                         apb_penable,
-    input  logic                         apb_pwrite,
-    input  logic [   REG_ADDR_WIDTH-1:0] apb_paddr,
-    input  logic [   REG_DATA_WIDTH-1:0] apb_pwdata,
-    input  logic [   REG_STRB_WIDTH-1:0] apb_pstrb,
-    input  logic [                  2:0] apb_pprot,
-    output logic                         apb_pready,
-    output logic [   REG_DATA_WIDTH-1:0] apb_prdata,
-    output logic                         apb_pslverr,
+    input  logic                                                      apb_psel,
+    input  logic                                                      apb_penable,
+    input  logic                                                      apb_pwrite,
+    input  logic       [     REG_ADDR_WIDTH-1:0]                      apb_paddr,
+    input  logic       [     REG_DATA_WIDTH-1:0]                      apb_pwdata,
+    input  logic       [     REG_STRB_WIDTH-1:0]                      apb_pstrb,
+    input  logic       [                    2:0]                      apb_pprot,
+    output logic                                                      apb_pready,
+    output logic       [     REG_DATA_WIDTH-1:0]                      apb_prdata,
+    output logic                                                      apb_pslverr,
     // Scan chains
-    output logic [       NUM_CHAINS-1:0] lbist_chain_scan_in,
-    input  logic [       NUM_CHAINS-1:0] chain_lbist_scan_out,
+    output logic       [         NUM_CHAINS-1:0]                      lbist_chain_scan_in,
+    input  logic       [         NUM_CHAINS-1:0]                      chain_lbist_scan_out,
     // Partition controls
-    output logic [   NUM_PARTITIONS-1:0] lbist_part_clk,
-    output logic [   NUM_PARTITIONS-1:0] lbist_part_se,
-    output logic [   NUM_PARTITIONS-1:0] lbist_part_rst_n,
-    output logic [   NUM_PARTITIONS-1:0] lbist_part_iso,
-    output logic [   NUM_PARTITIONS-1:0] lbist_part_macro_hold,
-    output logic [   NUM_PARTITIONS-1:0] lbist_part_macro_wblock,
-    output logic [     NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force,
+    output logic       [     NUM_PARTITIONS-1:0]                      lbist_part_clk,
+    output logic       [     NUM_PARTITIONS-1:0]                      lbist_part_se,
+    output logic       [     NUM_PARTITIONS-1:0]                      lbist_part_rst_n,
+    output logic       [     NUM_PARTITIONS-1:0]                      lbist_part_iso,
+    output logic       [     NUM_PARTITIONS-1:0]                      lbist_part_macro_hold,
+    output logic       [     NUM_PARTITIONS-1:0]                      lbist_part_macro_wblock,
+    output logic       [       NUM_CLUSTERS-1:0]                      lbist_clu_pe_clk_force,
     // Accelerator handshake and wrapper cells
-    output logic                         lbist_acc_quiesce_req,
-    input  logic                         acc_lbist_quiesce_ack,
-    input  logic [    ACC_OUT_WIDTH-1:0] acc_wrap_out,
-    output logic [    ACC_OUT_WIDTH-1:0] wrap_soc_out,
-    input  logic [     ACC_IN_WIDTH-1:0] soc_wrap_in,
-    output logic [     ACC_IN_WIDTH-1:0] wrap_acc_in,
+    output logic                                                      lbist_acc_quiesce_req,
+    input  logic                                                      acc_lbist_quiesce_ack,
+    input  logic       [      ACC_OUT_WIDTH-1:0]                      acc_wrap_out,
+    output logic       [      ACC_OUT_WIDTH-1:0]                      wrap_soc_out,
+    input  logic       [       ACC_IN_WIDTH-1:0]                      soc_wrap_in,
+    output logic       [       ACC_IN_WIDTH-1:0]                      wrap_acc_in,
     // Reporting
-    output logic                         lbist_soc_busy,
-    output logic [     NUM_CLUSTERS-1:0] lbist_soc_fence,
-    output logic                         lbist_soc_irq,
-    output logic [NUM_ERROR_CLASSES-1:0] lbist_soc_alarm,
+    output logic                                                      lbist_soc_busy,
+    output logic       [       NUM_CLUSTERS-1:0]                      lbist_soc_fence,
+    output logic                                                      lbist_soc_irq,
+    output logic       [MBIST_ERROR_CLASSES-1:0]                      lbist_soc_alarm,
+    // Memory collars
+    output logic       [     NUM_PARTITIONS-1:0][MBIST_POSITIONS-1:0] lbist_mem_active,
+    output mem_cmd_t   [     NUM_PARTITIONS-1:0]                      lbist_mem_cmd,
+    input  logic       [     NUM_PARTITIONS-1:0][MBIST_POSITIONS-1:0] mem_lbist_fail,
+    output mem_chain_t [     NUM_PARTITIONS-1:0]                      lbist_mem_chain,
+    input  logic       [     NUM_PARTITIONS-1:0]                      mem_lbist_chain,
     // TAP, hybrid build
-    input  logic                         tck,
-    input  logic                         trst_n,
-    input  logic                         tms,
-    input  logic                         tdi,
-    output logic                         tdo,
-    output logic                         tdo_en,
+    input  logic                                                      tck,
+    input  logic                                                      trst_n,
+    input  logic                                                      tms,
+    input  logic                                                      tdi,
+    output logic                                                      tdo,
+    output logic                                                      tdo_en,
     // Tester channels, hybrid build
-    input  logic [     NUM_CHANNELS-1:0] tester_lbist_chan,
-    output logic [     NUM_CHANNELS-1:0] lbist_tester_chan,
-    output logic                         lbist_tester_strobe
+    input  logic       [       NUM_CHANNELS-1:0]                      tester_lbist_chan,
+    output logic       [       NUM_CHANNELS-1:0]                      lbist_tester_chan,
+    output logic                                                      lbist_tester_strobe
 );
 
   // Reset and asynchronous inputs
@@ -100,6 +109,11 @@ module wkl_lbist
       .sync_out(sync_abort_pin)
   );
 
+  // The stage count sets the MBIST drain, which the abort bound allows for up to the cap
+  if (MBIST_STAGES > MBIST_STAGES_MAX) begin : g_stages_cap
+    $error("MBIST_STAGES is above its cap of %0d", MBIST_STAGES_MAX);
+  end
+
   // Register access
   reg_req_t apb_regs_req;
   reg_rsp_t regs_apb_rsp;
@@ -108,6 +122,7 @@ module wkl_lbist
   /* verilator lint_off UNUSEDSIGNAL */
   reg_rsp_t regs_tap_rsp;
   tap_core_status_t regs_cdc_status;
+  logic [1:0] regs_cdc_mbist_status;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wkl_apb u_apb (
@@ -146,34 +161,78 @@ module wkl_lbist
   logic report_regs_sched_allowed;
   signature_t [NUM_PARTITIONS-1:0] misr_signature;
 
+  // MBIST registers, session hand-off and reporting
+  mbist_cfg_t regs_mbist_cfg;
+  regs_mbist_t regs_mbist;
+  mbist_status_t mbist_regs_status;
+  logic regs_seq_mbist;
+  logic regs_seq_parity_ok;
+  logic seq_mbist_session;
+  logic seq_mbist_start_allowed;
+  mbist_result_e seq_regs_mbist_result;
+  logic seq_report_memory;
+  logic seq_report_mbist_start;
+  seq_mbist_t seq_mbist;
+  mbist_seq_t mbist_seq;
+  mbist_count_t mbist_report_count;
+  logic report_seq_sched_mbist;
+  logic report_regs_memory;
+  logic report_regs_irq_memory;
+  logic [MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched;
+  logic [2:0][COUNTER_WIDTH-1:0] report_regs_mbist_count;
+  logic regs_report_memory_clear;
+  logic regs_report_irq_memory;
+  logic [2:0] regs_report_mbist_counter_clear;
+  logic regs_report_mbist_sched_write;
+  logic [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched;
+  logic quiesce_occ_pe_force;
+
   wkl_regs #(
       .HYBRID(HYBRID)
   ) u_regs (
-      .clk                      (clk_core),
-      .rst_n                    (rst_n),
-      .apb_regs_req             (apb_regs_req),
-      .regs_apb_rsp             (regs_apb_rsp),
-      .tap_regs_req             (tap_regs_req),
-      .regs_tap_rsp             (regs_tap_rsp),
-      .sync_abort_pin           (sync_abort_pin),
-      .sync_pll_lock            (sync_pll_lock),
-      .report_regs_sched_allowed(report_regs_sched_allowed),
-      .seq_regs_status          (seq_regs_status),
-      .cmp_regs_status          (cmp_regs_status),
-      .report_regs_status       (report_regs_status),
-      .misr_regs_signature      (misr_signature),
-      .regs_cfg                 (regs_cfg),
-      .regs_seq_start           (regs_seq_start),
-      .regs_seq_abort           (regs_seq_abort),
-      .regs_seq_parity_error    (regs_seq_parity_error),
-      .regs_seq_config_ok       (regs_seq_config_ok),
-      .regs_seq_hist_read       (regs_seq_hist_read),
-      .regs_seq_hist_index      (regs_seq_hist_index),
-      .regs_seq_hist_master     (regs_seq_hist_master),
-      .regs_cmp_fifo_pop        (regs_cmp_fifo_pop),
-      .regs_report_write        (regs_report_write),
-      .regs_report_parity_rise  (regs_report_parity_rise),
-      .regs_cdc_status          (regs_cdc_status)
+      .clk                            (clk_core),
+      .rst_n                          (rst_n),
+      .apb_regs_req                   (apb_regs_req),
+      .regs_apb_rsp                   (regs_apb_rsp),
+      .tap_regs_req                   (tap_regs_req),
+      .regs_tap_rsp                   (regs_tap_rsp),
+      .sync_abort_pin                 (sync_abort_pin),
+      .sync_pll_lock                  (sync_pll_lock),
+      .report_regs_sched_allowed      (report_regs_sched_allowed),
+      .seq_regs_status                (seq_regs_status),
+      .seq_regs_mbist                 (seq_mbist_session),
+      .seq_regs_mbist_allowed         (seq_mbist_start_allowed),
+      .seq_regs_mbist_result          (seq_regs_mbist_result),
+      .cmp_regs_status                (cmp_regs_status),
+      .report_regs_status             (report_regs_status),
+      .report_regs_memory             (report_regs_memory),
+      .report_regs_irq_memory         (report_regs_irq_memory),
+      .report_regs_mbist_sched        (report_regs_mbist_sched),
+      .report_regs_mbist_count        (report_regs_mbist_count),
+      .mbist_regs_status              (mbist_regs_status),
+      .misr_regs_signature            (misr_signature),
+      .regs_cfg                       (regs_cfg),
+      .regs_mbist_cfg                 (regs_mbist_cfg),
+      .regs_mbist                     (regs_mbist),
+      .regs_seq_start                 (regs_seq_start),
+      .regs_seq_mbist                 (regs_seq_mbist),
+      .regs_seq_abort                 (regs_seq_abort),
+      .regs_seq_parity_error          (regs_seq_parity_error),
+      .regs_seq_config_ok             (regs_seq_config_ok),
+      .regs_seq_parity_ok             (regs_seq_parity_ok),
+      .regs_seq_hist_read             (regs_seq_hist_read),
+      .regs_seq_hist_index            (regs_seq_hist_index),
+      .regs_seq_hist_master           (regs_seq_hist_master),
+      .regs_cmp_fifo_pop              (regs_cmp_fifo_pop),
+      .regs_report_write              (regs_report_write),
+      .regs_report_memory_clear       (regs_report_memory_clear),
+      .regs_report_irq_memory         (regs_report_irq_memory),
+      .regs_report_mbist_counter_clear(regs_report_mbist_counter_clear),
+      .regs_report_mbist_sched_write  (regs_report_mbist_sched_write),
+      .regs_report_mbist_sched        (regs_report_mbist_sched),
+      .regs_report_parity_rise        (regs_report_parity_rise),
+      .regs_cdc_status                (regs_cdc_status),
+      .regs_cdc_mbist_status          (regs_cdc_mbist_status)
   );
 
   // Session sequencer
@@ -195,38 +254,68 @@ module wkl_lbist
   logic decomp_synced;
 
   wkl_seq u_seq (
-      .clk                   (clk_core),
-      .rst_n                 (rst_n),
-      .regs_cfg              (regs_cfg),
-      .regs_seq_start        (regs_seq_start),
-      .regs_seq_abort        (regs_seq_abort),
-      .report_seq_sched_start(report_seq_sched_start),
-      .sync_abort_pin        (sync_abort_pin),
-      .sync_pll_lock         (sync_pll_lock),
-      .regs_seq_parity_error (regs_seq_parity_error),
-      .regs_seq_config_ok    (regs_seq_config_ok),
-      .seq_occ               (seq_occ),
-      .occ_seq               (occ_seq),
-      .occ_sample            (occ_sample),
-      .seq_resp_tag          (seq_resp_tag),
-      .seq_phase             (seq_phase),
-      .seq_prpg_load         (seq_prpg_load),
-      .seq_prpg_seed         (seq_prpg_seed),
-      .seq_session_clear     (seq_session_clear),
-      .misr_seq_tag          (misr_seq_tag),
-      .misr_seq_signature    (misr_signature),
-      .seq_cmp_snapshot      (seq_cmp_snapshot),
-      .cmp_seq_vote          (cmp_seq_vote),
-      .cmp_seq_failed        (cmp_seq_failed),
-      .cmp_seq_busy          (cmp_seq_busy),
-      .quiesce_seq           (quiesce_seq),
-      .decomp_synced         (decomp_synced),
-      .regs_seq_hist_read    (regs_seq_hist_read),
-      .regs_seq_hist_index   (regs_seq_hist_index),
-      .regs_seq_hist_master  (regs_seq_hist_master),
-      .seq_regs_status       (seq_regs_status),
-      .seq_report_event      (seq_report_event),
-      .lbist_soc_busy        (lbist_soc_busy)
+      .clk                    (clk_core),
+      .rst_n                  (rst_n),
+      .regs_cfg               (regs_cfg),
+      .regs_seq_start         (regs_seq_start),
+      .regs_seq_mbist         (regs_seq_mbist),
+      .regs_seq_abort         (regs_seq_abort),
+      .report_seq_sched_start (report_seq_sched_start),
+      .report_seq_sched_mbist (report_seq_sched_mbist),
+      .sync_abort_pin         (sync_abort_pin),
+      .sync_pll_lock          (sync_pll_lock),
+      .regs_seq_parity_error  (regs_seq_parity_error),
+      .regs_seq_config_ok     (regs_seq_config_ok),
+      .regs_seq_parity_ok     (regs_seq_parity_ok),
+      .seq_occ                (seq_occ),
+      .occ_seq                (occ_seq),
+      .occ_sample             (occ_sample),
+      .seq_resp_tag           (seq_resp_tag),
+      .seq_phase              (seq_phase),
+      .seq_prpg_load          (seq_prpg_load),
+      .seq_prpg_seed          (seq_prpg_seed),
+      .seq_session_clear      (seq_session_clear),
+      .misr_seq_tag           (misr_seq_tag),
+      .misr_seq_signature     (misr_signature),
+      .seq_cmp_snapshot       (seq_cmp_snapshot),
+      .cmp_seq_vote           (cmp_seq_vote),
+      .cmp_seq_failed         (cmp_seq_failed),
+      .cmp_seq_busy           (cmp_seq_busy),
+      .quiesce_seq            (quiesce_seq),
+      .decomp_synced          (decomp_synced),
+      .regs_seq_hist_read     (regs_seq_hist_read),
+      .regs_seq_hist_index    (regs_seq_hist_index),
+      .regs_seq_hist_master   (regs_seq_hist_master),
+      .seq_regs_status        (seq_regs_status),
+      .seq_report_event       (seq_report_event),
+      .lbist_soc_busy         (lbist_soc_busy),
+      .seq_mbist              (seq_mbist),
+      .mbist_seq              (mbist_seq),
+      .mbist_seq_chain_busy   (mbist_regs_status.chain_busy),
+      .seq_mbist_session      (seq_mbist_session),
+      .seq_mbist_start_allowed(seq_mbist_start_allowed),
+      .seq_regs_mbist_result  (seq_regs_mbist_result),
+      .seq_report_memory      (seq_report_memory),
+      .seq_report_mbist_start (seq_report_mbist_start)
+  );
+
+  // Memory BIST controller
+  wkl_mbist #(
+      .MBIST_STAGES(MBIST_STAGES)
+  ) u_mbist (
+      .clk               (clk_core),
+      .rst_n             (rst_n),
+      .regs_mbist_cfg    (regs_mbist_cfg),
+      .seq_mbist         (seq_mbist),
+      .mbist_seq         (mbist_seq),
+      .mbist_report_count(mbist_report_count),
+      .regs_mbist        (regs_mbist),
+      .mbist_regs        (mbist_regs_status),
+      .lbist_mem_active  (lbist_mem_active),
+      .lbist_mem_cmd     (lbist_mem_cmd),
+      .mem_lbist_fail    (mem_lbist_fail),
+      .lbist_mem_chain   (lbist_mem_chain),
+      .mem_lbist_chain   (mem_lbist_chain)
   );
 
   // Clock controller
@@ -253,7 +342,8 @@ module wkl_lbist
       .lbist_part_clk        (lbist_part_clk),
       .lbist_part_se         (lbist_part_se),
       .lbist_part_macro_hold (lbist_part_macro_hold),
-      .lbist_clu_pe_clk_force(lbist_clu_pe_clk_force)
+      .lbist_clu_pe_clk_force(lbist_clu_pe_clk_force),
+      .quiesce_occ_pe_force  (quiesce_occ_pe_force)
   );
 
   // Stimulus
@@ -376,6 +466,7 @@ module wkl_lbist
       .occ_functional         (occ_seq.functional),
       .regs_quiesce_compressed(regs_cfg.compressed),
       .regs_quiesce_iso_off   (regs_cfg.iso_off),
+      .seq_quiesce_mbist      (seq_mbist_session),
       .quiesce_seq            (quiesce_seq),
       .lbist_acc_quiesce_req  (lbist_acc_quiesce_req),
       .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),
@@ -385,25 +476,40 @@ module wkl_lbist
       .wrap_acc_in            (wrap_acc_in),
       .lbist_part_rst_n       (lbist_part_rst_n),
       .lbist_part_iso         (lbist_part_iso),
-      .lbist_part_macro_wblock(lbist_part_macro_wblock)
+      .lbist_part_macro_wblock(lbist_part_macro_wblock),
+      .quiesce_occ_pe_force   (quiesce_occ_pe_force)
   );
 
   // Reporting and scheduler
   wkl_report u_report (
-      .clk                      (clk_core),
-      .rst_n                    (rst_n),
-      .seq_report_event         (seq_report_event),
-      .seq_start_allowed        (seq_regs_status.start_allowed),
-      .regs_seq_start           (regs_seq_start),
-      .regs_seq_abort           (regs_seq_abort),
-      .regs_report_write        (regs_report_write),
-      .regs_report_parity_rise  (regs_report_parity_rise),
-      .report_regs_sched_allowed(report_regs_sched_allowed),
-      .report_seq_sched_start   (report_seq_sched_start),
-      .report_regs_status       (report_regs_status),
-      .lbist_soc_irq            (lbist_soc_irq),
-      .lbist_soc_alarm          (lbist_soc_alarm),
-      .lbist_soc_fence          (lbist_soc_fence)
+      .clk                            (clk_core),
+      .rst_n                          (rst_n),
+      .seq_report_event               (seq_report_event),
+      .seq_report_memory              (seq_report_memory),
+      .seq_report_mbist_start         (seq_report_mbist_start),
+      .seq_start_allowed              (seq_regs_status.start_allowed),
+      .seq_mbist_start_allowed        (seq_mbist_start_allowed),
+      .regs_seq_start                 (regs_seq_start),
+      .regs_seq_abort                 (regs_seq_abort),
+      .regs_report_write              (regs_report_write),
+      .regs_report_memory_clear       (regs_report_memory_clear),
+      .regs_report_irq_memory         (regs_report_irq_memory),
+      .regs_report_mbist_counter_clear(regs_report_mbist_counter_clear),
+      .regs_report_mbist_sched_write  (regs_report_mbist_sched_write),
+      .regs_report_mbist_sched        (regs_report_mbist_sched),
+      .regs_report_parity_rise        (regs_report_parity_rise),
+      .mbist_report_count             (mbist_report_count),
+      .report_regs_sched_allowed      (report_regs_sched_allowed),
+      .report_seq_sched_start         (report_seq_sched_start),
+      .report_seq_sched_mbist         (report_seq_sched_mbist),
+      .report_regs_status             (report_regs_status),
+      .report_regs_memory             (report_regs_memory),
+      .report_regs_irq_memory         (report_regs_irq_memory),
+      .report_regs_mbist_sched        (report_regs_mbist_sched),
+      .report_regs_mbist_count        (report_regs_mbist_count),
+      .lbist_soc_irq                  (lbist_soc_irq),
+      .lbist_soc_alarm                (lbist_soc_alarm),
+      .lbist_soc_fence                (lbist_soc_fence)
   );
 
   // Hybrid build: TAP, decompressor control and tester channels
@@ -429,18 +535,19 @@ module wkl_lbist
     );
 
     wkl_tap_cdc u_tap_cdc (
-        .tck            (tck),
-        .trst_n         (trst_n),
-        .clk_core       (clk_core),
-        .rst_core_n     (rst_core_n),
-        .rst_n          (rst_n),
-        .tap_cdc_access (tap_cdc_access),
-        .tap_cdc_reset  (tap_cdc_reset),
-        .cdc_tap_result (cdc_tap_result),
-        .cdc_tap_status (cdc_tap_status),
-        .cdc_regs_req   (tap_regs_req),
-        .regs_cdc_rsp   (regs_tap_rsp),
-        .regs_cdc_status(regs_cdc_status)
+        .tck                  (tck),
+        .trst_n               (trst_n),
+        .clk_core             (clk_core),
+        .rst_core_n           (rst_core_n),
+        .rst_n                (rst_n),
+        .tap_cdc_access       (tap_cdc_access),
+        .tap_cdc_reset        (tap_cdc_reset),
+        .cdc_tap_result       (cdc_tap_result),
+        .cdc_tap_status       (cdc_tap_status),
+        .cdc_regs_req         (tap_regs_req),
+        .regs_cdc_rsp         (regs_tap_rsp),
+        .regs_cdc_status      (regs_cdc_status),
+        .regs_cdc_mbist_status(regs_cdc_mbist_status)
     );
 
     wkl_decomp u_decomp (

@@ -23,7 +23,10 @@ module wkl_gls_reset_tb;
   localparam int NumClusters = 16;
   localparam int NumChannels = 16;
   localparam int AccWidth = 32;
-  localparam int ErrorClasses = 4;
+  localparam int ErrorClasses = 5;
+  localparam int MemBits = NumPartitions * 32;
+  localparam int MemCmdBits = NumPartitions * 20;
+  localparam int MemChainBits = NumPartitions * 4;
 
   localparam realtime CoreHalfPeriod = 1.042ns;
   localparam realtime TckHalfPeriod = 10ns;
@@ -69,6 +72,11 @@ module wkl_gls_reset_tb;
   logic [NumClusters-1:0] lbist_soc_fence;
   logic lbist_soc_irq;
   logic [ErrorClasses-1:0] lbist_soc_alarm;
+  logic [MemBits-1:0] lbist_mem_active;
+  logic [MemCmdBits-1:0] lbist_mem_cmd;
+  logic [MemBits-1:0] mem_lbist_fail;
+  logic [MemChainBits-1:0] lbist_mem_chain;
+  logic [NumPartitions-1:0] mem_lbist_chain;
   logic tck;
   logic trst_n;
   logic tms;
@@ -112,6 +120,11 @@ module wkl_gls_reset_tb;
       .lbist_soc_busy         (lbist_soc_busy),
       .lbist_soc_fence        (lbist_soc_fence),
       .lbist_soc_irq          (lbist_soc_irq),
+      .lbist_mem_active       (lbist_mem_active),
+      .lbist_mem_cmd          (lbist_mem_cmd),
+      .mem_lbist_fail         (mem_lbist_fail),
+      .lbist_mem_chain        (lbist_mem_chain),
+      .mem_lbist_chain        (mem_lbist_chain),
 `ifdef WKL_GLS_HYBRID
       .tck                    (tck),
       .trst_n                 (trst_n),
@@ -161,6 +174,9 @@ module wkl_gls_reset_tb;
     if ($isunknown(lbist_soc_fence)) fail({"lbist_soc_fence unknown ", phase});
     if ($isunknown(lbist_soc_irq)) fail({"lbist_soc_irq unknown ", phase});
     if ($isunknown(lbist_soc_alarm)) fail({"lbist_soc_alarm unknown ", phase});
+    if ($isunknown(lbist_mem_active)) fail({"lbist_mem_active unknown ", phase});
+    if ($isunknown(lbist_mem_cmd)) fail({"lbist_mem_cmd unknown ", phase});
+    if ($isunknown(lbist_mem_chain)) fail({"lbist_mem_chain unknown ", phase});
     if ($isunknown(tdo)) fail({"tdo unknown ", phase});
     if ($isunknown(tdo_en)) fail({"tdo_en unknown ", phase});
     if ($isunknown(lbist_tester_chan)) fail({"lbist_tester_chan unknown ", phase});
@@ -194,6 +210,9 @@ module wkl_gls_reset_tb;
     if (lbist_soc_fence !== '0) fail({"lbist_soc_fence not 0 ", phase});
     if (lbist_soc_irq !== 1'b0) fail({"lbist_soc_irq not 0 ", phase});
     if (lbist_soc_alarm !== '0) fail({"lbist_soc_alarm not 0 ", phase});
+    if (lbist_mem_active !== '0) fail({"lbist_mem_active not 0 ", phase});
+    if (lbist_mem_cmd !== '0) fail({"lbist_mem_cmd not 0 ", phase});
+    if (lbist_mem_chain !== '0) fail({"lbist_mem_chain not 0 ", phase});
     if (tdo !== 1'b0) fail({"tdo not 0 ", phase});
     if (tdo_en !== 1'b0) fail({"tdo_en not 0 ", phase});
     if (lbist_tester_chan !== '0) fail({"lbist_tester_chan not 0 ", phase});
@@ -226,6 +245,8 @@ module wkl_gls_reset_tb;
     trst_n = 1'b0;
     pll_lock = 1'b1;
     soc_lbist_abort = 1'b0;
+    mem_lbist_fail = '0;
+    mem_lbist_chain = '0;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_pwrite = 1'b0;

@@ -265,6 +265,9 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
   top.acc_wrap_out = static_cast<uint32_t>(random_());
   top.soc_wrap_in = static_cast<uint32_t>(random_());
   for (int partition = 0; partition < env::kPartitions; ++partition) drive_scan_out(partition);
+  // Memory collars idle: no fail bit, repair chains low
+  for (int partition = 0; partition < env::kPartitions; ++partition) top.mem_lbist_fail[partition] = 0;
+  top.mem_lbist_chain = 0;
 #ifdef WKL_HYBRID
   top.tck = 0;
   top.trst_n = 1;

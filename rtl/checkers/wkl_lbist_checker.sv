@@ -11,48 +11,52 @@ module wkl_lbist_checker
     parameter int unsigned ACC_OUT_WIDTH = 32,
     parameter int unsigned ACC_IN_WIDTH  = 32
 ) (
-    input logic                             clk_core,
-    input logic                             rst_core_n,
-    input logic                             pll_lock,
-    input logic                             soc_lbist_abort,
-    input logic                             apb_psel,
-    input logic                             apb_penable,
-    input logic                             apb_pwrite,
-    input logic        [REG_ADDR_WIDTH-1:0] apb_paddr,
-    input logic        [REG_DATA_WIDTH-1:0] apb_pwdata,
-    input logic        [REG_STRB_WIDTH-1:0] apb_pstrb,
-    input logic                             apb_pready,
-    input logic                             apb_pslverr,
-    input logic        [    NUM_CHAINS-1:0] lbist_chain_scan_in,
-    input logic        [NUM_PARTITIONS-1:0] lbist_part_clk,
-    input logic        [NUM_PARTITIONS-1:0] lbist_part_se,
-    input logic        [NUM_PARTITIONS-1:0] lbist_part_rst_n,
-    input logic        [NUM_PARTITIONS-1:0] lbist_part_iso,
-    input logic        [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
-    input logic        [NUM_PARTITIONS-1:0] lbist_part_macro_wblock,
-    input logic        [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force,
-    input logic                             lbist_acc_quiesce_req,
-    input logic                             acc_lbist_quiesce_ack,
-    input logic        [ ACC_OUT_WIDTH-1:0] acc_wrap_out,
-    input logic        [ ACC_OUT_WIDTH-1:0] wrap_soc_out,
-    input logic        [  ACC_IN_WIDTH-1:0] soc_wrap_in,
-    input logic        [  ACC_IN_WIDTH-1:0] wrap_acc_in,
-    input logic        [  SETTLE_WIDTH-1:0] settle,
-    input phase_e                           seq_phase,
+    input logic                                                  clk_core,
+    input logic                                                  rst_core_n,
+    input logic                                                  pll_lock,
+    input logic                                                  soc_lbist_abort,
+    input logic                                                  apb_psel,
+    input logic                                                  apb_penable,
+    input logic                                                  apb_pwrite,
+    input logic        [REG_ADDR_WIDTH-1:0]                      apb_paddr,
+    input logic        [REG_DATA_WIDTH-1:0]                      apb_pwdata,
+    input logic        [REG_STRB_WIDTH-1:0]                      apb_pstrb,
+    input logic                                                  apb_pready,
+    input logic                                                  apb_pslverr,
+    input logic        [    NUM_CHAINS-1:0]                      lbist_chain_scan_in,
+    input logic        [NUM_PARTITIONS-1:0]                      lbist_part_clk,
+    input logic        [NUM_PARTITIONS-1:0]                      lbist_part_se,
+    input logic        [NUM_PARTITIONS-1:0]                      lbist_part_rst_n,
+    input logic        [NUM_PARTITIONS-1:0]                      lbist_part_iso,
+    input logic        [NUM_PARTITIONS-1:0]                      lbist_part_macro_hold,
+    input logic        [NUM_PARTITIONS-1:0]                      lbist_part_macro_wblock,
+    input logic        [  NUM_CLUSTERS-1:0]                      lbist_clu_pe_clk_force,
+    input logic                                                  lbist_acc_quiesce_req,
+    input logic                                                  acc_lbist_quiesce_ack,
+    input logic        [ ACC_OUT_WIDTH-1:0]                      acc_wrap_out,
+    input logic        [ ACC_OUT_WIDTH-1:0]                      wrap_soc_out,
+    input logic        [  ACC_IN_WIDTH-1:0]                      soc_wrap_in,
+    input logic        [  ACC_IN_WIDTH-1:0]                      wrap_acc_in,
+    input logic        [  SETTLE_WIDTH-1:0]                      settle,
+    input phase_e                                                seq_phase,
     // Compressed sessions, idle where the checker runs on its own
-    input logic                             compressed = 1'b0,
-    input logic                             iso_off = 1'b0,
-    input logic        [  NUM_CHANNELS-1:0] lbist_tester_chan = '0,
-    input logic                             resp_tag_valid = 1'b0,
-    input logic                             resp_tag_compare = 1'b0,
-    input signature_t  [NUM_PARTITIONS-1:0] misr_signature = '0,
+    input logic                                                  compressed = 1'b0,
+    input logic                                                  iso_off = 1'b0,
+    input logic        [  NUM_CHANNELS-1:0]                      lbist_tester_chan = '0,
+    input logic                                                  resp_tag_valid = 1'b0,
+    input logic                                                  resp_tag_compare = 1'b0,
+    input signature_t  [NUM_PARTITIONS-1:0]                      misr_signature = '0,
     // Only the FIFO count, the drop count and the valid bits are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input cmp_status_t                      cmp_regs_status = '0,
+    input cmp_status_t                                           cmp_regs_status = '0,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                             seq_cmp_snapshot_valid = 1'b0,
-    input logic                             cmp_seq_vote_valid = 1'b0,
-    input logic        [  NUM_CLUSTERS-1:0] lbist_soc_fence = '0
+    input logic                                                  seq_cmp_snapshot_valid = 1'b0,
+    input logic                                                  cmp_seq_vote_valid = 1'b0,
+    input logic        [  NUM_CLUSTERS-1:0]                      lbist_soc_fence = '0,
+    // MBIST sessions, idle where the checker runs on its own
+    input logic                                                  mbist_session = 1'b0,
+    input logic        [NUM_PARTITIONS-1:0][MBIST_POSITIONS-1:0] lbist_mem_active = '0,
+    input mem_cmd_t    [NUM_PARTITIONS-1:0]                      lbist_mem_cmd = '0
 );
 
   localparam int unsigned AGE_WIDTH = 5;
@@ -219,7 +223,8 @@ module wkl_lbist_checker
 
   assign functional_safe = (&part_pulse) && lbist_part_se == '0 && lbist_part_iso == '0 &&
       lbist_part_macro_hold == '0 && lbist_part_macro_wblock == '0 &&
-      lbist_clu_pe_clk_force == '0 && (&lbist_part_rst_n) && wrap_soc_out == acc_wrap_out &&
+      lbist_clu_pe_clk_force == '0 && lbist_mem_active == '0 &&
+      (&lbist_part_rst_n) && wrap_soc_out == acc_wrap_out &&
       wrap_acc_in == soc_wrap_in && !lbist_acc_quiesce_req &&
       (!acc_lbist_quiesce_ack || ack_late);
 
@@ -300,7 +305,7 @@ module wkl_lbist_checker
   logic       [    NUM_CLUSTERS-1:0] fence_before_q;
   logic       [  NUM_PARTITIONS-1:0] misr_moved;
 
-  assign compressed_session = compressed && seq_phase != PHASE_IDLE;
+  assign compressed_session = compressed && !mbist_session && seq_phase != PHASE_IDLE;
   assign compressed_watch   = compressed_session || compressed_tail_q != '0;
 
   always_ff @(posedge clk_core or negedge rst_core_n) begin
@@ -364,6 +369,37 @@ module wkl_lbist_checker
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
       !compressed_session |-> lbist_tester_chan == '0);
 
+  // MBIST sessions
+  // The session runs on functional clocks with every scan enable low, which is what
+  // makes the scan-in value it leaves behind harmless. From MARCH to the end of COMMIT
+  // every cluster's PE clock force is on. The collars see an active level or a command
+  // only in those phases. Phase codes above SYNC are the MBIST ones.
+  logic mbist_in_session;
+  logic mbist_run_phase;
+  logic [NUM_PARTITIONS-1:0] mem_cmd_valid;
+
+  assign mbist_in_session = mbist_session && seq_phase != PHASE_IDLE;
+  assign mbist_run_phase  = mbist_session && seq_phase > PHASE_SYNC;
+
+  always_comb begin
+    for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
+      mem_cmd_valid[partition] = lbist_mem_cmd[partition].valid;
+    end
+  end
+
+  mbist_functional_a :
+  assert property (@(negedge clk_core) disable iff (!rst_core_n)
+      mbist_in_session |-> lbist_part_se == '0 && (&part_pulse) && (&lbist_part_rst_n) &&
+      lbist_part_iso == '0 && lbist_part_macro_hold == '0);
+
+  mbist_pe_force_a :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      mbist_run_phase |-> lbist_clu_pe_clk_force == '1 && lbist_part_macro_wblock == '1);
+
+  mem_quiet_outside_run_a :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      !mbist_run_phase |-> lbist_mem_active == '0 && mem_cmd_valid == '0);
+
 endmodule
 
 bind wkl_lbist wkl_lbist_checker #(
@@ -407,5 +443,8 @@ bind wkl_lbist wkl_lbist_checker #(
     .cmp_regs_status        (cmp_regs_status),
     .seq_cmp_snapshot_valid (seq_cmp_snapshot.valid),
     .cmp_seq_vote_valid     (cmp_seq_vote.valid),
-    .lbist_soc_fence        (lbist_soc_fence)
+    .lbist_soc_fence        (lbist_soc_fence),
+    .mbist_session          (seq_mbist_session),
+    .lbist_mem_active       (lbist_mem_active),
+    .lbist_mem_cmd          (lbist_mem_cmd)
 );
