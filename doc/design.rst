@@ -308,6 +308,101 @@ The register file compares ``PARITY_STATUS`` with its value one cycle earlier an
 ``ERROR.PARITY`` beside the session result. ``regs_cdc_status`` is a register of the
 STATUS TDR's core fields, so the crossing samples a flop and not the read mux.
 
+MBIST sessions in the core
+--------------------------
+
+An MBIST session uses the same sequencer, quiesce unit, reporting and register file as
+an LBIST session, and the memory BIST controller ``wkl_mbist`` does the work between
+HOLD and RELEASE. The clock controller is never asked for test mode, so the partition
+clocks stay functional, scan enable stays low and the phase shifter output, which only
+moves on a shift advance, keeps the value that the last LBIST session left.
+
+Starting
+~~~~~~~~
+
+``CTRL.MBIST_START`` is forwarded as ``regs_seq_start`` with ``regs_seq_mbist`` set, so
+the scheduler's yield to an APB or TAP start in the same cycle covers both types. A
+write with ``START`` and ``MBIST_START`` fails. The start permission of an MBIST session
+skips the compare rule, so the register file keeps a second flop beside
+``regs_seq_config_ok``, ``regs_seq_parity_ok``, with the parity check alone, formed from
+the values that the protected words take at the coming edge in the same way. The
+sequencer forms both permissions from the phase, the synchronized pins, the
+stale-acknowledge flag and the controller's ``chain_busy``, shows the LBIST one in
+``STATUS.START_ALLOWED``, and gives the MBIST one to the register file and the reporting
+unit for the refusal and the scheduler.
+
+The reporting unit picks the type of its next attempt from ``MBIST_SCHED.EVERY``. A
+count ``sched_left_q`` holds the accepted scheduler starts still to go before the next
+MBIST session. It loads EVERY on a write and reloads it when an MBIST start is taken, so
+start k is an MBIST session when k is a multiple of EVERY, and a skipped attempt leaves
+it alone. ``report_seq_sched_mbist`` is a function of flops only, and the attempt is
+qualified by the permission of its own type.
+
+Phases
+~~~~~~
+
+HOLD goes to MARCH instead of SWITCH, and the sequencer stays in MARCH until the
+controller pulses ``done``, then goes to RELEASE. ``seq_mbist.start`` is the HOLD to
+MARCH transition itself, so START leaves the controller's output registers on the edge
+that enters MARCH. ``STATUS.PHASE`` shows COLLECT and COMMIT from the controller's
+``collecting`` and ``committing`` flags (COMMIT also in the ``done`` cycle), so the phase
+changes on the edge that the first query or the commit leaves, with no cycle of lag in
+the sequencer. The codes 11 to 13 are local parameters of the sequencer, since
+``phase_e`` has no names for them yet.
+
+The watchdog restarts on the controller's ``progress`` and does not fire once
+``committing`` or ``done`` is high. An abort accepted in MARCH or COLLECT raises
+``seq_mbist.discard`` once, in the cycle that the sequencer takes it, and the controller
+drains and ends with ``done``. In COMMIT an abort is not taken at all. An abort that
+meets the commit on its way out is ignored by the controller, which then reports a
+completed result, and the sequencer drops the abort classes it had recorded for it.
+Before MARCH an abort takes the LBIST path to RELEASE and the controller never runs.
+
+The outcome comes with ``done`` (result, fence and memory class) and is held until the
+session ends. ``STATUS.RESULT`` is pass for pass and repaired, fail for fail and aborted
+for an aborted session or a release timeout. A failed MBIST session sets no
+``ERROR.SIGNATURE``. The fence is the controller's, also after an abort or a release
+timeout. ``MBIST_STATUS.RESULT`` is posted with the session end of MBIST sessions only,
+and ``STATUS.MBIST`` is the type of the last session started.
+
+Quiesce, PE clock force and release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The quiesce unit takes the session type (``seq_quiesce_mbist``) and treats the MBIST
+phases after HOLD as held. An MBIST session sets no isolation. The macro write block is
+set at HOLD entry as in an LBIST session, and since no restore counting runs, it stays
+until the wrappers are released. The PE clock force of an MBIST session is one flop in
+the quiesce unit with the wrappers' enable, so it is set on the same edge as the
+wrappers and dropped on the same edge. The clock controller ORs it behind its output
+stages into ``lbist_clu_pe_clk_force``. The OR never glitches, because the quiesce flop
+is low in every LBIST session and the clock controller's force is low in every MBIST
+session.
+
+RELEASE works exactly as after an LBIST session: the wrappers, the PE clock force and
+the macro write block drop on the edge after RELEASE begins, and the request one edge
+later. The specification's "on the edge it begins" reads as that sequence.
+
+Registers and reporting
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The MBIST registers from 0x400 to 0x4A8 sit in ``wkl_regs_mbist`` inside the register
+file. It decodes its own range, keeps the locked configuration (``mbist_cfg_t``) and
+``CHAIN_SELECT``, and turns accesses into ``regs_mbist`` requests: ``fifo_pop`` on a
+``MEM_FAIL_ENTRY`` read while the FIFO is not empty, ``chain_capture`` or
+``chain_update`` on a ``CHAIN_CTRL`` write, and ``chain_shift`` with the written word on
+a ``CHAIN_DATA`` write. A chain write is refused while ``chain_busy`` is high and under
+the same lock as a configuration write, so a scheduler start and a chain write in one
+cycle start the session and fail the write. ``MBIST_SCHED`` and the three counters live
+in the reporting unit and are read through it. The memory FIFO entry is one word, so it
+needs no per-master copy.
+
+``ERROR.MEMORY`` and ``IRQ_ENABLE.MEMORY`` sit in the reporting unit beside the four
+LBIST classes, and ``lbist_soc_alarm[4]`` is the memory class. The repair and transient
+counters add the counts that the controller posts with ``mbist_report_count.valid``.
+The TAP's STATUS register carries ``ERROR.MEMORY`` and ``STATUS.CHAIN_BUSY`` through the
+same snapshot handshake as the other core fields, registered in the register file, and
+places them in bits 14 and 15.
+
 TAP and its crossing
 --------------------
 
