@@ -24,6 +24,9 @@ rtl/wkl_cmp_vote.sv
 rtl/wkl_cmp.sv
 rtl/wkl_quiesce.sv
 rtl/wkl_report.sv
+rtl/wkl_mbist_march.sv
+rtl/wkl_mbist_log.sv
+rtl/wkl_mbist_chain.sv
 rtl/wkl_mbist.sv
 rtl/wkl_tester_io.sv
 rtl/wkl_lbist.sv

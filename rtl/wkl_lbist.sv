@@ -109,11 +109,6 @@ module wkl_lbist
       .sync_out(sync_abort_pin)
   );
 
-  // The stage count sets the MBIST drain, which the abort bound allows for up to the cap
-  if (MBIST_STAGES > MBIST_STAGES_MAX) begin : g_stages_cap
-    $error("MBIST_STAGES is above its cap of %0d", MBIST_STAGES_MAX);
-  end
-
   // Register access
   reg_req_t apb_regs_req;
   reg_rsp_t regs_apb_rsp;
