@@ -6,13 +6,15 @@
 
 // word_at is a constant function for the register offsets and runs only at
 // elaboration.
-// at 48: function automatic word_addr_t word_at(logic [REG_ADDR_WIDTH-1:0] offset);
-coverage_off -file "*rtl/wkl_regs.sv" -lines 48-50
+// at 66: function automatic word_addr_t word_at(logic [REG_ADDR_WIDTH-1:0] offset);
+coverage_off -file "*rtl/wkl_regs.sv" -lines 66-68
+// at 39: function automatic word_addr_t word_at(logic [REG_ADDR_WIDTH-1:0] offset);
+coverage_off -file "*rtl/wkl_regs_mbist.sv" -lines 39-41
 
-// phase_q only ever takes the eleven named phases, and the default arm covers the five
-// unused codes of the 4-bit field.
-// at 421: default: phase_next = PHASE_IDLE;
-coverage_off -file "*rtl/wkl_seq.sv" -lines 421
+// phase_q only ever takes the eleven named phases and MARCH, and the default arm covers
+// the four unused codes of the 4-bit field.
+// at 475: default: phase_next = PHASE_IDLE;
+coverage_off -file "*rtl/wkl_seq.sv" -lines 475
 
 // The sixteen TAP states fill the 4-bit state code, so the default arm has no code
 // left to decode.
