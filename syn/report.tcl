@@ -115,6 +115,41 @@ puts $report "Stimulus register copies: $intact of $partitions intact"
 puts $report [join $copy_rows "\n"]
 puts $report ""
 
+# Replicated MBIST command registers
+# Every partition takes its collar command and active levels from its own register in
+# the MBIST controller, 20 command and 32 active flops, kept apart like the stimulus
+# copies.
+set command_width 52
+array set command_flops {}
+for {set partition 0} {$partition < $partitions} {incr partition} {
+  set command_flops($partition) 0
+}
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  if {![string match "*u_mbist*_q*" $name]} {
+    continue
+  }
+  if {![string match "*DFF*" [get_property [get_property $cell liberty_cell] name]]} {
+    continue
+  }
+  if {[regexp {u_mbist\.g_cluster_copy\[([0-9]+)\]\.cluster_(cmd|active)_q} $name -> partition]} {
+    incr command_flops($partition)
+  } elseif {[regexp {u_mbist\.shared_(cmd|active)_q} $name]} {
+    incr command_flops([expr {$partitions - 1}])
+  }
+}
+set intact 0
+set copy_rows {}
+for {set partition 0} {$partition < $partitions} {incr partition} {
+  if {$command_flops($partition) == $command_width} {
+    incr intact
+  }
+  lappend copy_rows [format "  partition %2d: %3d of %3d flops" $partition $command_flops($partition) $command_width]
+}
+puts $report "MBIST command register copies: $intact of $partitions intact"
+puts $report [join $copy_rows "\n"]
+puts $report ""
+
 worst_paths $report "Ten worst setup paths (WC)"
 worst_paths $report "Ten worst setup paths between flops (WC)" \
   -from [all_registers -clock_pins] -to [all_registers -data_pins]
