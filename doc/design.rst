@@ -391,9 +391,12 @@ stages into ``lbist_clu_pe_clk_force``. The OR never glitches, because the quies
 is low in every LBIST session and the clock controller's force is low in every MBIST
 session.
 
-RELEASE works exactly as after an LBIST session: the wrappers, the PE clock force and
-the macro write block drop on the edge after RELEASE begins, and the request one edge
-later. The specification's "on the edge it begins" reads as that sequence.
+RELEASE after the commit is entered with ``done``, and the sequencer passes the same
+cycle to the quiesce unit as ``seq_quiesce_release``. The wrappers, the PE clock force,
+the macro write block and the request then all drop on the edge that RELEASE begins,
+as the specification asks, where an LBIST session releases the wrappers one edge after
+RELEASE begins and the request one edge later. An abort in QUIESCE or HOLD of an MBIST
+session takes the LBIST path.
 
 Registers and reporting
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -40,6 +40,7 @@ module wkl_quiesce_formal
       .regs_quiesce_compressed(compressed),
       .regs_quiesce_iso_off   (iso_off),
       .seq_quiesce_mbist      (1'b0),
+      .seq_quiesce_release    (1'b0),
       .quiesce_occ_pe_force   (),
       .quiesce_seq            (quiesce_seq),
       .lbist_acc_quiesce_req  (request),

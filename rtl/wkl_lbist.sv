@@ -163,6 +163,7 @@ module wkl_lbist
   logic regs_seq_mbist;
   logic regs_seq_parity_ok;
   logic seq_mbist_session;
+  logic seq_quiesce_release;
   logic seq_mbist_start_allowed;
   mbist_result_e seq_regs_mbist_result;
   logic seq_report_memory;
@@ -288,6 +289,7 @@ module wkl_lbist
       .mbist_seq              (mbist_seq),
       .mbist_seq_chain_busy   (mbist_regs_status.chain_busy),
       .seq_mbist_session      (seq_mbist_session),
+      .seq_quiesce_release    (seq_quiesce_release),
       .seq_mbist_start_allowed(seq_mbist_start_allowed),
       .seq_regs_mbist_result  (seq_regs_mbist_result),
       .seq_report_memory      (seq_report_memory),
@@ -462,6 +464,7 @@ module wkl_lbist
       .regs_quiesce_compressed(regs_cfg.compressed),
       .regs_quiesce_iso_off   (regs_cfg.iso_off),
       .seq_quiesce_mbist      (seq_mbist_session),
+      .seq_quiesce_release    (seq_quiesce_release),
       .quiesce_seq            (quiesce_seq),
       .lbist_acc_quiesce_req  (lbist_acc_quiesce_req),
       .acc_lbist_quiesce_ack  (acc_lbist_quiesce_ack),

@@ -6,7 +6,8 @@
 // RELEASE undoes the wrappers and isolation first and drops the request a cycle later.
 // A compressed session with ISO_OFF keeps isolation off throughout. An MBIST session
 // holds the wrappers, the macro write block and the PE clock force from HOLD to RELEASE,
-// with no isolation and no functional reset.
+// with no isolation and no functional reset, and drops all of them and the request on
+// the edge that its RELEASE begins.
 module wkl_quiesce
   import wkl_pkg::*;
 #(
@@ -23,6 +24,7 @@ module wkl_quiesce
     input  logic                              regs_quiesce_compressed,
     input  logic                              regs_quiesce_iso_off,
     input  logic                              seq_quiesce_mbist,
+    input  logic                              seq_quiesce_release,
     output quiesce_seq_t                      quiesce_seq,
     output logic                              lbist_acc_quiesce_req,
     input  logic                              acc_lbist_quiesce_ack,
@@ -69,7 +71,8 @@ module wkl_quiesce
   logic wrapper_hold_q;
 
   assign request_next = phase_quiesce ? (request_q || !acc_lbist_quiesce_ack) :
-      phase_held ? request_q : phase_release ? (request_q && wrapper_hold_q) : 1'b0;
+      phase_held ? (request_q && !seq_quiesce_release) :
+      phase_release ? (request_q && wrapper_hold_q) : 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,7 +90,7 @@ module wkl_quiesce
   logic [ACC_OUT_WIDTH-1:0] held_out_q;
 
   assign hold_entry = phase_hold && !wrapper_hold_q;
-  assign wrapper_enable = hold_entry || (wrapper_hold_q && !phase_held);
+  assign wrapper_enable = hold_entry || (wrapper_hold_q && (!phase_held || seq_quiesce_release));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,7 +191,8 @@ module wkl_quiesce
 
   assign lbist_part_rst_n = part_rst_n_q;
 
-  assign wblock_next = hold_entry || (wblock_q && phase_held && !restore_counting);
+  assign wblock_next = hold_entry ||
+      (wblock_q && phase_held && !restore_counting && !seq_quiesce_release);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,7 +219,7 @@ module wkl_quiesce
       released_q <= 1'b0;
     end else begin
       acked_q <= request_q && acc_lbist_quiesce_ack;
-      held_q <= wrapper_hold_q && phase_held;
+      held_q <= wrapper_hold_q && phase_held && !seq_quiesce_release;
       restored_q <= restore_counting && (restore_count_q == restore_count_t'(LastRelease)) &&
           (&part_rst_n_q);
       released_q <= phase_release && !request_q && !acc_lbist_quiesce_ack && !wrapper_hold_q;

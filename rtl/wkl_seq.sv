@@ -53,6 +53,7 @@ module wkl_seq
     input  mbist_seq_t                            mbist_seq,
     input  logic                                  mbist_seq_chain_busy,
     output logic                                  seq_mbist_session,
+    output logic                                  seq_quiesce_release,
     output logic                                  seq_mbist_start_allowed,
     output mbist_result_e                         seq_regs_mbist_result,
     output logic                                  seq_report_memory,
@@ -725,6 +726,7 @@ module wkl_seq
   assign seq_phase = phase_shown;
   assign lbist_soc_busy = busy_q;
   assign seq_mbist_session = mbist_q;
+  assign seq_quiesce_release = mbist_run && mbist_seq.done;
   assign seq_mbist_start_allowed = mbist_start_allowed;
   assign seq_regs_mbist_result = mbist_status_result_q;
 

@@ -402,6 +402,15 @@ module wkl_lbist_checker
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
       mbist_run_phase |-> lbist_clu_pe_clk_force == '1 && lbist_part_macro_wblock == '1);
 
+  // RELEASE after the commit drops the PE clock force, the write block, the wrappers and
+  // the request on the edge that it begins
+  mbist_release_edge_a :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      mbist_session && seq_phase == PHASE_RELEASE && $past(
+      seq_phase
+  ) > PHASE_SYNC |-> lbist_clu_pe_clk_force == '0 && lbist_part_macro_wblock == '0 &&
+      !lbist_acc_quiesce_req && wrap_soc_out == acc_wrap_out && wrap_acc_in == soc_wrap_in);
+
   mem_quiet_outside_run_a :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
       !mbist_run_phase |-> lbist_mem_active == '0 && mem_cmd_valid == '0);

@@ -9,6 +9,7 @@ module wkl_quiesce_checker
     input logic                        regs_quiesce_compressed,
     input logic                        regs_quiesce_iso_off,
     input logic                        seq_quiesce_mbist,
+    input logic                        seq_quiesce_release,
     input logic                        quiesce_occ_pe_force,
     input logic                        acked,
     input logic                        held,
@@ -97,6 +98,11 @@ module wkl_quiesce_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       quiesce_occ_pe_force == (wrapper_hold_q && seq_quiesce_mbist));
 
+  mbist_release_drops_all_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_quiesce_release |=> !wrapper_hold_q && !lbist_acc_quiesce_req &&
+      lbist_part_macro_wblock == '0 && !quiesce_occ_pe_force);
+
   mbist_wblock_with_wrappers_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_quiesce_mbist |-> lbist_part_macro_wblock == {NUM_PARTITIONS{wrapper_hold_q}});
@@ -169,6 +175,7 @@ bind wkl_quiesce wkl_quiesce_checker quiesce_checker (
     .regs_quiesce_compressed(regs_quiesce_compressed),
     .regs_quiesce_iso_off   (regs_quiesce_iso_off),
     .seq_quiesce_mbist      (seq_quiesce_mbist),
+    .seq_quiesce_release    (seq_quiesce_release),
     .quiesce_occ_pe_force   (quiesce_occ_pe_force),
     .acked                  (quiesce_seq.acked),
     .held                   (quiesce_seq.held),

@@ -51,6 +51,7 @@ module wkl_quiesce_tb
       .regs_quiesce_compressed(regs_quiesce_compressed),
       .regs_quiesce_iso_off   (regs_quiesce_iso_off),
       .seq_quiesce_mbist      (1'b0),
+      .seq_quiesce_release    (1'b0),
       .quiesce_occ_pe_force   (),
       .quiesce_seq            (quiesce_seq),
       .lbist_acc_quiesce_req  (lbist_acc_quiesce_req),
