@@ -118,7 +118,9 @@ puts $report ""
 # Replicated MBIST command registers
 # Every partition takes its collar command and active levels from its own register in
 # the MBIST controller, 20 command and 32 active flops, kept apart like the stimulus
-# copies.
+# copies. Synthesis names a command flop after the output port it drives, bit 20p + i
+# of lbist_mem_cmd for bit i of partition p, or after its register.
+set command_bits 20
 set command_width 52
 array set command_flops {}
 for {set partition 0} {$partition < $partitions} {incr partition} {
@@ -126,13 +128,15 @@ for {set partition 0} {$partition < $partitions} {incr partition} {
 }
 foreach cell [get_cells *] {
   set name [get_full_name $cell]
-  if {![string match "*u_mbist*_q*" $name]} {
+  if {![string match "*u_mbist.*" $name]} {
     continue
   }
   if {![string match "*DFF*" [get_property [get_property $cell liberty_cell] name]]} {
     continue
   }
-  if {[regexp {u_mbist\.g_cluster_copy\[([0-9]+)\]\.cluster_(cmd|active)_q} $name -> partition]} {
+  if {[regexp {u_mbist\.lbist_mem_cmd\[([0-9]+)\]} $name -> bit]} {
+    incr command_flops([expr {$bit / $command_bits}])
+  } elseif {[regexp {u_mbist\.g_cluster_copy\[([0-9]+)\]\.cluster_(cmd|active)_q} $name -> partition]} {
     incr command_flops($partition)
   } elseif {[regexp {u_mbist\.shared_(cmd|active)_q} $name]} {
     incr command_flops([expr {$partitions - 1}])
