@@ -112,7 +112,7 @@ $(foreach name,$(HYBRID_TESTS),$(eval $(call tb_test,$(name),$(TBH_BIN),$(TBH_TE
 # every legal one must run to the end.
 TB_CHECKER_DIR := $(TB_DIR)/checker
 TB_CHECKER_CASES := 0:END 1:scan_in_stable_a 2:scan_in_stable_a 3:END 4:settle_a \
-  5:test_pulse_wblock_a 6:abort_bound_a
+  5:test_pulse_wblock_a 6:abort_bound_a 7:mbist_functional_a 8:mbist_pe_force_a 9:END
 TOP_TESTS += lbist_checker
 
 .PHONY: test-lbist_checker

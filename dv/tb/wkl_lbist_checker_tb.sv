@@ -17,6 +17,8 @@ module wkl_lbist_checker_tb;
   logic                      soc_lbist_abort;
   logic [              31:0] acc_wrap_out;
   phase_e                    seq_phase;
+  logic                      mbist_session;
+  logic [  NUM_CLUSTERS-1:0] pe_clk_force;
   int                        scenario;
 
   initial clk_core = 1'b0;
@@ -50,7 +52,7 @@ module wkl_lbist_checker_tb;
       .lbist_part_iso         (lbist_part_iso),
       .lbist_part_macro_hold  ('0),
       .lbist_part_macro_wblock(lbist_part_macro_wblock),
-      .lbist_clu_pe_clk_force ('0),
+      .lbist_clu_pe_clk_force (pe_clk_force),
       .lbist_acc_quiesce_req  (1'b0),
       .acc_lbist_quiesce_ack  (1'b0),
       .acc_wrap_out           (acc_wrap_out),
@@ -58,7 +60,8 @@ module wkl_lbist_checker_tb;
       .soc_wrap_in            (acc_wrap_out),
       .wrap_acc_in            (acc_wrap_out),
       .settle                 (SETTLE),
-      .seq_phase              (seq_phase)
+      .seq_phase              (seq_phase),
+      .mbist_session          (mbist_session)
   );
 
   task automatic edges(input int count);
@@ -84,9 +87,27 @@ module wkl_lbist_checker_tb;
     soc_lbist_abort = 1'b0;
     acc_wrap_out = '0;
     seq_phase = PHASE_IDLE;
+    mbist_session = 1'b0;
+    pe_clk_force = '0;
     edges(3);
     rst_core_n = 1'b1;
     edges(3);
+
+    // MBIST session in MARCH: functional clocks, scan enable low, PE clock force on
+    if (scenario >= 7) begin
+      mbist_session = 1'b1;
+      seq_phase = PHASE_HOLD;
+      lbist_part_macro_wblock = '1;
+      pe_clk_force = '1;
+      edges(2);
+      seq_phase = phase_e'(4'd11);
+      edges(20);
+      if (scenario == 7) lbist_part_se[5] = 1'b1;
+      if (scenario == 8) pe_clk_force[9] = 1'b0;
+      edges(5);
+      $display("END scenario %0d", scenario);
+      $finish;
+    end
 
     // Test mode, scan enable up and settled
     seq_phase = PHASE_SHIFT;

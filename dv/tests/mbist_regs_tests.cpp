@@ -10,7 +10,9 @@ namespace {
 // March C- as the MARCH_ELEM reset values, elements 6 and 7 up r0
 constexpr uint32_t kMarchReset[WKL_MARCH_ELEMENTS] = {0x101, 0xC02, 0x602, 0xC0A, 0x60A, 0x1, 0x1, 0x1};
 
-void expect_error(TestContext& test, bool error, const std::string& what) { test.check(error, what + " without pslverr"); }
+void expect_error(TestContext& test, bool error, const std::string& what) {
+  test.check(error, what + " without pslverr");
+}
 
 // Runs one session to IDLE, sampling the MBIST phases and the partition controls
 struct MbistWatch {
