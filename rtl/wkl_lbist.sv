@@ -19,61 +19,61 @@ module wkl_lbist
     parameter logic [TAP_IDCODE_WIDTH-1:0] TAP_IDCODE = TAP_IDCODE_DEFAULT,
     parameter int unsigned MBIST_STAGES = MBIST_STAGES_DEFAULT
 ) (
-    input  logic                                                      clk_core,
-    input  logic                                                      rst_core_n,
-    input  logic                                                      pll_lock,
-    input  logic                                                      soc_lbist_abort,
+    input  logic                                     clk_core,
+    input  logic                                     rst_core_n,
+    input  logic                                     pll_lock,
+    input  logic                                     soc_lbist_abort,
     // APB4
-    input  logic                                                      apb_psel,
-    input  logic                                                      apb_penable,
-    input  logic                                                      apb_pwrite,
-    input  logic       [     REG_ADDR_WIDTH-1:0]                      apb_paddr,
-    input  logic       [     REG_DATA_WIDTH-1:0]                      apb_pwdata,
-    input  logic       [     REG_STRB_WIDTH-1:0]                      apb_pstrb,
-    input  logic       [                    2:0]                      apb_pprot,
-    output logic                                                      apb_pready,
-    output logic       [     REG_DATA_WIDTH-1:0]                      apb_prdata,
-    output logic                                                      apb_pslverr,
+    input  logic                                     apb_psel,
+    input  logic                                     apb_penable,
+    input  logic                                     apb_pwrite,
+    input  logic           [     REG_ADDR_WIDTH-1:0] apb_paddr,
+    input  logic           [     REG_DATA_WIDTH-1:0] apb_pwdata,
+    input  logic           [     REG_STRB_WIDTH-1:0] apb_pstrb,
+    input  logic           [                    2:0] apb_pprot,
+    output logic                                     apb_pready,
+    output logic           [     REG_DATA_WIDTH-1:0] apb_prdata,
+    output logic                                     apb_pslverr,
     // Scan chains
-    output logic       [         NUM_CHAINS-1:0]                      lbist_chain_scan_in,
-    input  logic       [         NUM_CHAINS-1:0]                      chain_lbist_scan_out,
+    output logic           [         NUM_CHAINS-1:0] lbist_chain_scan_in,
+    input  logic           [         NUM_CHAINS-1:0] chain_lbist_scan_out,
     // Partition controls
-    output logic       [     NUM_PARTITIONS-1:0]                      lbist_part_clk,
-    output logic       [     NUM_PARTITIONS-1:0]                      lbist_part_se,
-    output logic       [     NUM_PARTITIONS-1:0]                      lbist_part_rst_n,
-    output logic       [     NUM_PARTITIONS-1:0]                      lbist_part_iso,
-    output logic       [     NUM_PARTITIONS-1:0]                      lbist_part_macro_hold,
-    output logic       [     NUM_PARTITIONS-1:0]                      lbist_part_macro_wblock,
-    output logic       [       NUM_CLUSTERS-1:0]                      lbist_clu_pe_clk_force,
+    output logic           [     NUM_PARTITIONS-1:0] lbist_part_clk,
+    output logic           [     NUM_PARTITIONS-1:0] lbist_part_se,
+    output logic           [     NUM_PARTITIONS-1:0] lbist_part_rst_n,
+    output logic           [     NUM_PARTITIONS-1:0] lbist_part_iso,
+    output logic           [     NUM_PARTITIONS-1:0] lbist_part_macro_hold,
+    output logic           [     NUM_PARTITIONS-1:0] lbist_part_macro_wblock,
+    output logic           [       NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force,
     // Accelerator handshake and wrapper cells
-    output logic                                                      lbist_acc_quiesce_req,
-    input  logic                                                      acc_lbist_quiesce_ack,
-    input  logic       [      ACC_OUT_WIDTH-1:0]                      acc_wrap_out,
-    output logic       [      ACC_OUT_WIDTH-1:0]                      wrap_soc_out,
-    input  logic       [       ACC_IN_WIDTH-1:0]                      soc_wrap_in,
-    output logic       [       ACC_IN_WIDTH-1:0]                      wrap_acc_in,
+    output logic                                     lbist_acc_quiesce_req,
+    input  logic                                     acc_lbist_quiesce_ack,
+    input  logic           [      ACC_OUT_WIDTH-1:0] acc_wrap_out,
+    output logic           [      ACC_OUT_WIDTH-1:0] wrap_soc_out,
+    input  logic           [       ACC_IN_WIDTH-1:0] soc_wrap_in,
+    output logic           [       ACC_IN_WIDTH-1:0] wrap_acc_in,
     // Reporting
-    output logic                                                      lbist_soc_busy,
-    output logic       [       NUM_CLUSTERS-1:0]                      lbist_soc_fence,
-    output logic                                                      lbist_soc_irq,
-    output logic       [MBIST_ERROR_CLASSES-1:0]                      lbist_soc_alarm,
+    output logic                                     lbist_soc_busy,
+    output logic           [       NUM_CLUSTERS-1:0] lbist_soc_fence,
+    output logic                                     lbist_soc_irq,
+    output logic           [MBIST_ERROR_CLASSES-1:0] lbist_soc_alarm,
     // Memory collars
-    output logic       [     NUM_PARTITIONS-1:0][MBIST_POSITIONS-1:0] lbist_mem_active,
-    output mem_cmd_t   [     NUM_PARTITIONS-1:0]                      lbist_mem_cmd,
-    input  logic       [     NUM_PARTITIONS-1:0][MBIST_POSITIONS-1:0] mem_lbist_fail,
-    output mem_chain_t [     NUM_PARTITIONS-1:0]                      lbist_mem_chain,
-    input  logic       [     NUM_PARTITIONS-1:0]                      mem_lbist_chain,
+    output position_mask_t [     NUM_PARTITIONS-1:0] lbist_mem_active,
+    output mem_cmd_t       [     NUM_PARTITIONS-1:0] lbist_mem_cmd,
+    input  position_mask_t [     NUM_PARTITIONS-1:0] mem_lbist_fail,
+    output mem_chain_t     [     NUM_PARTITIONS-1:0] lbist_mem_chain,
+    input  logic           [     NUM_PARTITIONS-1:0] mem_lbist_chain,
     // TAP, hybrid build
-    input  logic                                                      tck,
-    input  logic                                                      trst_n,
-    input  logic                                                      tms,
-    input  logic                                                      tdi,
-    output logic                                                      tdo,
-    output logic                                                      tdo_en,
+    input  logic                                     tck,
+    input  logic                                     trst_n,
+    input  logic                                     tms,
+    input  logic                                     tdi,
+    output logic                                     tdo,
+    output logic                                     tdo_en,
     // Tester channels, hybrid build
-    input  logic       [       NUM_CHANNELS-1:0]                      tester_lbist_chan,
-    output logic       [       NUM_CHANNELS-1:0]                      lbist_tester_chan,
-    output logic                                                      lbist_tester_strobe
+    input  logic           [       NUM_CHANNELS-1:0] tester_lbist_chan,
+    output logic           [       NUM_CHANNELS-1:0] lbist_tester_chan,
+    output logic                                     lbist_tester_strobe
 );
 
   // Reset and asynchronous inputs
@@ -175,7 +175,9 @@ module wkl_lbist
   logic report_regs_memory;
   logic report_regs_irq_memory;
   logic [MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched;
-  logic [2:0][COUNTER_WIDTH-1:0] report_regs_mbist_count;
+  logic [COUNTER_WIDTH-1:0] report_regs_count_mbist;
+  logic [COUNTER_WIDTH-1:0] report_regs_count_repair;
+  logic [COUNTER_WIDTH-1:0] report_regs_count_transient;
   logic regs_report_memory_clear;
   logic regs_report_irq_memory;
   logic [2:0] regs_report_mbist_counter_clear;
@@ -204,7 +206,9 @@ module wkl_lbist
       .report_regs_memory             (report_regs_memory),
       .report_regs_irq_memory         (report_regs_irq_memory),
       .report_regs_mbist_sched        (report_regs_mbist_sched),
-      .report_regs_mbist_count        (report_regs_mbist_count),
+      .report_regs_count_mbist        (report_regs_count_mbist),
+      .report_regs_count_repair       (report_regs_count_repair),
+      .report_regs_count_transient    (report_regs_count_transient),
       .mbist_regs_status              (mbist_regs_status),
       .misr_regs_signature            (misr_signature),
       .regs_cfg                       (regs_cfg),
@@ -504,7 +508,9 @@ module wkl_lbist
       .report_regs_memory             (report_regs_memory),
       .report_regs_irq_memory         (report_regs_irq_memory),
       .report_regs_mbist_sched        (report_regs_mbist_sched),
-      .report_regs_mbist_count        (report_regs_mbist_count),
+      .report_regs_count_mbist        (report_regs_count_mbist),
+      .report_regs_count_repair       (report_regs_count_repair),
+      .report_regs_count_transient    (report_regs_count_transient),
       .lbist_soc_irq                  (lbist_soc_irq),
       .lbist_soc_alarm                (lbist_soc_alarm),
       .lbist_soc_fence                (lbist_soc_fence)

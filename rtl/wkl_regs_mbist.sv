@@ -9,27 +9,29 @@
 module wkl_regs_mbist
   import wkl_pkg::*;
 (
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
-    input  logic                                                     regs_mbist_access,
-    input  logic                                                     regs_mbist_write,
-    input  logic          [   REG_ADDR_WIDTH-3:0]                    regs_mbist_word_addr,
-    input  logic          [   REG_DATA_WIDTH-1:0]                    regs_mbist_write_data,
-    input  logic          [   REG_DATA_WIDTH-1:0]                    regs_mbist_write_mask,
-    input  logic                                                     regs_mbist_config_lock,
-    input  mbist_status_t                                            mbist_regs_status,
-    input  mbist_result_e                                            seq_regs_mbist_result,
-    input  logic          [MBIST_SCHED_WIDTH-1:0]                    report_regs_mbist_sched,
-    input  logic          [                  2:0][COUNTER_WIDTH-1:0] report_regs_mbist_count,
-    output logic                                                     mbist_regs_mapped,
-    output logic                                                     mbist_regs_writable,
-    output logic                                                     mbist_regs_locked,
-    output logic                                                     mbist_regs_refused,
-    output logic          [   REG_DATA_WIDTH-1:0]                    mbist_regs_read_data,
-    output mbist_cfg_t                                               regs_mbist_cfg,
-    output regs_mbist_t                                              regs_mbist,
-    output logic                                                     regs_report_mbist_sched_write,
-    output logic          [MBIST_SCHED_WIDTH-1:0]                    regs_report_mbist_sched
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  regs_mbist_access,
+    input  logic                                  regs_mbist_write,
+    input  logic          [   REG_ADDR_WIDTH-3:0] regs_mbist_word_addr,
+    input  logic          [   REG_DATA_WIDTH-1:0] regs_mbist_write_data,
+    input  logic          [   REG_DATA_WIDTH-1:0] regs_mbist_write_mask,
+    input  logic                                  regs_mbist_config_lock,
+    input  mbist_status_t                         mbist_regs_status,
+    input  mbist_result_e                         seq_regs_mbist_result,
+    input  logic          [MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched,
+    input  logic          [    COUNTER_WIDTH-1:0] report_regs_count_mbist,
+    input  logic          [    COUNTER_WIDTH-1:0] report_regs_count_repair,
+    input  logic          [    COUNTER_WIDTH-1:0] report_regs_count_transient,
+    output logic                                  mbist_regs_mapped,
+    output logic                                  mbist_regs_writable,
+    output logic                                  mbist_regs_locked,
+    output logic                                  mbist_regs_refused,
+    output logic          [   REG_DATA_WIDTH-1:0] mbist_regs_read_data,
+    output mbist_cfg_t                            regs_mbist_cfg,
+    output regs_mbist_t                           regs_mbist,
+    output logic                                  regs_report_mbist_sched_write,
+    output logic          [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched
 );
 
   localparam int unsigned WordAddrWidth = REG_ADDR_WIDTH - 2;
@@ -303,9 +305,9 @@ module wkl_regs_mbist
       AddrMemFailEntry: read_word = fail_entry_word;
       AddrMbistStatus: read_word = {28'd0, mbist_regs_status.pass2, seq_regs_mbist_result};
       AddrMbistSched: read_word = word_t'(report_regs_mbist_sched);
-      AddrCountMbist: read_word = report_regs_mbist_count[0];
-      AddrCountRepair: read_word = report_regs_mbist_count[1];
-      AddrCountTransient: read_word = report_regs_mbist_count[2];
+      AddrCountMbist: read_word = report_regs_count_mbist;
+      AddrCountRepair: read_word = report_regs_count_repair;
+      AddrCountTransient: read_word = report_regs_count_transient;
       AddrChainSelect: read_word = word_t'(chain_select_q);
       AddrChainData: read_word = mbist_regs_status.chain_data;
       default: begin

@@ -9,34 +9,36 @@
 module wkl_report
   import wkl_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input session_event_t seq_report_event,
-    input logic seq_report_memory,
-    input logic seq_report_mbist_start,
-    input logic seq_start_allowed,
-    input logic seq_mbist_start_allowed,
-    input logic regs_seq_start,
-    input logic regs_seq_abort,
-    input report_write_t regs_report_write,
-    input logic regs_report_memory_clear,
-    input logic regs_report_irq_memory,
-    input logic [2:0] regs_report_mbist_counter_clear,
-    input logic regs_report_mbist_sched_write,
-    input logic [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
-    input logic regs_report_parity_rise,
-    input mbist_count_t mbist_report_count,
-    output logic report_regs_sched_allowed,
-    output logic report_seq_sched_start,
-    output logic report_seq_sched_mbist,
-    output report_status_t report_regs_status,
-    output logic report_regs_memory,
-    output logic report_regs_irq_memory,
-    output logic [MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched,
-    output logic [2:0][COUNTER_WIDTH-1:0] report_regs_mbist_count,
-    output logic lbist_soc_irq,
-    output logic [MBIST_ERROR_CLASSES-1:0] lbist_soc_alarm,
-    output logic [NUM_CLUSTERS-1:0] lbist_soc_fence
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  session_event_t                           seq_report_event,
+    input  logic                                     seq_report_memory,
+    input  logic                                     seq_report_mbist_start,
+    input  logic                                     seq_start_allowed,
+    input  logic                                     seq_mbist_start_allowed,
+    input  logic                                     regs_seq_start,
+    input  logic                                     regs_seq_abort,
+    input  report_write_t                            regs_report_write,
+    input  logic                                     regs_report_memory_clear,
+    input  logic                                     regs_report_irq_memory,
+    input  logic           [                    2:0] regs_report_mbist_counter_clear,
+    input  logic                                     regs_report_mbist_sched_write,
+    input  logic           [  MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
+    input  logic                                     regs_report_parity_rise,
+    input  mbist_count_t                             mbist_report_count,
+    output logic                                     report_regs_sched_allowed,
+    output logic                                     report_seq_sched_start,
+    output logic                                     report_seq_sched_mbist,
+    output report_status_t                           report_regs_status,
+    output logic                                     report_regs_memory,
+    output logic                                     report_regs_irq_memory,
+    output logic           [  MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched,
+    output logic           [      COUNTER_WIDTH-1:0] report_regs_count_mbist,
+    output logic           [      COUNTER_WIDTH-1:0] report_regs_count_repair,
+    output logic           [      COUNTER_WIDTH-1:0] report_regs_count_transient,
+    output logic                                     lbist_soc_irq,
+    output logic           [MBIST_ERROR_CLASSES-1:0] lbist_soc_alarm,
+    output logic           [       NUM_CLUSTERS-1:0] lbist_soc_fence
 );
 
   localparam int unsigned NumCounters = 4;
@@ -264,7 +266,9 @@ module wkl_report
   assign report_regs_memory = memory_q;
   assign report_regs_irq_memory = irq_memory_q;
   assign report_regs_mbist_sched = mbist_every_q;
-  assign report_regs_mbist_count = mbist_counter_q;
+  assign report_regs_count_mbist = mbist_counter_q[0];
+  assign report_regs_count_repair = mbist_counter_q[1];
+  assign report_regs_count_transient = mbist_counter_q[2];
 
   always_comb begin
     report_regs_status.errors       = errors_q;

@@ -66,7 +66,9 @@ module wkl_regs_reset_tb;
   logic report_regs_memory;
   logic report_regs_irq_memory;
   logic [MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched;
-  logic [2:0][COUNTER_WIDTH-1:0] report_regs_mbist_count;
+  logic [COUNTER_WIDTH-1:0] report_regs_count_mbist;
+  logic [COUNTER_WIDTH-1:0] report_regs_count_repair;
+  logic [COUNTER_WIDTH-1:0] report_regs_count_transient;
   logic regs_report_memory_clear;
   logic regs_report_irq_memory;
   logic [2:0] regs_report_mbist_counter_clear;
@@ -127,7 +129,9 @@ module wkl_regs_reset_tb;
       .report_regs_memory     (report_regs_memory),
       .report_regs_irq_memory (report_regs_irq_memory),
       .report_regs_mbist_sched(report_regs_mbist_sched),
-      .report_regs_mbist_count(report_regs_mbist_count),
+      .report_regs_count_mbist(report_regs_count_mbist),
+      .report_regs_count_repair(report_regs_count_repair),
+      .report_regs_count_transient(report_regs_count_transient),
       .mbist_regs_status      ('0),
       .regs_mbist_cfg         (regs_mbist_cfg),
       .regs_mbist             (regs_mbist),
@@ -169,7 +173,9 @@ module wkl_regs_reset_tb;
       .report_regs_memory     (report_regs_memory),
       .report_regs_irq_memory (report_regs_irq_memory),
       .report_regs_mbist_sched(report_regs_mbist_sched),
-      .report_regs_mbist_count(report_regs_mbist_count)
+      .report_regs_count_mbist(report_regs_count_mbist),
+      .report_regs_count_repair(report_regs_count_repair),
+      .report_regs_count_transient(report_regs_count_transient)
   );
 
   task automatic check_known(input string what, input logic [1023:0] value);
