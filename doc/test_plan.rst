@@ -62,6 +62,14 @@ ordered reset, isolation and macro write block at every test pulse).
        read-only and unmapped offsets, write-only reads, ERROR write-1-to-clear per
        byte, the alarm outputs and the interrupt enable.
      - APB slave, Register map, Errors, interrupt and alarms
+   * - mbist_registers
+     - MBIST register reset values (March C- in the table) and stored saturation,
+       unmapped gaps and read-only offsets, an MBIST start that the compare rule does
+       not hold back, MARCH, COLLECT and COMMIT with every PE clock force on and scan
+       enable low, a locked write, a chain shift that refuses starts, chain writes and
+       CHAIN_SELECT, an abort in MARCH, and MBIST_SCHED.EVERY 2 over four scheduled
+       starts. The memories are fault-free.
+     - Memory BIST (Starting an MBIST session, Phases, Repair chain, Abort), Scheduler
    * - model_cycle_reference
      - The reference model agrees with an independent cycle-level simulation.
      - Stimulus, Response path, Cross-cluster compare, Intervals and history
@@ -530,6 +538,11 @@ require the defined one before and after it.
        first fail, vote, history, fail FIFO, RESULT, ERROR, FENCE and the counters
        against the model.
      - TAP, Register access from the TAP, Session
+   * - tap_mbist_session
+     - An MBIST session started and followed through the TAP: both start bits fail,
+       the compare rule does not apply, a locked write fails, the STATUS TDR shows
+       MARCH with MEMORY and CHAIN_BUSY clear, and the results read back.
+     - TAP, Memory BIST
    * - tap_openocd
      - OpenOCD 0.12 over ``remote_bitbang`` (configuration in ``dv/tests/cases``) finds
        IDCODE 0x1574B001 in its chain scan, reads it again after ``trst``, and writes
