@@ -549,7 +549,6 @@ module wkl_seq
   // MBIST controller hand-off
   // START goes out with the edge that enters MARCH, and DISCARD is asked for once, on the
   // first abort accepted in MARCH or COLLECT. The outcome comes back with done.
-  logic marched_q;
   mbist_result_e mbist_result_q;
   cluster_mask_t mbist_fence_q;
   logic mbist_memory_q;
@@ -561,14 +560,6 @@ module wkl_seq
     seq_mbist         = '0;
     seq_mbist.start   = mbist_enter;
     seq_mbist.discard = mbist_run && abort_accept && !aborted_q;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      marched_q <= 1'b0;
-    end else if (start_accept || mbist_enter) begin
-      marched_q <= mbist_enter;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -591,7 +582,8 @@ module wkl_seq
   // was ignored by the controller, which then reports a completed session.
   logic abort_ignored;
 
-  assign abort_ignored = mbist_q && marched_q && (mbist_result_q != MBIST_RESULT_ABORTED);
+  assign abort_ignored = mbist_q &&
+      (mbist_result_q inside {MBIST_RESULT_PASS, MBIST_RESULT_REPAIRED, MBIST_RESULT_FAIL});
   assign aborted = (aborted_q && !abort_ignored) || release_timeout;
   assign errors = (abort_ignored ? '0 : errors_q) | (release_timeout ? abort_errors : '0);
 
