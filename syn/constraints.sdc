@@ -94,6 +94,18 @@ proc chain_ports {name first count} {
   return [get_ports -quiet $ports]
 }
 
+# The collar ports carry the same names on the block and on the collar, in opposite
+# directions, so each budget keeps the ports of its own direction.
+proc of_direction {ports direction} {
+  set kept {}
+  foreach port $ports {
+    if {[get_property $port direction] == $direction} {
+      lappend kept $port
+    }
+  }
+  return $kept
+}
+
 for {set p 0} {$p <= $shared_partition} {incr p} {
   if {$p == $shared_partition} {
     set first $shared_chain_base
@@ -118,21 +130,31 @@ for {set p 0} {$p <= $shared_partition} {incr p} {
   if {$p < $clusters} {
     constrain_outputs $clock [get_ports -quiet "lbist_clu_pe_clk_force\[$p\]"]
   }
+  # Collar paths of the partition, 32 positions and a 20-bit command each
+  set collar_outputs [concat \
+    [chain_ports lbist_mem_active [expr {32 * $p}] 32] \
+    [chain_ports lbist_mem_cmd [expr {20 * $p}] 20] \
+    [chain_ports lbist_mem_chain [expr {4 * $p}] 4]]
+  set collar_inputs [concat \
+    [chain_ports mem_lbist_fail [expr {32 * $p}] 32] \
+    [chain_ports mem_lbist_chain $p 1]]
+  constrain_outputs $clock [of_direction $collar_outputs output]
+  constrain_inputs $clock [of_direction $collar_inputs input]
 }
 
 # Memory collar ports, when the collar is synthesized alone
 # Every collar port meets a flop of the integrator's stages, the accelerator or
 # the macro within the cycle, so each side gets the block's port budget. The
 # functional read data passes the collar's multiplexer between the two.
-constrain_inputs clk_core [ports_named {
+constrain_inputs clk_core [of_direction [ports_named {
   lbist_mem_active lbist_mem_cmd lbist_mem_chain
   acc_mem_rd_en acc_mem_rd_addr acc_mem_wr_en acc_mem_wr_addr acc_mem_wr_data
   macro_mem_rd_data
-}]
-constrain_outputs clk_core [ports_named {
+}] input]
+constrain_outputs clk_core [of_direction [ports_named {
   mem_lbist_fail mem_lbist_chain mem_acc_rd_data
   mem_macro_rd_en mem_macro_rd_addr mem_macro_wr_en mem_macro_wr_addr mem_macro_wr_data
-}]
+}] output]
 
 # Asynchronous inputs
 # pll_lock and soc_lbist_abort enter through two-flop synchronizers, so their

@@ -116,30 +116,67 @@ puts $report [join $copy_rows "\n"]
 puts $report ""
 
 # Replicated MBIST command registers
-# Every partition takes its collar command and active levels from its own register in
-# the MBIST controller, 20 command and 32 active flops, kept apart like the stimulus
-# copies. Synthesis names a command flop after the output port it drives, bit 20p + i
-# of lbist_mem_cmd for bit i of partition p, or after its register.
-set command_bits 20
-set command_width 52
-array set command_flops {}
-for {set partition 0} {$partition < $partitions} {incr partition} {
-  set command_flops($partition) 0
+# Every partition takes its collar command (20 bits) and active levels (32 bits)
+# from its own register in the MBIST controller, kept apart like the stimulus
+# copies. The check follows each port bit to the flop that drives it, so it does
+# not depend on the names that synthesis gives the flops. A bit counts for its
+# partition when a flop drives it and no other partition's bit.
+proc driving_flop {net} {
+  # Buffers and inverters between a flop and a port are passed through, since an
+  # ASAP7 flop drives its output inverted
+  for {set depth 0} {$depth < 4} {incr depth} {
+    set drivers [get_pins -quiet -of_objects $net -filter "direction == output"]
+    if {[llength $drivers] != 1} {
+      return ""
+    }
+    set cell [get_cells -of_objects $drivers]
+    set type [get_property [get_property $cell liberty_cell] name]
+    if {[string match "*DFF*" $type]} {
+      return [get_full_name $cell]
+    }
+    if {![string match "BUF*" $type] && ![string match "INV*" $type]} {
+      return ""
+    }
+    set net [get_nets -of_objects [get_pins -of_objects $cell -filter "direction == input"]]
+  }
+  return ""
 }
-foreach cell [get_cells *] {
-  set name [get_full_name $cell]
-  if {![string match "*u_mbist.*" $name]} {
-    continue
+
+set command_bits 20
+set active_bits 32
+set command_width [expr {$command_bits + $active_bits}]
+array set driver_partitions {}
+array set bit_driver {}
+for {set partition 0} {$partition < $partitions} {incr partition} {
+  set names {}
+  for {set bit 0} {$bit < $command_bits} {incr bit} {
+    lappend names "lbist_mem_cmd\[[expr {$partition * $command_bits + $bit}]\]"
   }
-  if {![string match "*DFF*" [get_property [get_property $cell liberty_cell] name]]} {
-    continue
+  for {set bit 0} {$bit < $active_bits} {incr bit} {
+    lappend names "lbist_mem_active\[[expr {$partition * $active_bits + $bit}]\]"
   }
-  if {[regexp {u_mbist\.lbist_mem_cmd\[([0-9]+)\]} $name -> bit]} {
-    incr command_flops([expr {$bit / $command_bits}])
-  } elseif {[regexp {u_mbist\.g_cluster_copy\[([0-9]+)\]\.cluster_(cmd|active)_q} $name -> partition]} {
+  foreach name $names {
+    set bit_driver($partition,$name) ""
+    set net [get_nets -quiet $name]
+    if {[llength $net] == 0} {
+      continue
+    }
+    set driver [driving_flop $net]
+    if {$driver ne ""} {
+      set bit_driver($partition,$name) $driver
+      lappend driver_partitions($driver) $partition
+    }
+  }
+}
+array set command_flops {}
+foreach key [array names bit_driver] {
+  set partition [lindex [split $key ","] 0]
+  if {![info exists command_flops($partition)]} {
+    set command_flops($partition) 0
+  }
+  set driver $bit_driver($key)
+  if {$driver ne "" && [llength [lsort -unique $driver_partitions($driver)]] == 1} {
     incr command_flops($partition)
-  } elseif {[regexp {u_mbist\.shared_(cmd|active)_q} $name]} {
-    incr command_flops([expr {$partitions - 1}])
   }
 }
 set intact 0
