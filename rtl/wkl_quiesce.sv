@@ -4,7 +4,10 @@
 // isolation and macro write block from HOLD, and in RESTORE every partition reset at
 // once when the clock controller returns to functional clocks, then released in order.
 // RELEASE undoes the wrappers and isolation first and drops the request a cycle later.
-// A compressed session with ISO_OFF keeps isolation off throughout.
+// A compressed session with ISO_OFF keeps isolation off throughout. An MBIST session
+// holds the wrappers, the macro write block and the PE clock force from HOLD to RELEASE,
+// with no isolation and no functional reset, and drops all of them and the request on
+// the edge that its RELEASE begins.
 module wkl_quiesce
   import wkl_pkg::*;
 #(
@@ -20,6 +23,8 @@ module wkl_quiesce
     input  logic                              occ_functional,
     input  logic                              regs_quiesce_compressed,
     input  logic                              regs_quiesce_iso_off,
+    input  logic                              seq_quiesce_mbist,
+    input  logic                              seq_quiesce_release,
     output quiesce_seq_t                      quiesce_seq,
     output logic                              lbist_acc_quiesce_req,
     input  logic                              acc_lbist_quiesce_ack,
@@ -29,7 +34,8 @@ module wkl_quiesce
     output logic         [  ACC_IN_WIDTH-1:0] wrap_acc_in,
     output logic         [NUM_PARTITIONS-1:0] lbist_part_rst_n,
     output logic         [NUM_PARTITIONS-1:0] lbist_part_iso,
-    output logic         [NUM_PARTITIONS-1:0] lbist_part_macro_wblock
+    output logic         [NUM_PARTITIONS-1:0] lbist_part_macro_wblock,
+    output logic                              quiesce_occ_pe_force
 );
 
   // occ_functional rises two cycles before the first functional pulse reaches the
@@ -50,8 +56,10 @@ module wkl_quiesce
 
   assign phase_quiesce = (seq_phase == PHASE_QUIESCE);
   assign phase_hold = (seq_phase == PHASE_HOLD);
-  assign phase_held = seq_phase inside {PHASE_HOLD, PHASE_SWITCH, PHASE_SEED, PHASE_SYNC,
-                                        PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE};
+  // The phases of an MBIST session after HOLD are the MBIST ones
+  assign phase_held = (seq_phase inside {PHASE_HOLD, PHASE_SWITCH, PHASE_SEED, PHASE_SYNC,
+                                         PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE}) ||
+      (seq_quiesce_mbist && !(seq_phase inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_RELEASE}));
   assign phase_restore = (seq_phase == PHASE_RESTORE);
   assign phase_release = (seq_phase == PHASE_RELEASE);
 
@@ -63,7 +71,8 @@ module wkl_quiesce
   logic wrapper_hold_q;
 
   assign request_next = phase_quiesce ? (request_q || !acc_lbist_quiesce_ack) :
-      phase_held ? request_q : phase_release ? (request_q && wrapper_hold_q) : 1'b0;
+      phase_held ? (request_q && !seq_quiesce_release) :
+      phase_release ? (request_q && wrapper_hold_q) : 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,7 +90,7 @@ module wkl_quiesce
   logic [ACC_OUT_WIDTH-1:0] held_out_q;
 
   assign hold_entry = phase_hold && !wrapper_hold_q;
-  assign wrapper_enable = hold_entry || (wrapper_hold_q && !phase_held);
+  assign wrapper_enable = hold_entry || (wrapper_hold_q && (!phase_held || seq_quiesce_release));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,11 +123,25 @@ module wkl_quiesce
     if (!rst_n) begin
       iso_q <= 1'b0;
     end else if (wrapper_enable) begin
-      iso_q <= hold_entry && !iso_off;
+      iso_q <= hold_entry && !iso_off && !seq_quiesce_mbist;
     end
   end
 
   assign lbist_part_iso = {NUM_PARTITIONS{iso_q}};
+
+  // PE clock force of an MBIST session, engaged and dropped with the wrappers, so that no
+  // idle PE's data-gating clock gate stops a register file under test
+  logic pe_force_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pe_force_q <= 1'b0;
+    end else if (wrapper_enable) begin
+      pe_force_q <= hold_entry && seq_quiesce_mbist;
+    end
+  end
+
+  assign quiesce_occ_pe_force = pe_force_q;
 
   // Ordered functional reset
   // The resets are asserted on the edge after occ_functional is first seen, which is
@@ -168,7 +191,8 @@ module wkl_quiesce
 
   assign lbist_part_rst_n = part_rst_n_q;
 
-  assign wblock_next = hold_entry || (wblock_q && phase_held && !restore_counting);
+  assign wblock_next = hold_entry ||
+      (wblock_q && phase_held && !restore_counting && !seq_quiesce_release);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,7 +219,7 @@ module wkl_quiesce
       released_q <= 1'b0;
     end else begin
       acked_q <= request_q && acc_lbist_quiesce_ack;
-      held_q <= wrapper_hold_q && phase_held;
+      held_q <= wrapper_hold_q && phase_held && !seq_quiesce_release;
       restored_q <= restore_counting && (restore_count_q == restore_count_t'(LastRelease)) &&
           (&part_rst_n_q);
       released_q <= phase_release && !request_q && !acc_lbist_quiesce_ack && !wrapper_hold_q;

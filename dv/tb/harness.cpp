@@ -276,6 +276,10 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
   top.tb_func_position = 0;
   top.tb_func_addr = 0;
   top.tb_func_write_data = 0;
+#else
+  // Memory collars idle: no fail bit, repair chains low
+  for (int partition = 0; partition < env::kPartitions; ++partition) top.mem_lbist_fail[partition] = 0;
+  top.mem_lbist_chain = 0;
 #endif
 #ifdef WKL_HYBRID
   top.tck = 0;
