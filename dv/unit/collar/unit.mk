@@ -13,3 +13,4 @@ $(eval $(call collar_unit_test,unit_collar_bank,-GDEPTH=20 -GWIDTH=16 -GSINGLE_P
 $(eval $(call collar_unit_test,unit_collar_one_spare,-GDEPTH=16 -GWIDTH=5 -GWORDS_PER_ROW=2 -GSPARES=1 -GSEED=3))
 $(eval $(call collar_unit_test,unit_collar_no_spare,-GDEPTH=10 -GWIDTH=3 -GSINGLE_PORT=1 -GSPARES=0 -GSEED=4))
 $(eval $(call collar_unit_test,unit_collar_wide,-GDEPTH=300 -GWIDTH=64 -GWORDS_PER_ROW=16 -GSPARES=4 -GSEED=5))
+$(eval $(call collar_unit_test,unit_collar_shared_address,-GDEPTH=24 -GWIDTH=8 -GSPARES=4 -GSHARED_ADDRESS_CASE=1))

@@ -15,7 +15,9 @@ module wkl_mbist_collar_tb
     parameter int unsigned SPARES = 2,
     parameter int unsigned SEED = 1,
     parameter int unsigned SESSIONS = 200,
-    parameter bit TRACE = 1'b0
+    parameter bit TRACE = 1'b0,
+    // 1 runs only the case of a new spare that shares its address with an older one
+    parameter bit SHARED_ADDRESS_CASE = 1'b0
 );
 
   localparam int HalfPeriod = 5;
@@ -813,6 +815,28 @@ module wkl_mbist_collar_tb
     pulse_reset(1'b0, 1'b1, 2);
   endtask
 
+  // Spares 0 and 1 both hold address_b from a chain update, spare 0 fails in pass 1 and
+  // spare 3 takes the address. In pass 2 spare 1 serves the reads, and the macro word
+  // behind new spare 3 fails, so spare 3 is kept.
+  task automatic shared_address_case();
+    logic [MBIST_QUERIES-1:0] answers;
+    logic [SpareSlots-1:0] none_retired;
+    none_retired = '0;
+    address_b = DEPTH / 2;
+    u_macro.set_stuck(address_b, LowBit, LowBit);
+    chain_write(segment_of(SpareSlots'(7), none_retired, {SpareSlots{AddrWidth'(address_b)}}), 1'b1);
+    begin_session();
+    write_op(address_b, 1'b0);
+    read_op(address_b, 1'b1);
+    wait_quiet(last_rw, SessionGap);
+    command(MEM_OP_PASS2);
+    write_op(address_b, 1'b0, 1'b1);
+    read_op(address_b, 1'b0, 1'b1);
+    query_all(answers);
+    expect_true(!answers[MEM_QUERY_UNREPAIRABLE] && kept(answers, 3), "new spare 3 behind spare 1 not kept");
+    end_session(1'b1);
+  endtask
+
   initial begin
     errors = 0;
     now = 0;
@@ -825,6 +849,11 @@ module wkl_mbist_collar_tb
 
     @(negedge clk);
     initialize();
+    if (SHARED_ADDRESS_CASE) begin
+      shared_address_case();
+      $display("%s wkl_mbist_collar_tb: shared-address case", errors == 0 ? "PASS" : "FAIL");
+      $finish;
+    end
     directed_cases();
 
     for (int s = 0; s < SESSIONS; s++) begin
