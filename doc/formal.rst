@@ -3,14 +3,14 @@ Wakatipu-LBIST formal proofs
 
 We use SymbiYosys for the few properties that random simulation is least likely to
 break: the fail FIFO keeping its words in order, the quiesce handshake and the order of
-the functional resets, the settle window and pulse pair of the clock controller with
-its exit bound, the comparator's push schedule, and the TAP register access across the
-TCK crossing under a reset of either side. Each proof has a small harness in
-``formal/`` that instantiates one unit, drives its inputs from free values under the
-assumptions listed below, and states the properties as immediate assertions. The
-harness reads internal registers by hierarchical name where a property or an inductive
-invariant needs them. ``make formal`` runs every proof and ``make formal-NAME`` runs
-one.
+the functional resets, the settle window and pulse pair of the clock controller with its
+exit bound, the comparator's push schedule, the memory collar's repair rules, and the
+TAP register access across the TCK crossing under a reset of either side. Each proof has
+a small harness in ``formal/`` that instantiates one unit, drives its inputs from free
+values under the assumptions listed below, and states the properties as immediate
+assertions. The harness reads internal registers by hierarchical name where a property
+or an inductive invariant needs them. ``make formal`` runs every proof and ``make
+formal-NAME`` runs one.
 
 Every harness holds reset in its first cycle and leaves ``rst_n`` free after that, so
 a reset can fall in any cycle of any operation. The asynchronous resets are modelled by
@@ -43,7 +43,14 @@ tap_cdc_access  ``wkl_tap_cdc``, free TCK and core clock,  abc pdr              
                 free ``trst_n`` and ``rst_core_n``
 tap_cdc_status  the same harness with the status           abc scorr, pdr        PASS     285 s
                 properties
+collar          ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr               PASS     112 s
+                1R1W, two spares
+collar_bank     ``wkl_mbist_collar``, DEPTH 3, WIDTH 2,    abc pdr               PASS     174 s
+                single port, WORDS_PER_ROW 2, two spares
 ==============  =========================================  ====================  =======  ======
+
+The two collar proofs were added after that run. Their times are from ``make
+formal-collar`` and ``make formal-collar_bank`` on the same kind of loaded machine.
 
 The 64-deep, 45-bit FIFO is the fail FIFO exactly as the comparator instantiates it,
 and DEPTH 5 covers a pointer wrap that is not a power of two.
@@ -168,6 +175,62 @@ pending and pushed entries together make up the word (inductive invariant)      
 
 At most one push per cycle holds by construction, because the comparator has a
 single push port into the FIFO, so it needs no proof.
+
+Memory collar
+~~~~~~~~~~~~~
+
+The collar harness sees only the collar's ports, since its repair state is not in the
+specification by name. It places the collar beside the testbench's reference model
+(``dv/unit/collar/wkl_mbist_collar_ref.sv``), which keeps the repair state of the
+interface specification, section "Memory BIST", and predicts every output. Commands,
+chain controls, functional accesses, the macro's read data and both resets are free,
+with these assumptions, which are what the controller and the register file guarantee:
+
+* a session begins with one START or START_FRESH on a rising active level, and every
+  other command comes inside a session,
+* reads and writes carry the pass flag of the last START or PASS2,
+* a session command comes at least 8 cycles after the last read or write, and the active
+  level falls at least 6 cycles after the last command,
+* a chain operation comes only outside a session, one control at a time, at least 8
+  cycles after the last command, and the next command at least 4 cycles after it,
+* a field that an op does not use is 0, and a query code is one of the nine,
+* a single-port bank never sees a functional read and write in one cycle.
+
+Spare words have no reset, so the model marks a spare word known once it has been
+written, and the harness assumes no test read of a spare that was never written. A
+functional read of such a spare is not compared.
+
+The first group of assertions compares the collar with the model, and the second states
+the repair rules on the model's state. Together they give the rules for the collar as
+seen at its ports. The rules are asserted in the same form in the port checker
+``wkl_mbist_collar_port_checker``, which is bound to the collar in the collar's unit
+tests.
+
+===================================================================================  ==================================
+property                                                                             checker assertion
+===================================================================================  ==================================
+every fail bit and query answer matches the model                                    ``fail_bit_a``
+the repair-chain output matches the model                                            ``chain_out_a``
+a functional read returns the model's word, from the spare or the macro              ``functional_read_data_a``
+with the active level low, accesses pass to the macro unchanged                      ``functional_read_through_a``,
+                                                                                     ``functional_write_through_a``
+with it high, the macro is written exactly by the test writes, and read where the    ``test_write_a``, ``test_read_a``
+model needs the macro word
+a single-port bank gets one enable at a time and one address                         ``one_macro_port_a``
+no address held by two pending spares, unless the starting repair had two there      ``no_address_on_two_spares_a``
+no spare serves a read in the pass that allocated it                                 ``new_spare_not_serving_pass1_a``
+no commit after a failing pass 2, and a new spare is committed only when kept        ``commit_needs_clean_pass2_a``,
+                                                                                     ``commit_new_spare_confirmed_a``
+a retired spare never comes back without the power-on reset or a chain update        ``retired_sticky_a``
+the committed repair changes only on a commit or a chain update                      ``committed_changes_a``
+===================================================================================  ==================================
+
+Before committing the harness we checked that it can fail and that it reaches the
+cases it is about. A copy of the model that commits every pending spare, kept or not,
+failed the proof at step 20. A cover run (``smtbmc yices``, 40 steps) reached a commit of
+a kept spare, a released spare left out of a commit, a retirement committed, a failing
+pass-2 read, a failing pass-1 read served by a starting spare, and a functional read from
+a spare, all within 22 steps. These runs are not part of ``make formal``.
 
 TAP crossing
 ~~~~~~~~~~~~
@@ -319,6 +382,13 @@ What is left out
   recovery is modelled the same way.
 * The TAP controller is not in the crossing proof, and the crossing's status snapshot
   for the STATUS register is not proved.
+* The collar is proved at two small sizes. Its addresses, spare count and widths grow
+  only the comparisons, and the allocation and commit logic is the same at every size,
+  but that is an argument, not a proof. With two spares, a new spare can never share
+  its address with an older spare that a chain update left there, which needs three.
+* Test reads of a spare word never written are assumed away. A reset ends the session
+  in the harness, so operations that go on after a power-on reset alone are covered
+  only by the unit tests.
 * Nothing else in the block is proved formally.
 
 Simulation twins
@@ -373,7 +443,7 @@ cycles in a row. The model starts once at time zero and no reset clears it.
 Running
 -------
 
-``make formal`` runs the eight proofs one after another, each with a time limit of 240
+``make formal`` runs the ten proofs one after another, each with a time limit of 240
 seconds, in ``build/formal/NAME`` with its log in ``build/formal/NAME.log``. It prints
 ``PASS NAME`` or ``FAIL NAME`` per proof and ends with ``N passed, N failed``. Only a
 PASS in the proof's status file counts as a pass. A FAIL, an ERROR, an UNKNOWN, a time-out,
