@@ -687,6 +687,87 @@ Release wait and release stress
        start rules.
      - Phases, Abort, Starting a session, Resets
 
+Memory BIST aborts, resets and the repair chain
+-----------------------------------------------
+
+These tests run on the harness with behavioural macros behind real collars and use the
+memory BIST model for every completed session. An aborted session is checked against
+the rules of the specification instead, because the model runs completed sessions only:
+the aborted outcome follows the fail map read back, and every committed repair, read
+through the chain, is the one from before the session. The drain edges are measured at
+the collar command ports, the active levels, the PE clock force and the quiesce request,
+for the harness's MBIST_STAGES.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it shows
+     - specification section
+   * - mbist_abort_every_phase
+     - CTRL.ABORT at every offset of a four-word session with two passes. Before
+       MARCH no collar sees a command. In MARCH and COLLECT no operation leaves after
+       A + 1, DISCARD leaves on A + 2, the active levels fall on A + 2K + 7 and RELEASE
+       begins on A + 3K + 16, nothing is committed and the fence and memory class follow
+       the fail map. From COMMIT on the session completes as the model predicts. Every
+       abort is functional-safe within 192 cycles and no scan enable rises.
+     - Memory BIST: Abort, Command schedule
+   * - mbist_abort_sources
+     - The abort pin, a lost lock and a parity error in MARCH, each with its classes and
+       the same drain.
+     - Memory BIST: Abort
+   * - mbist_core_reset_keeps_repairs
+     - A core reset in pass 1, in pass 2 and in COLLECT keeps every committed repair and
+       chain segment and clears the collars' session status. A functional access through
+       a repaired collar and an APB access both work in the first cycle after reset.
+     - Memory BIST: Abort, Resets
+   * - mbist_collar_power_on_reset
+     - A power-on reset of one partition's collars, then of all, clears their repairs and
+       segments and nothing else. A functional access right after it reaches the macro,
+       and the next session repairs again.
+     - Repair state
+   * - mbist_chain_save_restore
+     - Every chain is saved, lost by a power-on reset and restored by shift and update.
+       The restored spares serve their words and the next session commits nothing new.
+     - Repair chain
+   * - mbist_fresh_analysis
+     - A restored repair with a retired spare and a valid one, then a session with FRESH
+       set: the failing words take free spares and the retired spare stays retired.
+     - Repair state, Compare and allocation
+   * - mbist_lbist_after_repair
+     - An LBIST session after a repair leaves every chain segment and macro word as it
+       was (M-02), with no active level or command during it. A collar outside the
+       position mask sees the commands of an MBIST session with its active level low and
+       its macro, fail bit and repair stay untouched.
+     - Integration rules, Collar command
+   * - mbist_scan_enable_low
+     - During an MBIST session after an LBIST session every scan enable stays low and
+       lbist_chain_scan_in keeps its value.
+     - Phases of an MBIST session
+   * - mbist_start_during_chain_shift
+     - An APB and a scheduler start at every offset of a chain shift (M-04): refused
+       while CHAIN_BUSY is high, accepted after it, and the bits shifted out match a
+       copy of the chain kept by the test.
+     - Repair chain, Starting an MBIST session
+   * - mbist_tap_abort_phases (hybrid)
+     - A TAP-started session aborted by a TAP write in QUIESCE, each pass, COLLECT,
+       COMMIT and RELEASE, with the drain taken from the DISCARD edge.
+     - Memory BIST: Abort
+   * - mbist_tap_start_during_chain_shift (hybrid)
+     - TAP starts updated at every offset around an APB chain shift (M-04): ERROR while
+       the shift runs, and never a session begun inside it.
+     - Repair chain
+
+The collar also has its own testbench (``dv/unit/collar``). A reference model of the
+collar, written from the specification, predicts every fail bit, query answer, chain
+bit, functional read and macro access, and a checker bound to the collar compares them
+in every cycle. Directed cases with hand-worked answers come first, then random
+sessions with stuck bits and one-read corruptions, chain captures, shifts and updates,
+functional traffic, commands with the active level low and each reset alone. It runs
+at five sizes: 1R1W and single-port, zero, one, two and four spares, one to sixteen
+words per row, and depths of 10, 16, 20, 24 and 300.
+
 Synthesized netlist
 -------------------
 
