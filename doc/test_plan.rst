@@ -696,7 +696,11 @@ the rules of the specification instead, because the model runs completed session
 the aborted outcome follows the fail map read back, and every committed repair, read
 through the chain, is the one from before the session. The drain edges are measured at
 the collar command ports, the active levels, the PE clock force and the quiesce request,
-for the harness's MBIST_STAGES.
+for the harness's MBIST_STAGES. ``make test`` runs them at the default of 2. The abort,
+chain and reset tests were also run by hand on harnesses built with
+``TB_MBIST_STAGES=0`` and ``TB_MBIST_STAGES=8``, where the drain edges and the
+192-cycle bound hold as at 2 and RELEASE is late by the same edges (see the known
+issues).
 
 .. list-table::
    :header-rows: 1
