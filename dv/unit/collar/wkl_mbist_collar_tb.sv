@@ -720,13 +720,10 @@ module wkl_mbist_collar_tb
   task automatic random_update();
     logic [SpareSlots-1:0] valid, retired;
     logic [SpareSlots-1:0][AddrWidth-1:0] address;
-    // Two valid spares at one address are left to the directed case, because the
-    // specification does not say how pass 2 treats a new spare behind an older one
     for (int k = 0; k < SpareSlots; k++) begin
       valid[k] = 1'(random_below(2));
       retired[k] = random_below(5) == 0;
       address[k] = AddrWidth'(hot[random_below(HotAddresses)]);
-      for (int j = 0; j < k; j++) if (valid[j] && address[j] == address[k]) valid[k] = 1'b0;
     end
     chain_write(segment_of(valid, retired, address), 1'b1);
   endtask
@@ -817,7 +814,8 @@ module wkl_mbist_collar_tb
 
   // Spares 0 and 1 both hold address_b from a chain update, spare 0 fails in pass 1 and
   // spare 3 takes the address. In pass 2 spare 1 serves the reads, and the macro word
-  // behind new spare 3 fails, so spare 3 is kept.
+  // behind new spare 3 fails, so spare 3 is kept. The random sessions reach this case
+  // only rarely.
   task automatic shared_address_case();
     logic [MBIST_QUERIES-1:0] answers;
     logic [SpareSlots-1:0] none_retired;
