@@ -1,5 +1,7 @@
-# Memory collar unit tests against the reference model, with the port checker bound
-COLLAR_SOURCES := rtl/wkl_pkg.sv rtl/wkl_mbist_collar.sv dv/unit/collar/wkl_mbist_collar_ref.sv \
+# Memory collar unit tests against the reference model, with the port checker and the
+# collar's own checker bound
+COLLAR_SOURCES := rtl/wkl_pkg.sv rtl/wkl_mbist_collar.sv rtl/checkers/wkl_mbist_collar_checker.sv \
+  dv/unit/collar/wkl_mbist_collar_ref.sv \
   dv/unit/collar/wkl_mbist_collar_port_checker.sv dv/unit/collar/wkl_mbist_macro_model.sv \
   dv/unit/collar/wkl_mbist_collar_tb.sv
 
