@@ -43,9 +43,9 @@ tap_cdc_access  ``wkl_tap_cdc``, free TCK and core clock,  abc pdr              
                 free ``trst_n`` and ``rst_core_n``
 tap_cdc_status  the same harness with the status           abc scorr, pdr        PASS     285 s
                 properties
-collar          ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr               PASS     112 s
+collar          ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr               PASS     61 s
                 1R1W, two spares
-collar_bank     ``wkl_mbist_collar``, DEPTH 3, WIDTH 2,    abc pdr               PASS     174 s
+collar_bank     ``wkl_mbist_collar``, DEPTH 3, WIDTH 2,    abc pdr               PASS     72 s
                 single port, WORDS_PER_ROW 2, two spares
 ==============  =========================================  ====================  =======  ======
 
