@@ -201,7 +201,7 @@ WKL_TEST(mbist_abort_sources) {
       ApbHandle inject = bench.harness.queue_write(WKL_REG_ERR_INJECT, 0x80000000u);
       bench.harness.wait(inject);
       edge = inject->serve_edge;
-      extra = kErrorParity;
+      extra = WKL_ERROR_PARITY_MASK;
     }
     wait_idle(test, bench.harness, 20000);
     bench.harness.step(2);
