@@ -699,8 +699,7 @@ the collar command ports, the active levels, the PE clock force and the quiesce 
 for the harness's MBIST_STAGES. ``make test`` runs them at the default of 2. The abort,
 chain and reset tests were also run by hand on harnesses built with
 ``TB_MBIST_STAGES=0`` and ``TB_MBIST_STAGES=8``, where the drain edges and the
-192-cycle bound hold as at 2 and RELEASE is late by the same edges (see the known
-issues).
+192-cycle bound hold as they do at 2.
 
 .. list-table::
    :header-rows: 1

@@ -61,8 +61,9 @@ const char* point_name(int point) {
 // the edges of the specification, and the functional-safe state comes within the bound.
 // From COMMIT on the abort changes nothing.
 WKL_HYBRID_TEST(mbist_tap_abort_phases) {
-  // A slow acknowledge keeps QUIESCE long enough for the start's polls and a TAP scan
-  TapBench bench(test, 3500);
+  // A slow acknowledge keeps the session going through the start's polls and the abort's
+  // scan, and for the abort in QUIESCE keeps QUIESCE that long
+  TapBench bench(test, 2000);
   std::mt19937_64 random(test.seed() * 79 + 31);
   const int cluster = int(random() % mbist::kClusters);
   add_macro_fault(cluster, 0, stuck_at(int(random() % 32), int(random() % 16), 1));
@@ -73,8 +74,16 @@ WKL_HYBRID_TEST(mbist_tap_abort_phases) {
   uint64_t latency = 0;
   std::array<int, kPoints> outcomes{};
 
-  for (int point = 0; point < kPoints; ++point) {
+  // COLLECT lasts nine cycles and the TAP serve moves with the TCK phase, so it gets
+  // several tries at shifted targets
+  const std::vector<int> points = {kQuiesce, kPass1, kPass2, kCollect, kCollect, kCollect, kCollect, kCommit, kRelease};
+  int collect_try = 0;
+  for (int point : points) {
+    if (point == kCollect && outcomes[kCollect] > 0) continue;
     const std::string what = std::string("TAP abort in ") + point_name(point);
+    AccelConfig accel = bench.harness.accel().config();
+    accel.ack_delay_min = accel.ack_delay_max = point == kQuiesce ? 3500 : 2000;
+    bench.harness.accel().configure(accel);
     bench.clear_status();
     const Counters before = read_counters(bench.access);
     mbist::Model predicted = bench.model;
@@ -90,21 +99,24 @@ WKL_HYBRID_TEST(mbist_tap_abort_phases) {
         case kQuiesce: return h.ports().quiesce_req;
         case kPass1: return bench.drain.start != 0;
         case kPass2: return bench.drain.pass2 != 0;
-        case kCollect: return bench.drain.first_query != 0;
-        case kCommit: return bench.drain.end_command != 0;
+        // COLLECT and COMMIT are timed from PASS2, below
+        case kCollect: return bench.drain.pass2 != 0;
+        case kCommit: return bench.drain.pass2 != 0;
         default: return bench.drain.release != 0;
       }
     };
     test.check(bench.harness.step_until(reached, 20000), what + ": the phase never came");
     // COLLECT and COMMIT are too short for the TAP, so the update is placed ahead of them
-    // by the serve latency measured on the first abort in MARCH
+    // by the latency from the update call to the abort, measured on the first abort in
+    // MARCH
     if ((point == kCollect || point == kCommit) && latency != 0) {
       const uint64_t first_query = bench.drain.pass2 + session.stream + 2 * uint64_t(bench.stages) + 8;
-      const uint64_t target = point == kCollect ? first_query + 2 : first_query + 10;
+      const uint64_t target = point == kCollect ? first_query + uint64_t(collect_try++ * 3 % 9) : first_query + 10;
       if (target > latency + bench.harness.cycle()) bench.harness.step(target - latency - bench.harness.cycle());
     } else {
       bench.harness.step(random() % 4);
     }
+    const uint64_t call = bench.harness.cycle();
     bench.tap.update_from_pause();
     const uint64_t update = bench.tap.update_cycle();
     TapOutcome outcome = bench.tap.wait();
@@ -135,7 +147,7 @@ WKL_HYBRID_TEST(mbist_tap_abort_phases) {
       // the update that carried it
       test.check(drain.end_op == 7 && drain.end_command > update, what + ": no DISCARD after the update");
       const uint64_t edge = drain.end_command - 2;
-      if (latency == 0) latency = edge - update;
+      if (latency == 0) latency = edge - call;
       outcomes[drain.first_query != 0 && drain.first_query <= edge ? kCollect : drain.pass2 != 0 ? kPass2 : kPass1]++;
       const std::string late = check_drain(test, drain, edge, bench.stages, what);
       if (!late.empty() && first_late.empty()) first_late = late;
@@ -150,8 +162,10 @@ WKL_HYBRID_TEST(mbist_tap_abort_phases) {
   std::string reached;
   for (int point = 0; point <= kCommit; ++point)
     reached += std::string(" ") + point_name(point) + " " + std::to_string(outcomes[point]);
-  test.note("aborts taken in" + reached + " (COMMIT counts every session that completed)");
-  test.check(outcomes[kQuiesce] > 0 && outcomes[kPass1] > 0 && outcomes[kPass2] > 0 && outcomes[kCommit] > 0,
+  test.note("aborts taken in" + reached + " (COMMIT counts every session that completed), COLLECT after " +
+            std::to_string(collect_try) + " tries");
+  test.check(outcomes[kQuiesce] > 0 && outcomes[kPass1] > 0 && outcomes[kPass2] > 0 && outcomes[kCollect] > 0 &&
+                 outcomes[kCommit] > 0,
              "TAP aborts missed a phase:" + reached);
   test.check(first_late.empty(), first_late);
 }
