@@ -69,7 +69,7 @@ module wkl_mbist_collar_formal
   logic [SpareSlots-1:0] committed_valid, committed_retired, pending_valid, pending_retired;
   logic [SpareSlots-1:0][AddrWidth-1:0] committed_addr, pending_addr;
   logic [SpareSlots-1:0] starting_valid, spare_new, spare_confirmed, read_served;
-  logic pass2_mark, status_fail, status_unrepairable, starting_duplicate;
+  logic pass2_mark, status_fail, status_unrepairable, starting_duplicate, pending_duplicate;
   logic [2+WIDTH+SPARES*(AddrWidth+2)-1:0] segment;
   logic read_taken, read_failed, read_pass2, read_from_spare, commit_taken, update_taken;
   logic unknown_read;
@@ -191,19 +191,6 @@ module wkl_mbist_collar_formal
   end
 
   // Repair rules on the model
-  logic pending_duplicate;
-
-  always_comb begin
-    pending_duplicate = 1'b0;
-    for (int unsigned j = 0; j < SPARES; j++) begin
-      for (int unsigned k = j + 1; k < SPARES; k++) begin
-        if (pending_valid[j] && pending_valid[k] && pending_addr[j] == pending_addr[k]) begin
-          pending_duplicate = 1'b1;
-        end
-      end
-    end
-  end
-
   logic commit_q = 1'b0;
   logic update_q = 1'b0;
   logic por_q = 1'b0;

@@ -62,6 +62,7 @@ module wkl_mbist_collar_ref
     output logic status_unrepairable,
     output logic [WIDTH-1:0] first_bits,
     output logic starting_duplicate,
+    output logic pending_duplicate,
     output logic [SegmentLength-1:0] segment,
 
     // Events, one cycle each, at the edge that ends the cycle
@@ -399,6 +400,18 @@ module wkl_mbist_collar_ref
       func_hit_q   <= |func_read_hit;
       func_word_q  <= spare_word_q[index_of(lowest(func_read_hit))];
       func_known_q <= spare_known_q[index_of(lowest(func_read_hit))];
+    end
+  end
+
+  // Two valid pending spares at one address
+  always_comb begin
+    pending_duplicate = 1'b0;
+    for (int unsigned j = 0; j < SPARES; j++) begin
+      for (int unsigned k = j + 1; k < SPARES; k++) begin
+        if (pending_valid[j] && pending_valid[k] && pending_addr[j] == pending_addr[k]) begin
+          pending_duplicate = 1'b1;
+        end
+      end
     end
   end
 
