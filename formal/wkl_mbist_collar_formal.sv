@@ -14,18 +14,18 @@ module wkl_mbist_collar_formal
     localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned SpareSlots = (SPARES > 0) ? SPARES : 1
 ) (
-    input logic                 clk,
-    input logic                 rst_core_n,
-    input logic                 rst_por_n,
-    input logic                 lbist_mem_active,
-    input mem_cmd_t             lbist_mem_cmd,
-    input mem_chain_t           lbist_mem_chain,
-    input logic                 acc_mem_rd_en,
-    input logic [AddrWidth-1:0] acc_mem_rd_addr,
-    input logic                 acc_mem_wr_en,
-    input logic [AddrWidth-1:0] acc_mem_wr_addr,
-    input logic [    WIDTH-1:0] acc_mem_wr_data,
-    input logic [    WIDTH-1:0] macro_mem_rd_data
+    input logic                       clk,
+    input logic                       rst_core_n,
+    input logic                       rst_por_n,
+    input logic                       lbist_mem_active,
+    input mem_cmd_t                   lbist_mem_cmd,
+    input mem_chain_t                 lbist_mem_chain,
+    input logic                       acc_mem_rd_en,
+    input logic       [AddrWidth-1:0] acc_mem_rd_addr,
+    input logic                       acc_mem_wr_en,
+    input logic       [AddrWidth-1:0] acc_mem_wr_addr,
+    input logic       [    WIDTH-1:0] acc_mem_wr_data,
+    input logic       [    WIDTH-1:0] macro_mem_rd_data
 );
 
   logic mem_lbist_fail, mem_lbist_chain;
@@ -80,7 +80,9 @@ module wkl_mbist_collar_formal
       .SINGLE_PORT  (SINGLE_PORT),
       .WORDS_PER_ROW(WORDS_PER_ROW),
       .SPARES       (SPARES)
-  ) u_model (.*);
+  ) u_model (
+      .*
+  );
 
   // Start in both resets
   logic started_q = 1'b0;
@@ -176,10 +178,12 @@ module wkl_mbist_collar_formal
         assert (mem_macro_rd_en == acc_mem_rd_en);
         if (acc_mem_rd_en) assert (mem_macro_rd_addr == acc_mem_rd_addr);
         assert (mem_macro_wr_en == acc_mem_wr_en);
-        if (acc_mem_wr_en) assert (mem_macro_wr_addr == acc_mem_wr_addr && mem_macro_wr_data == acc_mem_wr_data);
+        if (acc_mem_wr_en)
+          assert (mem_macro_wr_addr == acc_mem_wr_addr && mem_macro_wr_data == acc_mem_wr_data);
       end else begin
         assert (mem_macro_wr_en == test_wr_en);
-        if (test_wr_en) assert (mem_macro_wr_addr == test_wr_addr && mem_macro_wr_data == test_wr_data);
+        if (test_wr_en)
+          assert (mem_macro_wr_addr == test_wr_addr && mem_macro_wr_data == test_wr_data);
         if (test_rd_needed) assert (mem_macro_rd_en && mem_macro_rd_addr == test_rd_addr);
       end
       if (SINGLE_PORT) begin

@@ -13,26 +13,26 @@ module wkl_mbist_collar_port_checker
     localparam int unsigned AddrWidth = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned SpareSlots = (SPARES > 0) ? SPARES : 1
 ) (
-    input logic                 clk,
-    input logic                 rst_core_n,
-    input logic                 rst_por_n,
-    input logic                 lbist_mem_active,
-    input mem_cmd_t             lbist_mem_cmd,
-    input logic                 mem_lbist_fail,
-    input mem_chain_t           lbist_mem_chain,
-    input logic                 mem_lbist_chain,
-    input logic                 acc_mem_rd_en,
-    input logic [AddrWidth-1:0] acc_mem_rd_addr,
-    input logic [    WIDTH-1:0] mem_acc_rd_data,
-    input logic                 acc_mem_wr_en,
-    input logic [AddrWidth-1:0] acc_mem_wr_addr,
-    input logic [    WIDTH-1:0] acc_mem_wr_data,
-    input logic                 mem_macro_rd_en,
-    input logic [AddrWidth-1:0] mem_macro_rd_addr,
-    input logic [    WIDTH-1:0] macro_mem_rd_data,
-    input logic                 mem_macro_wr_en,
-    input logic [AddrWidth-1:0] mem_macro_wr_addr,
-    input logic [    WIDTH-1:0] mem_macro_wr_data
+    input logic                       clk,
+    input logic                       rst_core_n,
+    input logic                       rst_por_n,
+    input logic                       lbist_mem_active,
+    input mem_cmd_t                   lbist_mem_cmd,
+    input logic                       mem_lbist_fail,
+    input mem_chain_t                 lbist_mem_chain,
+    input logic                       mem_lbist_chain,
+    input logic                       acc_mem_rd_en,
+    input logic       [AddrWidth-1:0] acc_mem_rd_addr,
+    input logic       [    WIDTH-1:0] mem_acc_rd_data,
+    input logic                       acc_mem_wr_en,
+    input logic       [AddrWidth-1:0] acc_mem_wr_addr,
+    input logic       [    WIDTH-1:0] acc_mem_wr_data,
+    input logic                       mem_macro_rd_en,
+    input logic       [AddrWidth-1:0] mem_macro_rd_addr,
+    input logic       [    WIDTH-1:0] macro_mem_rd_data,
+    input logic                       mem_macro_wr_en,
+    input logic       [AddrWidth-1:0] mem_macro_wr_addr,
+    input logic       [    WIDTH-1:0] mem_macro_wr_data
 );
 
   logic fail_expected, fail_known, chain_expected, rd_check;
@@ -55,7 +55,9 @@ module wkl_mbist_collar_port_checker
       .SINGLE_PORT  (SINGLE_PORT),
       .WORDS_PER_ROW(WORDS_PER_ROW),
       .SPARES       (SPARES)
-  ) u_model (.*);
+  ) u_model (
+      .*
+  );
 
   logic any_reset;
   assign any_reset = !rst_core_n || !rst_por_n;
@@ -117,14 +119,31 @@ module wkl_mbist_collar_port_checker
 
   // A retired spare never comes back without the power-on reset or a chain update
   retired_sticky_a :
-  assert property (@(posedge clk) disable iff (!rst_por_n)
-      !$past(update_taken) && $past(rst_por_n) |-> (committed_retired & $past(committed_retired)) == $past(committed_retired));
+  assert property (@(posedge clk) disable iff (!rst_por_n) !$past(
+      update_taken
+  ) && $past(
+      rst_por_n
+  ) |-> (committed_retired & $past(
+      committed_retired
+  )) == $past(
+      committed_retired
+  ));
 
   // Committed repair changes only on a commit or a chain update
   committed_changes_a :
-  assert property (@(posedge clk) disable iff (!rst_por_n)
-      $past(rst_por_n) && !$past(commit_taken) && !$past(update_taken) |->
-      $stable(committed_valid) && $stable(committed_retired) && $stable(committed_addr));
+  assert property (@(posedge clk) disable iff (!rst_por_n) $past(
+      rst_por_n
+  ) && !$past(
+      commit_taken
+  ) && !$past(
+      update_taken
+  ) |-> $stable(
+      committed_valid
+  ) && $stable(
+      committed_retired
+  ) && $stable(
+      committed_addr
+  ));
 
 endmodule
 
@@ -134,6 +153,4 @@ bind wkl_mbist_collar wkl_mbist_collar_port_checker #(
     .SINGLE_PORT  (SINGLE_PORT),
     .WORDS_PER_ROW(WORDS_PER_ROW),
     .SPARES       (SPARES)
-) u_port_checker (
-    .*
-);
+) u_port_checker (.*);

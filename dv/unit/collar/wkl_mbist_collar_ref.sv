@@ -266,7 +266,7 @@ module wkl_mbist_collar_ref
       out_fail_q <= 1'b0;
       out_known_q <= 1'b1;
     end else begin
-      out_fail_q <= read_fail || (stage3_q.valid && stage3_q.op == MEM_OP_QUERY && answer3_q);
+      out_fail_q  <= read_fail || (stage3_q.valid && stage3_q.op == MEM_OP_QUERY && answer3_q);
       out_known_q <= !is_read || known3_q;
 
       // Read results
@@ -327,7 +327,7 @@ module wkl_mbist_collar_ref
   logic [SpareSlots-1:0] commit_valid;
 
   always_comb begin
-    commit_now = stage1_q.valid && stage1_q.op == MEM_OP_COMMIT && !status_unrepairable;
+    commit_now   = stage1_q.valid && stage1_q.op == MEM_OP_COMMIT && !status_unrepairable;
     commit_valid = pending_valid & ~(spare_new & ~kept);
   end
 

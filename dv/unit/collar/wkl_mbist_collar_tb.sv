@@ -154,19 +154,21 @@ module wkl_mbist_collar_tb
   task automatic step();
     corrupt_mask = corruption.exists(now) ? corruption[now] : '0;
     if (TRACE) begin
-      $display("%0d: rst %b%b active %b cmd %h chain %b rd %b %0d wr %b %0d | fail %b model %b%b | %b %b %p %b %b %b %p | corrupt %h macro %h %b %0d",
-               now, rst_core_n, rst_por_n, lbist_mem_active, lbist_mem_cmd, lbist_mem_chain,
-               acc_mem_rd_en, acc_mem_rd_addr, acc_mem_wr_en, acc_mem_wr_addr, mem_lbist_fail,
-               `MODEL.fail_expected, `MODEL.fail_known, `MODEL.committed_valid,
-               `MODEL.pending_valid, `MODEL.pending_addr, `MODEL.starting_valid, `MODEL.spare_new,
-               `MODEL.spare_confirmed, `MODEL.u_model.spare_word_q, corrupt_mask, macro_mem_rd_data, mem_macro_rd_en, mem_macro_rd_addr);
+      $display(
+          "%0d: rst %b%b active %b cmd %h chain %b rd %b %0d wr %b %0d | fail %b model %b%b | %b %b %p %b %b %b %p | corrupt %h macro %h %b %0d",
+          now, rst_core_n, rst_por_n, lbist_mem_active, lbist_mem_cmd, lbist_mem_chain,
+          acc_mem_rd_en, acc_mem_rd_addr, acc_mem_wr_en, acc_mem_wr_addr, mem_lbist_fail,
+          `MODEL.fail_expected, `MODEL.fail_known, `MODEL.committed_valid, `MODEL.pending_valid,
+          `MODEL.pending_addr, `MODEL.starting_valid, `MODEL.spare_new, `MODEL.spare_confirmed,
+          `MODEL.u_model.spare_word_q, corrupt_mask, macro_mem_rd_data, mem_macro_rd_en,
+          mem_macro_rd_addr);
     end
     @(negedge clk);
     now++;
-    lbist_mem_cmd = '0;
+    lbist_mem_cmd   = '0;
     lbist_mem_chain = '0;
-    acc_mem_rd_en = 1'b0;
-    acc_mem_wr_en = 1'b0;
+    acc_mem_rd_en   = 1'b0;
+    acc_mem_wr_en   = 1'b0;
   endtask
 
   task automatic idle(input int cycles);
@@ -302,14 +304,14 @@ module wkl_mbist_collar_tb
 
   // Functional access
   task automatic func_write(input int address, input logic [WIDTH-1:0] data);
-    acc_mem_wr_en = 1'b1;
+    acc_mem_wr_en   = 1'b1;
     acc_mem_wr_addr = AddrWidth'(address);
     acc_mem_wr_data = data;
     step();
   endtask
 
   task automatic func_read(input int address, output logic [WIDTH-1:0] data);
-    acc_mem_rd_en = 1'b1;
+    acc_mem_rd_en   = 1'b1;
     acc_mem_rd_addr = AddrWidth'(address);
     step();
     data = mem_acc_rd_data;
@@ -332,13 +334,14 @@ module wkl_mbist_collar_tb
   task automatic simple_pass(input logic pass2, input int corrupt_address = -1,
                              input logic [WIDTH-1:0] corrupt = '0);
     for (int a = 0; a < DEPTH; a++) write_op(a, 1'b0, pass2);
-    for (int a = 0; a < DEPTH; a++) read_op(a, 1'b0, pass2, BACKGROUND_SOLID, a == corrupt_address ? corrupt : '0);
+    for (int a = 0; a < DEPTH; a++)
+      read_op(a, 1'b0, pass2, BACKGROUND_SOLID, a == corrupt_address ? corrupt : '0);
   endtask
 
   // Pass 1, pass 2 when pass 1 failed, the queries and the end of the session
-  task automatic simple_session(input logic fresh, input logic commit,
-                                output logic [MBIST_QUERIES-1:0] answers, input int corrupt_address = -1,
-                                input logic [WIDTH-1:0] corrupt = '0);
+  task automatic simple_session(
+      input logic fresh, input logic commit, output logic [MBIST_QUERIES-1:0] answers,
+      input int corrupt_address = -1, input logic [WIDTH-1:0] corrupt = '0);
     logic saw_fail;
     begin_session(fresh);
     simple_pass(1'b0, corrupt_address, corrupt);
@@ -392,7 +395,8 @@ module wkl_mbist_collar_tb
       expect_true(!answers[MEM_QUERY_UNREPAIRABLE], "stuck bit left the collar unrepairable");
       expect_true(kept(answers, 0) && !released(answers, 0), "stuck bit not kept in spare 0");
       chain_read(bits);
-      expect_true(bits[0] && !bits[1] && bits[SpareBase-1:2] == LowBit, "FAIL or first failing bits after a stuck bit");
+      expect_true(bits[0] && !bits[1] && bits[SpareBase-1:2] == LowBit,
+                  "FAIL or first failing bits after a stuck bit");
       expect_true(seg_valid(bits, 0) && !seg_retired(bits, 0) && seg_addr(bits, 0) == address_a,
                   "spare 0 not committed at the stuck address");
       // Functional access to the repaired address is served by the spare
@@ -426,12 +430,14 @@ module wkl_mbist_collar_tb
       expect_true(!answers[MEM_QUERY_UNREPAIRABLE] && released(answers, 0) && !kept(answers, 0),
                   "one-read corruption not released from spare 0");
       chain_read(bits);
-      expect_true(!seg_valid(bits, 0) && !seg_valid(bits, 1), "fresh session with a transient left a spare valid");
+      expect_true(!seg_valid(bits, 0) && !seg_valid(bits, 1),
+                  "fresh session with a transient left a spare valid");
     end
 
     // A failing spare of the starting repair with a free spare: retired and replaced
     if (SPARES > 1) begin
-      chain_write(segment_of(SpareSlots'(1), none_retired, {SpareSlots{AddrWidth'(address_c)}}), 1'b1);
+      chain_write(segment_of(SpareSlots'(1), none_retired, {SpareSlots{AddrWidth'(address_c)}}),
+                  1'b1);
       u_macro.set_stuck(address_c, LowBit, LowBit);
       begin_session();
       write_op(address_c, 1'b0);
@@ -442,16 +448,18 @@ module wkl_mbist_collar_tb
       write_op(address_c, 1'b0, 1'b1);
       read_op(address_c, 1'b0, 1'b1);
       query_all(answers);
-      expect_true(!answers[MEM_QUERY_UNREPAIRABLE] && kept(answers, 1), "replacement spare not kept");
+      expect_true(!answers[MEM_QUERY_UNREPAIRABLE] && kept(answers, 1),
+                  "replacement spare not kept");
       end_session(1'b1);
       chain_read(bits);
-      expect_true(!seg_valid(bits, 0) && seg_retired(bits, 0) && seg_valid(bits, 1) &&
-                  seg_addr(bits, 1) == address_c, "retired spare or its replacement not committed");
+      expect_true(!seg_valid(bits, 0) && seg_retired(bits, 0) && seg_valid(bits, 1) && seg_addr(
+                  bits, 1) == address_c, "retired spare or its replacement not committed");
 
       // The retired spare stays retired through a fresh analysis
       simple_session(1'b1, 1'b1, answers);
       chain_read(bits);
-      expect_true(seg_retired(bits, 0) && !seg_valid(bits, 0), "fresh analysis brought a retired spare back");
+      expect_true(seg_retired(bits, 0) && !seg_valid(bits, 0),
+                  "fresh analysis brought a retired spare back");
       expect_true(seg_valid(bits, 1) && seg_addr(bits, 1) == address_c,
                   "fresh analysis did not repair the stuck address with the next free spare");
     end
@@ -459,12 +467,14 @@ module wkl_mbist_collar_tb
     // A failing spare with no free spare stays in service and pass 2 decides
     if (SPARES > 0) begin
       pulse_reset(1'b0, 1'b1, 2);
-      chain_write(segment_of({SpareSlots{1'b1}}, none_retired, {SpareSlots{AddrWidth'(address_c)}}), 1'b1);
+      chain_write(segment_of({SpareSlots{1'b1}}, none_retired, {SpareSlots{AddrWidth'(address_c)}}),
+                  1'b1);
       begin_session();
       write_op(address_c, 1'b0);
       read_op(address_c, 1'b1);
       wait_quiet(last_rw, SessionGap);
-      expect_true(model_pending_valid(0) && !model_pending_retired(0), "failing spare retired with no free spare");
+      expect_true(model_pending_valid(0) && !model_pending_retired(0),
+                  "failing spare retired with no free spare");
       command(MEM_OP_PASS2);
       write_op(address_c, 1'b0, 1'b1);
       read_op(address_c, 1'b0, 1'b1);
@@ -478,7 +488,8 @@ module wkl_mbist_collar_tb
     pulse_reset(1'b0, 1'b1, 2);
     for (int a = 0; a <= SPARES && a < DEPTH; a++) u_macro.set_stuck(a, LowBit, LowBit);
     simple_session(1'b0, 1'b1, answers);
-    expect_true(answers[MEM_QUERY_UNREPAIRABLE], "more failing addresses than spares not unrepairable");
+    expect_true(answers[MEM_QUERY_UNREPAIRABLE],
+                "more failing addresses than spares not unrepairable");
     chain_read(bits);
     expect_true(bits[1] && seg_valid(bits, 0) == 1'b0, "unrepairable collar committed a spare");
     u_macro.clear_faults();
@@ -506,15 +517,19 @@ module wkl_mbist_collar_tb
       word0 = random_data();
       word1 = ~word0;
       pulse_reset(1'b0, 1'b1, 2);
-      chain_write(segment_of(SpareSlots'(1), none_retired, {SpareSlots{AddrWidth'(address_b)}}), 1'b1);
+      chain_write(segment_of(SpareSlots'(1), none_retired, {SpareSlots{AddrWidth'(address_b)}}),
+                  1'b1);
       func_write(address_b, word0);
-      chain_write(segment_of(SpareSlots'(2), none_retired, {SpareSlots{AddrWidth'(address_b)}}), 1'b1);
+      chain_write(segment_of(SpareSlots'(2), none_retired, {SpareSlots{AddrWidth'(address_b)}}),
+                  1'b1);
       func_write(address_b, word1);
-      chain_write(segment_of(SpareSlots'(3), none_retired, {SpareSlots{AddrWidth'(address_b)}}), 1'b1);
+      chain_write(segment_of(SpareSlots'(3), none_retired, {SpareSlots{AddrWidth'(address_b)}}),
+                  1'b1);
       func_read(address_b, data);
       expect_true(data == word0, "two spares at one address: spare 0 did not serve the read");
       func_write(address_b, word1);
-      chain_write(segment_of(SpareSlots'(1), none_retired, {SpareSlots{AddrWidth'(address_b)}}), 1'b1);
+      chain_write(segment_of(SpareSlots'(1), none_retired, {SpareSlots{AddrWidth'(address_b)}}),
+                  1'b1);
       func_read(address_b, data);
       expect_true(data == word1, "two spares at one address: spare 0 missed the write");
       pulse_reset(1'b0, 1'b1, 2);
@@ -525,9 +540,14 @@ module wkl_mbist_collar_tb
       logic [SegmentLength-1:0] segment_before;
       chain_read(segment_before);
       for (int n = 0; n < 40; n++) begin
-        lbist_mem_cmd = '{valid: 1'b1, op: mem_op_e'(random_below(8)), addr: mem_addr_t'(random_below(DEPTH)),
-                          background: background_e'(random_below(4)), invert: 1'(random_below(2)),
-                          pass2: 1'(random_below(2))};
+        lbist_mem_cmd = '{
+            valid: 1'b1,
+            op: mem_op_e'(random_below(8)),
+            addr: mem_addr_t'(random_below(DEPTH)),
+            background: background_e'(random_below(4)),
+            invert: 1'(random_below(2)),
+            pass2: 1'(random_below(2))
+        };
         step();
         expect_true(!mem_macro_wr_en, "command with the active level low wrote the macro");
       end
@@ -550,7 +570,8 @@ module wkl_mbist_collar_tb
       func_write(address_a, data);
       func_read(address_a, data);
       chain_read(bits);
-      expect_true(seg_valid(bits, 0) && seg_addr(bits, 0) == address_a, "core reset lost the committed spare");
+      expect_true(seg_valid(bits, 0) && seg_addr(bits, 0) == address_a,
+                  "core reset lost the committed spare");
       expect_true(bits[1:0] == 2'b00, "core reset kept the session status");
 
       // Power-on reset alone in pass 1 clears the repair, and the session goes on
@@ -627,7 +648,7 @@ module wkl_mbist_collar_tb
         if (!backgrounds[b]) continue;
         data = 1'b0;
         for (int e = 0; e < elements; e++) begin
-          int ops;
+          int   ops;
           logic down;
           logic [5:0] writes, values;
           logic start_data;
@@ -651,9 +672,17 @@ module wkl_mbist_collar_tb
       count = 20 + int'(random_below(50));
       for (int n = 0; n < count; n++) begin
         operation_t operation;
-        operation = '{1'(random_below(2)), random_address(), background_e'(random_below(4)),
-                      1'(random_below(2))};
-        if (!operation.write && written_invert.exists(operation.address) && random_below(4) != 0) begin
+        operation = '{
+            1'(random_below(2)),
+            random_address(),
+            background_e'(random_below(4)),
+            1'(random_below(2))
+        };
+        if (!operation.write && written_invert.exists(
+                operation.address
+            ) && random_below(
+                4
+            ) != 0) begin
           operation.background = background_e'(written_background[operation.address]);
           operation.invert = written_invert[operation.address];
         end
@@ -672,11 +701,11 @@ module wkl_mbist_collar_tb
       // Functional traffic with the active level high must be ignored
       if (random_below(25) == 0) begin
         if (random_below(2) == 0 || SINGLE_PORT) begin
-          acc_mem_wr_en = 1'b1;
+          acc_mem_wr_en   = 1'b1;
           acc_mem_wr_addr = AddrWidth'(random_below(DEPTH));
           acc_mem_wr_data = random_data();
         end else begin
-          acc_mem_rd_en = 1'b1;
+          acc_mem_rd_en   = 1'b1;
           acc_mem_rd_addr = AddrWidth'(random_below(DEPTH));
         end
       end
@@ -721,7 +750,7 @@ module wkl_mbist_collar_tb
     logic [SpareSlots-1:0] valid, retired;
     logic [SpareSlots-1:0][AddrWidth-1:0] address;
     for (int k = 0; k < SpareSlots; k++) begin
-      valid[k] = 1'(random_below(2));
+      valid[k]   = 1'(random_below(2));
       retired[k] = random_below(5) == 0;
       address[k] = AddrWidth'(hot[random_below(HotAddresses)]);
     end
@@ -784,9 +813,14 @@ module wkl_mbist_collar_tb
     if (random_below(20) == 0) pulse_reset(1'b1, 1'b0, 1 + int'(random_below(2)));
     if (random_below(10) == 0) begin
       for (int n = 0; n < 8; n++) begin
-        lbist_mem_cmd = '{valid: 1'b1, op: mem_op_e'(random_below(8)), addr: mem_addr_t'(random_address()),
-                          background: background_e'(random_below(4)), invert: 1'(random_below(2)),
-                          pass2: 1'(random_below(2))};
+        lbist_mem_cmd = '{
+            valid: 1'b1,
+            op: mem_op_e'(random_below(8)),
+            addr: mem_addr_t'(random_address()),
+            background: background_e'(random_below(4)),
+            invert: 1'(random_below(2)),
+            pass2: 1'(random_below(2))
+        };
         step();
       end
       idle(DrainCycles);
@@ -822,7 +856,8 @@ module wkl_mbist_collar_tb
     none_retired = '0;
     address_b = DEPTH / 2;
     u_macro.set_stuck(address_b, LowBit, LowBit);
-    chain_write(segment_of(SpareSlots'(7), none_retired, {SpareSlots{AddrWidth'(address_b)}}), 1'b1);
+    chain_write(segment_of(SpareSlots'(7), none_retired, {SpareSlots{AddrWidth'(address_b)}}),
+                1'b1);
     begin_session();
     write_op(address_b, 1'b0);
     read_op(address_b, 1'b1);
@@ -831,7 +866,8 @@ module wkl_mbist_collar_tb
     write_op(address_b, 1'b0, 1'b1);
     read_op(address_b, 1'b0, 1'b1);
     query_all(answers);
-    expect_true(!answers[MEM_QUERY_UNREPAIRABLE] && kept(answers, 3), "new spare 3 behind spare 1 not kept");
+    expect_true(!answers[MEM_QUERY_UNREPAIRABLE] && kept(answers, 3),
+                "new spare 3 behind spare 1 not kept");
     end_session(1'b1);
   endtask
 
@@ -871,10 +907,13 @@ module wkl_mbist_collar_tb
     expect_true(commits > 0 && updates > 0, "no commit or no chain update");
     expect_true(u_macro.conflicts == 0, "single-port macro saw a read and a write in one cycle");
 
-    $display("collar DEPTH %0d WIDTH %0d SINGLE_PORT %0d WORDS_PER_ROW %0d SPARES %0d: %0d sessions, %0d with pass 2,",
-             DEPTH, WIDTH, SINGLE_PORT, WORDS_PER_ROW, SPARES, SESSIONS, sessions_with_pass2);
-    $display("  %0d kept, %0d released, %0d retirements, %0d unrepairable, %0d spare reads, %0d transients, %0d commits, %0d updates",
-             keeps, releases, retirements, unrepairable_sessions, spare_reads, transients, commits, updates);
+    $display(
+        "collar DEPTH %0d WIDTH %0d SINGLE_PORT %0d WORDS_PER_ROW %0d SPARES %0d: %0d sessions, %0d with pass 2,",
+        DEPTH, WIDTH, SINGLE_PORT, WORDS_PER_ROW, SPARES, SESSIONS, sessions_with_pass2);
+    $display(
+        "  %0d kept, %0d released, %0d retirements, %0d unrepairable, %0d spare reads, %0d transients, %0d commits, %0d updates",
+        keeps, releases, retirements, unrepairable_sessions, spare_reads, transients, commits,
+        updates);
     if (errors == 0) $display("PASS wkl_mbist_collar_tb");
     else $display("FAIL wkl_mbist_collar_tb: %0d errors", errors);
     $finish;

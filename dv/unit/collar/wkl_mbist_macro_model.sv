@@ -28,7 +28,7 @@ module wkl_mbist_macro_model #(
   initial begin
     conflicts = 0;
     for (int a = 0; a < (1 << AddrWidth); a++) begin
-      stuck_mask[a] = '0;
+      stuck_mask[a]  = '0;
       stuck_value[a] = '0;
     end
   end
@@ -39,7 +39,8 @@ module wkl_mbist_macro_model #(
 
   always @(posedge clk) begin
     if (SINGLE_PORT && rd_en && wr_en) conflicts <= conflicts + 1;
-    if (rd_en) read_q <= (words[read_address] & ~stuck_mask[read_address]) |
+    if (rd_en)
+      read_q <= (words[read_address] & ~stuck_mask[read_address]) |
         (stuck_value[read_address] & stuck_mask[read_address]);
     if (wr_en) words[wr_addr] <= wr_data;
   end
