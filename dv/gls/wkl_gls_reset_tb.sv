@@ -4,7 +4,8 @@
 // every input, holds rst_core_n (and trst_n in the hybrid build) low for a few cycles of
 // running clocks, then releases it. Every output must show its reset value at the end of
 // reset and stay known afterwards, sampled in both phases of clk_core. A partition clock
-// counts as known when it equals clk_core or 0.
+// counts as known when it equals clk_core or 0. A read of ID then checks the three-cycle
+// APB access on the netlist.
 `timescale 1ns / 1ps
 
 `ifdef WKL_GLS_HYBRID
@@ -31,6 +32,8 @@ module wkl_gls_reset_tb;
   localparam int ResetCycles = 12;
   localparam int CheckCycles = 64;
   localparam int MaxMessages = 20;
+  localparam logic [11:0] IdOffset = 12'h000;
+  localparam logic [31:0] IdValue = 32'h574B_4C01;
 
   // Accelerator inputs seen through the wrapper cells
   localparam logic [AccWidth-1:0] AccOutValue = 32'hA5C3_0F96;
@@ -175,10 +178,10 @@ module wkl_gls_reset_tb;
 
   // Reset values of the interface specification, which hold until a session starts.
   // The APB outputs are checked only while rst_core_n is low.
-  task automatic check_values(input string phase, input bit in_reset);
-    if (in_reset && apb_pready !== 1'b0) fail({"apb_pready not 0 ", phase});
-    if (in_reset && apb_prdata !== '0) fail({"apb_prdata not 0 ", phase});
-    if (in_reset && apb_pslverr !== 1'b0) fail({"apb_pslverr not 0 ", phase});
+  task automatic check_values(input string phase);
+    if (apb_pready !== 1'b0) fail({"apb_pready not 0 ", phase});
+    if (apb_prdata !== '0) fail({"apb_prdata not 0 ", phase});
+    if (apb_pslverr !== 1'b0) fail({"apb_pslverr not 0 ", phase});
     if (lbist_chain_scan_in !== '0) fail({"lbist_chain_scan_in not 0 ", phase});
     if (lbist_part_clk !== {NumPartitions{clk_core}}) fail({"lbist_part_clk not running ", phase});
     if (lbist_part_se !== '0) fail({"lbist_part_se not 0 ", phase});
@@ -252,11 +255,11 @@ module wkl_gls_reset_tb;
       @(posedge clk_core);
       #(CoreHalfPeriod / 2);
       check_known("in reset, clk_core high");
-      check_values("in reset, clk_core high", 1'b1);
+      check_values("in reset, clk_core high");
       @(negedge clk_core);
       #(CoreHalfPeriod / 2);
       check_known("in reset, clk_core low");
-      check_values("in reset, clk_core low", 1'b1);
+      check_values("in reset, clk_core low");
     end
 
     // Release both resets in the low phase of their clocks
@@ -270,13 +273,29 @@ module wkl_gls_reset_tb;
       @(posedge clk_core);
       #(CoreHalfPeriod / 2);
       check_known("after reset, clk_core high");
-      check_values("after reset, clk_core high", 1'b0);
+      check_values("after reset, clk_core high");
       @(negedge clk_core);
       #(CoreHalfPeriod / 2);
       check_known("after reset, clk_core low");
-      check_values("after reset, clk_core low", 1'b0);
+      check_values("after reset, clk_core low");
     end
-    if (apb_pready !== 1'b1) fail("apb_pready not 1 after reset");
+
+    // One read of ID, which must complete in exactly three cycles
+    @(negedge clk_core);
+    apb_psel = 1'b1;
+    apb_paddr = IdOffset;
+    @(negedge clk_core);
+    apb_penable = 1'b1;
+    #(CoreHalfPeriod / 2);
+    if (apb_pready !== 1'b0) fail("apb_pready not 0 in the wait cycle of the ID read");
+    @(negedge clk_core);
+    if (apb_pready !== 1'b1) fail("apb_pready not 1 in the third cycle of the ID read");
+    if (apb_prdata !== IdValue) fail("apb_prdata not the ID value");
+    if (apb_pslverr !== 1'b0) fail("apb_pslverr set on the ID read");
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    @(negedge clk_core);
+    if (apb_pready !== 1'b0 || apb_prdata !== '0) fail("APB response not 0 after the ID read");
 
     if (errors == 0) begin
       $display("PASS gls_reset %s: every output known and at its reset value in %0d samples", BuildName,
