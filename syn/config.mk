@@ -10,12 +10,16 @@ WKL_UNIT ?=
 WKL_UNIT_TOP_occ := wkl_occ
 WKL_UNIT_TOP_tap := wkl_pnr_tap
 WKL_UNIT_TOP_slice := wkl_pnr_slice
+WKL_UNIT_TOP_slice_shared := wkl_pnr_slice
 WKL_UNIT_TOP_seq := wkl_seq
 WKL_UNIT_TOP_regs := wkl_pnr_regs
 WKL_UNIT_TOP_cmp := wkl_cmp
 WKL_UNIT_TOP_stimulus := wkl_pnr_stimulus
 WKL_UNIT_TOP_quiesce := wkl_pnr_quiesce
 WKL_UNIT_TOP_tester_io := wkl_tester_io
+
+# The shared partition's slice is the same wrapper around the 64-chain compactor
+WKL_UNIT_PARAMS_slice_shared := SHARED 1
 
 ifneq ($(WKL_UNIT),)
   ifeq ($(WKL_UNIT_TOP_$(WKL_UNIT)),)
@@ -24,6 +28,7 @@ ifneq ($(WKL_UNIT),)
   WKL_DESIGN := $(WKL_UNIT_TOP_$(WKL_UNIT))
   WKL_FILELIST ?= $(WKL_ROOT)/$(WKL_FILELIST_wkl_lbist_hybrid)
   WKL_EXTRA_FILES := $(wildcard $(WKL_ROOT)/syn/pnr/*.sv)
+  export VERILOG_TOP_PARAMS = $(WKL_UNIT_PARAMS_$(WKL_UNIT))
 else
   WKL_DESIGN := $(WKL_TOP)
   WKL_FILELIST ?= $(WKL_ROOT)/$(WKL_FILELIST_$(WKL_TOP))
@@ -78,6 +83,7 @@ endif
 # all their pins, at about ten pins per micron, so their utilization is lower.
 WKL_UNIT_UTILIZATION_occ := 14
 WKL_UNIT_UTILIZATION_slice := 30
+WKL_UNIT_UTILIZATION_slice_shared := 30
 WKL_UNIT_UTILIZATION_seq := 20
 WKL_UNIT_UTILIZATION_regs := 18
 WKL_UNIT_UTILIZATION_stimulus := 17

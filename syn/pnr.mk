@@ -5,7 +5,7 @@
 # so that a change to the RTL, the configuration or the SDC is never missed.
 # A unit fails on any unrouted net, router DRC violation or negative setup or
 # hold slack at either corner, and on a missing result or metric.
-PNR_UNITS := occ tap slice seq regs cmp stimulus quiesce tester_io
+PNR_UNITS := occ tap slice slice_shared seq regs cmp stimulus quiesce tester_io
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= $(shell nproc)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
