@@ -82,12 +82,29 @@ endif
 # Units with wide configuration and status ports need a die whose edges hold
 # all their pins, at about ten pins per micron, so their utilization is lower.
 WKL_UNIT_UTILIZATION_occ := 14
-WKL_UNIT_UTILIZATION_slice := 30
-WKL_UNIT_UTILIZATION_slice_shared := 30
+WKL_UNIT_UTILIZATION_slice := 25
+WKL_UNIT_UTILIZATION_slice_shared := 25
 WKL_UNIT_UTILIZATION_seq := 20
 WKL_UNIT_UTILIZATION_regs := 18
 WKL_UNIT_UTILIZATION_stimulus := 17
 WKL_UNIT_UTILIZATION_tester_io := 8
 ifneq ($(WKL_UNIT_UTILIZATION_$(WKL_UNIT)),)
   export CORE_UTILIZATION = $(WKL_UNIT_UTILIZATION_$(WKL_UNIT))
+endif
+
+# Routing near the die edges
+# With their pins two tracks apart, the units' pin-driven logic packs into a
+# band along each edge where the router cannot clear its M2 violations. The
+# units below space their pins further and cap the placement density so the
+# band spreads.
+WKL_UNIT_PIN_TRACKS_slice := 3
+WKL_UNIT_PIN_TRACKS_slice_shared := 3
+ifneq ($(WKL_UNIT_PIN_TRACKS_$(WKL_UNIT)),)
+  export PLACE_PINS_ARGS = -min_distance $(WKL_UNIT_PIN_TRACKS_$(WKL_UNIT)) -min_distance_in_tracks
+endif
+
+WKL_UNIT_DENSITY_slice := 0.40
+WKL_UNIT_DENSITY_slice_shared := 0.40
+ifneq ($(WKL_UNIT_DENSITY_$(WKL_UNIT)),)
+  export PLACE_DENSITY = $(WKL_UNIT_DENSITY_$(WKL_UNIT))
 endif
