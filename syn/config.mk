@@ -10,12 +10,16 @@ WKL_UNIT ?=
 WKL_UNIT_TOP_occ := wkl_occ
 WKL_UNIT_TOP_tap := wkl_pnr_tap
 WKL_UNIT_TOP_slice := wkl_pnr_slice
+WKL_UNIT_TOP_slice_shared := wkl_pnr_slice
 WKL_UNIT_TOP_seq := wkl_seq
 WKL_UNIT_TOP_regs := wkl_pnr_regs
 WKL_UNIT_TOP_cmp := wkl_cmp
 WKL_UNIT_TOP_stimulus := wkl_pnr_stimulus
 WKL_UNIT_TOP_quiesce := wkl_pnr_quiesce
 WKL_UNIT_TOP_tester_io := wkl_tester_io
+
+# The shared partition's slice is the same wrapper around the 64-chain compactor
+WKL_UNIT_PARAMS_slice_shared := SHARED 1
 
 ifneq ($(WKL_UNIT),)
   ifeq ($(WKL_UNIT_TOP_$(WKL_UNIT)),)
@@ -24,6 +28,7 @@ ifneq ($(WKL_UNIT),)
   WKL_DESIGN := $(WKL_UNIT_TOP_$(WKL_UNIT))
   WKL_FILELIST ?= $(WKL_ROOT)/$(WKL_FILELIST_wkl_lbist_hybrid)
   WKL_EXTRA_FILES := $(wildcard $(WKL_ROOT)/syn/pnr/*.sv)
+  export VERILOG_TOP_PARAMS = $(WKL_UNIT_PARAMS_$(WKL_UNIT))
 else
   WKL_DESIGN := $(WKL_TOP)
   WKL_FILELIST ?= $(WKL_ROOT)/$(WKL_FILELIST_$(WKL_TOP))
@@ -77,11 +82,29 @@ endif
 # Units with wide configuration and status ports need a die whose edges hold
 # all their pins, at about ten pins per micron, so their utilization is lower.
 WKL_UNIT_UTILIZATION_occ := 14
-WKL_UNIT_UTILIZATION_slice := 30
+WKL_UNIT_UTILIZATION_slice := 25
+WKL_UNIT_UTILIZATION_slice_shared := 25
 WKL_UNIT_UTILIZATION_seq := 20
 WKL_UNIT_UTILIZATION_regs := 18
 WKL_UNIT_UTILIZATION_stimulus := 17
 WKL_UNIT_UTILIZATION_tester_io := 8
 ifneq ($(WKL_UNIT_UTILIZATION_$(WKL_UNIT)),)
   export CORE_UTILIZATION = $(WKL_UNIT_UTILIZATION_$(WKL_UNIT))
+endif
+
+# Routing near the die edges
+# With their pins two tracks apart, the units' pin-driven logic packs into a
+# band along each edge where the router cannot clear its M2 violations. The
+# units below space their pins further and cap the placement density so the
+# band spreads.
+WKL_UNIT_PIN_TRACKS_slice := 3
+WKL_UNIT_PIN_TRACKS_slice_shared := 3
+ifneq ($(WKL_UNIT_PIN_TRACKS_$(WKL_UNIT)),)
+  export PLACE_PINS_ARGS = -min_distance $(WKL_UNIT_PIN_TRACKS_$(WKL_UNIT)) -min_distance_in_tracks
+endif
+
+WKL_UNIT_DENSITY_slice := 0.40
+WKL_UNIT_DENSITY_slice_shared := 0.40
+ifneq ($(WKL_UNIT_DENSITY_$(WKL_UNIT)),)
+  export PLACE_DENSITY = $(WKL_UNIT_DENSITY_$(WKL_UNIT))
 endif
