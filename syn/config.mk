@@ -93,10 +93,9 @@ ifneq ($(WKL_UNIT_UTILIZATION_$(WKL_UNIT)),)
 endif
 
 # Routing near the die edges
-# With their pins two tracks apart, the units' pin-driven logic packs into a
-# band along each edge where the router cannot clear its M2 violations. The
-# units below space their pins further and cap the placement density so the
-# band spreads.
+# With pins two tracks apart, the logic behind them packs into a band along
+# each edge. The slices space their pins further and cap the placement density
+# so that the band spreads, which eases detailed routing.
 WKL_UNIT_PIN_TRACKS_slice := 3
 WKL_UNIT_PIN_TRACKS_slice_shared := 3
 ifneq ($(WKL_UNIT_PIN_TRACKS_$(WKL_UNIT)),)
