@@ -10,6 +10,7 @@ WKL_UNIT ?=
 WKL_UNIT_TOP_occ := wkl_occ
 WKL_UNIT_TOP_tap := wkl_pnr_tap
 WKL_UNIT_TOP_slice := wkl_pnr_slice
+WKL_UNIT_TOP_slice_shared := wkl_pnr_slice
 WKL_UNIT_TOP_seq := wkl_seq
 WKL_UNIT_TOP_regs := wkl_pnr_regs
 WKL_UNIT_TOP_cmp := wkl_cmp
@@ -23,6 +24,9 @@ WKL_UNIT_TOP_collar := wkl_pnr_collar
 WKL_UNIT_FILELIST_collar := rtl/wkl_mbist_collar.f
 WKL_UNIT_FILES_collar := syn/pnr/wkl_pnr_collar.sv
 
+# The shared partition's slice is the same wrapper around the 64-chain compactor
+WKL_UNIT_PARAMS_slice_shared := SHARED 1
+
 ifneq ($(WKL_UNIT),)
   ifeq ($(WKL_UNIT_TOP_$(WKL_UNIT)),)
     $(error WKL_UNIT '$(WKL_UNIT)' is not a layout unit)
@@ -34,6 +38,7 @@ ifneq ($(WKL_UNIT),)
   else
     WKL_EXTRA_FILES := $(filter-out $(WKL_ROOT)/$(WKL_UNIT_FILES_collar),$(wildcard $(WKL_ROOT)/syn/pnr/*.sv))
   endif
+  export VERILOG_TOP_PARAMS = $(WKL_UNIT_PARAMS_$(WKL_UNIT))
 else
   WKL_DESIGN := $(WKL_TOP)
   WKL_FILELIST ?= $(WKL_ROOT)/$(WKL_FILELIST_$(WKL_TOP))
@@ -87,7 +92,8 @@ endif
 # Units with wide configuration and status ports need a die whose edges hold
 # all their pins, at about ten pins per micron, so their utilization is lower.
 WKL_UNIT_UTILIZATION_occ := 14
-WKL_UNIT_UTILIZATION_slice := 30
+WKL_UNIT_UTILIZATION_slice := 25
+WKL_UNIT_UTILIZATION_slice_shared := 25
 WKL_UNIT_UTILIZATION_seq := 20
 WKL_UNIT_UTILIZATION_regs := 18
 WKL_UNIT_UTILIZATION_stimulus := 17
@@ -95,4 +101,20 @@ WKL_UNIT_UTILIZATION_tester_io := 8
 WKL_UNIT_UTILIZATION_collar := 25
 ifneq ($(WKL_UNIT_UTILIZATION_$(WKL_UNIT)),)
   export CORE_UTILIZATION = $(WKL_UNIT_UTILIZATION_$(WKL_UNIT))
+endif
+
+# Routing near the die edges
+# With pins two tracks apart, the logic behind them packs into a band along
+# each edge. The slices space their pins further and cap the placement density
+# so that the band spreads, which eases detailed routing.
+WKL_UNIT_PIN_TRACKS_slice := 3
+WKL_UNIT_PIN_TRACKS_slice_shared := 3
+ifneq ($(WKL_UNIT_PIN_TRACKS_$(WKL_UNIT)),)
+  export PLACE_PINS_ARGS = -min_distance $(WKL_UNIT_PIN_TRACKS_$(WKL_UNIT)) -min_distance_in_tracks
+endif
+
+WKL_UNIT_DENSITY_slice := 0.40
+WKL_UNIT_DENSITY_slice_shared := 0.40
+ifneq ($(WKL_UNIT_DENSITY_$(WKL_UNIT)),)
+  export PLACE_DENSITY = $(WKL_UNIT_DENSITY_$(WKL_UNIT))
 endif
