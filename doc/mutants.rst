@@ -79,6 +79,16 @@ minimum of eight, half of each class. The draw took three lines of ``wkl_mbist``
 of ``wkl_mbist_log``, two of ``wkl_mbist_march`` and none of ``wkl_mbist_chain``. Every
 row names ``unit_mbist``, the controller's unit test at two register stages.
 
+The memory collar added one file, and rows M49 to M52 were drawn from it alone, once
+its unit test passed::
+
+   scripts/draw_mutants.py --table dv/mutants.tsv --seed wakatipu-5 --first-id 49 \
+     --control 4 --datapath 4 --files wkl_mbist_collar.sv >> dv/mutants.tsv
+
+The file held 31 control and 52 datapath candidates. The script takes at most two lines
+of one file per class, so the draw gave four rows, two of each class. Every row names
+``unit_collar``, the collar's unit test with two spares.
+
 Every unit that was drawn has a unit test, so every row names one. ``wkl_decomp`` is
 tested by ``unit_decomp``, and ``wkl_tap`` and ``wkl_tap_cdc`` by ``unit_tap_cdc``.
 ``wkl_tester_io`` has no unit test of its own, so the script names the hybrid top-level

@@ -42,6 +42,7 @@ UNIT_TEST = {
     "wkl_mbist_march.sv": "unit_mbist",
     "wkl_mbist_log.sv": "unit_mbist",
     "wkl_mbist_chain.sv": "unit_mbist",
+    "wkl_mbist_collar.sv": "unit_collar",
 }
 
 # A line is control logic when one of its identifiers has one of these words as an
