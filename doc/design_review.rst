@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through it and reported the faults they could show. A second
 reading of the plan added cases R2-1 to R2-5, and a review of the hybrid build added the
-H cases. The V cases were found while closing the first release, by the proofs, by new
+H cases, and a review of the memory BIST plan the M cases. The V cases were found while closing the first release, by the proofs, by new
 tests, by the layout runs and by reading the RTL. Each row gives the failing case, its
 severity, the fix now in the specification, and the test or run that covers it. Test
 names refer to the tests of ``make test``.
@@ -295,3 +295,58 @@ names refer to the tests of ``make test``.
        the test expects the write to be accepted.
      - ``sched_after_config_write``, which fails on a copy whose lock ignores the
        start permission
+   * - M-01
+     - Cluster 3's collar has three failing addresses and two spares, and cluster 5's
+       collar fails at one address and takes a spare. An all-or-nothing commit keeps
+       cluster 5's repair out, and cluster 5 is not fenced because it is not
+       unrepairable, so it runs jobs on a word that has just failed. An unrepairable
+       shared bank would block every repair for the life of the part.
+     - high
+     - Every collar whose second pass was clean commits its own pending repair on
+       COMMIT. Every cluster with a collar that is failed (unrepairable, or a kept
+       spare with repair disabled, or any fail in an aborted session) is fenced and
+       raises the memory class. A failed shared-partition collar raises the class and
+       fences nothing.
+     - ``mbist_m01_commit_per_collar``, ``mbist_m01_shared``, the collar proofs
+       (``formal``)
+   * - M-02
+     - A scanned command stage loads valid and write during shift and writes the macro
+       below the bound logic, and a scanned repair-match flop makes a repaired cluster
+       capture differently from the others.
+     - high
+     - No collar flop and no stage on a collar path is a scan cell (an integration
+       rule), stage valid bits reset with ``rst_core_n``, and a collar takes commands
+       only while its own MBIST-active level is high, which is low outside MBIST
+       sessions.
+     - ``mbist_lbist_after_repair`` (every collar's repair and every macro word
+       unchanged by an LBIST session, and a collar outside the position mask ignoring
+       every command)
+   * - M-03
+     - An idle PE's zero-skip gate stops its register file's clock during an MBIST
+       session, so writes are lost and the result depends on the last job's data.
+     - medium
+     - The PE clock force is on in every cluster from HOLD until RELEASE of an MBIST
+       session, and drops with the wrappers on release and abort.
+     - ``mbist_pe_gates_closed``, bound checker of ``wkl_lbist`` (force held for the
+       whole session)
+   * - M-04
+     - A scheduler start two cycles into a 32-cycle repair-chain shift switches the
+       session on while the chain moves, and a later update commits misaligned
+       addresses.
+     - medium
+     - A chain capture, shift or update makes ``STATUS.CHAIN_BUSY`` high, and a start
+       from any source is refused until it ends. A chain write in the cycle a session
+       starts is refused.
+     - ``mbist_start_during_chain_shift`` (APB and scheduler),
+       ``mbist_tap_start_during_chain_shift``
+   * - M-05
+     - A supply droop corrupts one read in every collar at once and every collar gives
+       away a spare for good, and a committed spare that develops a stuck bit makes its
+       collar unrepairable with a free spare left.
+     - medium
+     - In pass 2 the macro word behind every new spare is compared as well, and the
+       spare is kept only when that word fails again, otherwise it is released and
+       counted as transient. A pass-1 fail on a spare of the starting repair retires it
+       when a free spare takes its address.
+     - ``mbist_transient_everywhere``, ``mbist_failing_spare``, ``unit_collar``,
+       ``unit_collar_shared_address``

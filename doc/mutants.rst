@@ -208,7 +208,19 @@ M45   wkl_mbist.sv:142          datapath  replace 1'b0 with 1'b1    unit_mbist  
 M46   wkl_mbist.sv:359          datapath  swap == and !=            unit_mbist                    killed
 M47   wkl_mbist_march.sv:159    datapath  invert if condition       unit_mbist                    killed
 M48   wkl_mbist_log.sv:262      datapath  index + 1                 unit_mbist                    killed
+M49   wkl_mbist_collar.sv:423   control   replace 1'b0 with 1'b1    unit_collar                   killed
+M50   wkl_mbist_collar.sv:155   control   replace 1'b0 with 1'b1    unit_collar                   killed
+M51   wkl_mbist_collar.sv:258   datapath  replace 1'b0 with 1'b1    unit_collar                   survived
+M52   wkl_mbist_collar.sv:484   datapath  index + 1                 unit_collar                   killed
 ====  ========================  ========  ========================  ============================  ===============
+
+M51 sets the reset value of the collar's registered spare match, which selects the
+spare word for the functional read data one cycle after a read. The mutant differs
+from the design only in the cycles after a reset in which no read was made in the
+cycle before, where the read data has no specified value. We think it is equivalent at
+the ports, but no equivalence checker has been run on it and the two waivers are
+taken, so it stands as a survivor and ``mutants_unit_collar`` is a listed known issue.
+Rows M49 to M52 were run with ``scripts/run_mutants.py M49 M50 M51 M52``.
 
 The results of the in-system rows come from these runs on the committed table::
 
