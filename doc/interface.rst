@@ -1562,6 +1562,9 @@ PE clock force and macro write block are released and the request withdrawn at o
 In MARCH and COLLECT the command stream stops: no operation or query leaves after edge
 A + 1, DISCARD leaves on edge F = A + 2, the active levels fall on edge A + 2K + 7
 after every operation in flight has drained, and RELEASE begins on edge A + 3K + 16.
+These edges hold for ``CTRL.ABORT``. An abort from the pin or a low ``pll_lock`` passes
+the two-flop synchronizer and one from the watchdog or a parity error passes one flop
+before the sequencer takes it, so each of its edges is two or one later.
 Fail bits that return before the active levels fall still enter the fail map and the
 FIFO. When COMMIT has already left by edge A + 1, the abort changes nothing and the session
 completes, and so does an abort in COMMIT or RELEASE.

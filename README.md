@@ -1,6 +1,6 @@
 # Wakatipu-LBIST
 
-Version 1.0.0
+Version 1.0.1
 
 Wakatipu-LBIST is a logic BIST and scan-compression subsystem for the PE array of an
 edge inference accelerator. It drives 1,024 scan chains (16 identical PE clusters of 60
@@ -9,7 +9,9 @@ inference jobs, compacts each partition's response into its own 32-bit MISR, and
 compares the 16 clusters against each other cycle by cycle so that a failing cluster is
 named and fenced without stored expected data. A session quiesces the accelerator,
 holds its SoC-facing signals in wrapper cells, and restores it with an ordered
-functional reset.
+functional reset. Memory BIST sessions test the accelerator's register files and
+buffer banks through a collar beside each macro and repair failing words with spare
+words in the field.
 
 There are two builds over one core (`wkl_lbist`):
 
@@ -31,6 +33,8 @@ There are two builds over one core (`wkl_lbist`):
                         |  cfg                     |   |   \
                         |                          |   |    wkl_quiesce --> quiesce req/ack, wrappers,
                         |                          |   |                    isolation, resets, macro wblock
+                        |                          |   +--- wkl_mbist --> collar commands, active levels,
+                        |                          |                      fail vectors, repair chains
                         |                       wkl_occ --> partition clocks, scan enable,
                         |                          |        macro hold, PE clock force
    tester channels -> wkl_decomp (hybrid) ---------+ advance, sample
@@ -65,7 +69,7 @@ There are two builds over one core (`wkl_lbist`):
 - Quiesce handshake, wrapper cells, per-partition input isolation, macro write block and
   ordered functional reset, with an abort accepted in every phase, a bounded return to
   the functional-safe state and a bounded wait for the acknowledge to fall.
-- APB4 register slave, sticky error classes with alarms and a maskable interrupt,
+- APB4 register slave with a three-cycle access whose response leaves flops, sticky error classes with alarms and a maskable interrupt,
   counters and a periodic session scheduler.
 - Hybrid build: continuous-flow decompression of 16 tester channels into the ring
   generator on a four-cycle grid set by a start word from the tester, a compressed mask
@@ -73,14 +77,26 @@ There are two builds over one core (`wkl_lbist`):
   clusters, an optional isolation-off mode for testing the wires into the clusters,
   and a TAP with IDCODE, BYPASS, a register-access and a status register, crossed into
   the core by a four-phase handshake that survives a reset of either side.
+- Memory BIST with repair, in both builds: MBIST sessions with the same quiesce, wrapper
+  hold, abort and release as LBIST sessions and the PE clocks forced on, a march table
+  of up to eight elements (March C- at reset) over four data backgrounds, one operation
+  per core cycle for the cluster class and the shared partition, a programmable number
+  of register stages on the collar paths, a 17-word fail map and a 64-entry memory fail
+  FIFO, a memory error class that fences every cluster with an unrepaired fail, counters
+  of MBIST sessions, repairs and transients, and a scheduler that runs an MBIST session
+  every Nth session. The collar (`wkl_mbist_collar`, placed by the integrator beside each
+  1R1W register file or single-port bank) forms its own data, compares every read, keeps
+  up to four spare words with a per-collar commit, confirms each new spare in a second
+  pass so that a transient fail costs no spare, retires a failing spare, and sits on a
+  serial repair chain per partition through which software saves and restores repairs.
 
 ## Layout
 
 | folder | contents |
 | --- | --- |
-| `rtl/` | the RTL, one module per file, file lists `wkl_insys.f` and `wkl_hybrid.f`, bound checkers in `rtl/checkers/` |
+| `rtl/` | the RTL, one module per file, file lists `wkl_insys.f` and `wkl_hybrid.f` (and `wkl_mbist_collar.f` for the collar alone), bound checkers in `rtl/checkers/` |
 | `sw/` | `wkl_lbist_regs.h`, the register header |
-| `dv/` | the C++ Verilator harness (`tb/`, with APB, TAP, tester-channel and accelerator models and a remote_bitbang server for OpenOCD), the transaction-level model (`model/`), top-level tests (`tests/`), unit tests (`unit/`), the reference PE cluster and its fault grading (`ref_cluster/`), fault attribution (`attrib/`) |
+| `dv/` | the C++ Verilator harness (`tb/`, with APB, TAP, tester-channel and accelerator models, behavioural macros with fault hooks behind real collars in every partition, and a remote_bitbang server for OpenOCD), the transaction-level model (`model/`), top-level tests (`tests/`), unit tests (`unit/`), the reference PE cluster and its fault grading (`ref_cluster/`), fault attribution (`attrib/`) |
 | `doc/` | specification (`interface.rst`), design notes, constant tables, design review, test plan, coverage, formal and mutant reports |
 | `scripts/` | the table generator, the GF(2) checks, the cube encoder, the fault grading and the test and mutant runners |
 | `syn/` | elaboration checks, synthesis configuration and constraints |
@@ -103,9 +119,9 @@ on `PATH`.
 | `make tables` | regenerates the constant tables and the encoded cube test cases |
 | `make encode` | encodes 1,000 random cubes of 1,500 specified bits through the decompressor with galois, checks every cube against the packed elimination, and fails below the target or on a disagreement (outside CI, `ENCODE_JOBS` workers, about 23 CPU minutes) |
 | `make mutants` | runs every row of the mutant table (deliberate test bugs, each applied to a copy) against its test |
-| `make synth` | synthesizes both builds for ASAP7 and times them at 480 MHz before placement (outside CI) |
-| `make pnr` | lays out the nine layout units of the hybrid build on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
-| `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller, comparator push rules and the TAP crossing (also run by `make test`) |
+| `make synth` | synthesizes both builds for ASAP7 and times them at 480 MHz before placement (outside CI); `make synth-collar` does the same for the collar alone at its largest parameters |
+| `make pnr` | lays out the ten layout units of the hybrid build and the collar on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
+| `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller, comparator push rules, the TAP crossing and the collar's repair rules (also run by `make test`) |
 | `make coverage` | line and branch coverage of the RTL of both builds over their top-level and unit tests (`make test` runs the same runs as its own tests, then only the report) |
 | `make gls` | synthesizes both builds, then runs `compare_one_fault` of the harness on each netlist in Verilator and a reset check from unknown values on each netlist in Icarus (outside CI: synthesis takes 7 to 15 minutes a build, the Verilator build of each netlist 2 to 4 minutes on two cores). In Verilator the netlists' flops and clock gates use functional models of the three ASAP7 sequential cells in `dv/gls/`, because Verilator turns the library's flop tables into blocking updates in no fixed order |
 | `make fault-coverage` | stuck-at and launch-on-capture coverage of the reference cluster netlist with kyupy, outside CI |
@@ -129,7 +145,7 @@ measured it.
 | replicated stimulus output registers kept by synthesis | 17 of 17 | 17 of 17 in both builds | `make synth` |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 99.9% of lines, 99.7% of branches | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
-| formal proofs (unbounded, at small sizes) | | 8 of 8 proved | `make formal` |
+| formal proofs (unbounded, at small sizes) | | 10 of 10 proved | `make formal` |
 | mutants killed | every one, at most two waived | 36 of 38 live rows killed, M22 and M40 waived as equivalent by written arguments | `make test` (`mutants_NAME`), `make mutants` |
 | ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, no linear dependency of four or fewer outputs within 32 shift cycles, 124 distinct weight-3 compactor columns, and within each partition no column times x^t equal to another in the MISR for t from 1 to 16,384 (so no shifted copies) | | all hold | `make test` (`check_gf2`) |
 | stuck-at coverage, 4,096 patterns on the reference cluster | at least 90% | 93.72% of 127,500 pin faults | `make fault-coverage` |
@@ -137,8 +153,11 @@ measured it.
 | cubes of 1,500 specified bits that encode for 16 channels, 4 init cycles, solved by galois | at least 95% | 100.0% (1,000 of 1,000; the packed elimination agrees on 1,000 of 1,000) | `make encode` |
 | detected faults attributed to the right cluster and interval | at least 98% | 100.00% (2,000 of a fixed random sample of 2,000 of the 119,489 detected faults) | `make attribution` |
 | the same, faults first detected in intervals 0 to 3 | at least 98% | 12 of 12 | `make test` (`attrib_sample`) |
-| synthesized netlists started from unknown values in Icarus, every output known after reset | every output | all known and at their reset values, both builds | `make gls` |
-| synthesized netlist passes one top-level test (`compare_one_fault`) | pass | pass on both builds | `make gls` |
+| synthesized netlists started from unknown values in Icarus, every output known after reset, then one APB read | every output | all known and at their reset values, and the read of `ID` completes in three cycles, both builds, release 1.0.1 | `make gls` |
+| synthesized netlist passes one top-level test (`compare_one_fault`) | pass | pass on both builds, release 1.0.1 | `make gls` |
+| March C- over 4,096 words, one background and one pass | 40,960 core cycles | 40,960, checked cycle by cycle | `make test` (`unit_mbist`) |
+| MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`) |
+| collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,861 cells, 680.2 um2, setup +594.8 ps | `make synth-collar` |
 
 `.ci/run` on a clean clone with an empty HOME (lint, elab and the 152 tests of
 `make test`, one per core), pinned to two cores of an eight-core machine (`taskset -c
