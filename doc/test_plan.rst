@@ -700,6 +700,72 @@ Release wait and release stress
        start rules.
      - Phases, Abort, Starting a session, Resets
 
+Memory BIST sessions
+--------------------
+
+These tests run on the harness with behavioural macros behind real collars: three
+register files per cluster (filter 32 x 16 with two spares, ifmap 12 x 16 without
+spares, psum 24 x 32 with four) and two single-port banks in the shared partition
+(64 x 64 with two spares, 48 x 64 with three). The depths are small for speed. Faults
+are set in the macro models from C++, and the memory BIST model predicts the command
+stream, every fail-map bit, FIFO entry and drop, the query answers, the result, fence,
+memory class and counters, every committed repair and every macro word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it shows
+     - specification section
+   * - mbist_clean_pass
+     - A fault-free session passes, with the exact command schedule, scan enable low and
+       ``lbist_chain_scan_in`` unchanged throughout.
+     - Memory BIST: Phases, Command schedule
+   * - mbist_stuck_at, mbist_transition, mbist_coupling, mbist_decoder
+     - Each fault type is found, logged, repaired and committed, and a functional read of
+       the repaired address afterwards is served by the spare.
+     - Compare and allocation, Commit, Functional access
+   * - mbist_spares_exhausted
+     - More failing addresses than spares: the extra address stays unrepaired in pass 1
+       and its pass-2 fail makes the collar unrepairable.
+     - Compare and allocation
+   * - mbist_m01_commit_per_collar, mbist_m01_shared
+     - One unrepairable collar does not hold back another collar's commit, and an
+       unrepairable shared bank fences nothing (M-01).
+     - Commit, Session outcome
+   * - mbist_pe_gates_closed
+     - With the harness's PE gates held closed, a session on fault-free memories passes
+       (M-03).
+     - Phases of an MBIST session
+   * - mbist_transient_everywhere
+     - A one-read corruption in every collar in one cycle uses no spare and is counted
+       as transient (M-05).
+     - Compare and allocation, Session outcome
+   * - mbist_failing_spare
+     - A failing spare of the starting repair is retired when a free spare takes its
+       address and stays in service without one (M-05).
+     - Compare and allocation
+   * - mbist_backgrounds_random
+     - Every background and both address orders under a random march table.
+     - March table, Backgrounds
+   * - mbist_fifo_full
+     - A full memory fail FIFO and every collar failing in one cycle, with the drops.
+     - Memory fail FIFO
+   * - mbist_release_timeout
+     - The commit stands when the release times out, and the counters count it.
+     - Session outcome
+   * - mbist_scheduler
+     - The scheduler's session types for several values of ``MBIST_SCHED.EVERY``.
+     - Starting an MBIST session
+   * - mbist_fresh_analysis
+     - A second session with FRESH set starts from an empty pending repair, so the first
+       session's spare is given up once its macro word has recovered.
+     - Repair state
+   * - mbist_tap_session (hybrid)
+     - A session started and read back through the TAP.
+     - Register access from the TAP
+
 Memory BIST aborts, resets and the repair chain
 -----------------------------------------------
 
@@ -747,7 +813,7 @@ chain and reset tests were also run by hand on harnesses built with
      - Every chain is saved, lost by a power-on reset and restored by shift and update.
        The restored spares serve their words and the next session commits nothing new.
      - Repair chain
-   * - mbist_fresh_analysis
+   * - mbist_fresh_keeps_retired
      - A restored repair with a retired spare and a valid one, then a session with FRESH
        set: the failing words take free spares and the retired spare stays retired.
      - Repair state, Compare and allocation

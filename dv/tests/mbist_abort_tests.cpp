@@ -409,7 +409,7 @@ WKL_TEST(mbist_chain_save_restore) {
 // Fresh analysis empties the pending repair and keeps every retired bit: a collar whose
 // restored repair has a retired spare and a valid one runs with FRESH set, and its
 // failing words take the free spares while the retired one stays retired
-WKL_TEST(mbist_fresh_analysis) {
+WKL_TEST(mbist_fresh_keeps_retired) {
   Bench bench(test);
   std::mt19937_64 random(test.seed() * 61 + 17);
   const int cluster = int(random() % mbist::kClusters);
