@@ -139,14 +139,14 @@ measured it.
 | --- | --- | --- | --- |
 | 4,096 patterns at L = 256 with quiesce and restore, settle 8 | at most 4,400,000 core cycles | 4,256,938 | `make test` (`session_full_settle8`) |
 | the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
-| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +598.1 ps in-system, +438.4 ps hybrid | `make synth` |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +706.6 ps in-system, +730.2 ps hybrid | `make synth` |
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` |
-| cells and area after synthesis | | 63,018 cells, 9,359.6 um2 in-system; 67,217 cells, 10,014.9 um2 hybrid | `make synth` |
-| replicated stimulus output registers kept by synthesis | 17 of 17 | 17 of 17 in both builds | `make synth` |
-| RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 99.9% of lines, 99.7% of branches | `make test` (`coverage`) |
+| cells and area after synthesis | | 98,129 cells, 14,406.3 um2 in-system; 101,832 cells, 15,054.2 um2 hybrid (63,156 and 67,589 cells in release 1.0.1 without memory BIST) | `make synth` |
+| replicated stimulus and MBIST command output registers kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` |
+| RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.9% of branches (the memory BIST files 100% of both) | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
 | formal proofs (unbounded, at small sizes) | | 10 of 10 proved | `make formal` |
-| mutants killed | every one, at most two waived | 36 of 38 live rows killed, M22 and M40 waived as equivalent by written arguments | `make test` (`mutants_NAME`), `make mutants` |
+| mutants killed | every one, at most two waived | 47 of 50 live rows killed, M22 and M40 waived as equivalent by written arguments, M51 survives (see Known issues) | `make test` (`mutants_NAME`), `make mutants` |
 | ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, no linear dependency of four or fewer outputs within 32 shift cycles, 124 distinct weight-3 compactor columns, and within each partition no column times x^t equal to another in the MISR for t from 1 to 16,384 (so no shifted copies) | | all hold | `make test` (`check_gf2`) |
 | stuck-at coverage, 4,096 patterns on the reference cluster | at least 90% | 93.72% of 127,500 pin faults | `make fault-coverage` |
 | launch-on-capture transition coverage, the same patterns | at least 75% | 82.67% of 127,500 pin faults | `make fault-coverage` |
@@ -159,17 +159,15 @@ measured it.
 | MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`) |
 | collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,861 cells, 680.2 um2, setup +594.8 ps | `make synth-collar` |
 
-`.ci/run` on a clean clone with an empty HOME (lint, elab and the 152 tests of
-`make test`, one per core), pinned to two cores of an eight-core machine (`taskset -c
-0,1`), passed in 2,144 s (36 minutes), over the half hour that CI aims at. Layout and
-simulation runs on the other six cores kept the load average, where sampled, at 12 to
-26, and the two-core figure has not been measured on an idle machine. Every top-level and
-Verilator unit test runs once, on the coverage build, and every mutant row still runs.
-The longest tests were `attrib_sample` (450 s), `formal` (395 s), the two full-size
-sessions (about 225 s each), `ref_cluster_netlist` (204 s) and the mutant tests of the
-comparator, the datapath and the register file (160 to 180 s each). The same flow
-before its build and ordering changes took 2,809 s on the same two cores, with a
-heavier load beside it for part of that run.
+`.ci/run` on a clean clone of this version with an empty HOME (lint, elab and the 202
+tests of `make test`), four tests at a time (`TEST_JOBS=4`) on an eight-core machine
+that was running two layout units beside it at a load of 9 to 12, took 1,770 s (30
+minutes): 201 passed and `mutants_unit_collar` failed as a listed known issue. The
+longest tests were `attrib_sample` (412 s), `formal` (391 s), the two full-size
+sessions (about 300 s each), `ref_cluster_netlist` (149 s) and `check_gf2` (134 s).
+Release 1.0.1 without memory BIST ran its 152 tests three at a time in 1,584 s on the
+same loaded machine. 151 passed there, and `formal` ran out of its 600 s time-out in the
+`tap_cdc_status` proof under that load and proved 8 of 8 when run again.
 
 Synthesis runs the stock OpenROAD flow's Yosys step on ASAP7 and times the netlist with
 OpenROAD at the slow and fast corners with ideal clocks.
@@ -180,15 +178,22 @@ its own, from the one `syn/config.mk` (`WKL_UNIT`) and `syn/constraints.sdc`, wh
 budgets between units add up to one clock period on every path that crosses them. The
 units are the clock controller with its clock gates (`occ`), the TAP with its crossing
 (`tap`), one cluster partition's X-control, compactor and MISR (`slice`, standing for
-all 17), the sequencer with the history macro (`seq`), the register file with APB and
+the 16 clusters), the shared partition's with its 64-chain compactor (`slice_shared`),
+the sequencer with the history macro (`seq`), the register file with APB and
 the core synchronizers (`regs`), the comparator (`cmp`), PRPG, phase shifter and
 decompressor (`stimulus`), quiesce with reporting (`quiesce`) and the tester outputs
-(`tester_io`). The runs below were made on a heavily loaded machine, two cores each.
-`tap`, `occ`, `tester_io` and `stimulus` ran on an earlier version of the RTL and SDC in
-which nothing that those units contain or face has changed since. The others ran on the
-final RTL and SDC. The `seq`, `cmp` and `slice` figures use global-route parasitics,
-because their detailed routing had not finished when this was written, and the `regs`
-figure is from clock-tree synthesis.
+(`tester_io`), and the memory collar alone at its largest parameters (`collar`, 4,096
+words of 64 bits with four spares). The slices take only the configuration fields that X-control reads, so
+that their die edges hold no pin for the rest, and they space their pins three tracks
+apart under a placement density cap of 0.40, so that the logic behind the pins does not
+pack into a band along each edge. The runs below were made on a loaded machine, two to
+four cores each. `tap`, `occ`, `quiesce`, `tester_io` and `stimulus` ran for release
+1.0.0 on RTL and SDC in which nothing that those units contain or face has changed
+since, and `seq` and `cmp` on the RTL and configuration of release 1.0.0, which release
+1.0.1 leaves as they were for them. `slice`, `slice_shared` and `regs` ran on release
+1.0.1, and `collar` on the memory BIST RTL. The memory BIST integration changed `seq`,
+`regs`, `quiesce` and `occ` after their runs, and the controller (`wkl_mbist`) has no
+layout unit yet (see Known issues).
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result (`make pnr-UNIT`) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -197,33 +202,57 @@ figure is from clock-tree synthesis.
 | `quiesce` | 2,580 | 294.7 | 50.9% | +3.8 / +54.4 | +18.9 / +18.1 | 0 | 0 | pass |
 | `tester_io` | 1,436 | 181.4 | 10.0% | +797.8 / +901.1 | +36.4 / +18.2 | 0 | 0 | pass |
 | `stimulus` | 7,931 | 1,046.9 | 20.3% | +15.7 / +112.2 | +29.6 / +17.9 | 0 | 0 | pass |
-| `seq` | 10,149 | 1,411.6 | 24.3% | +3.7 / +119.2 at global route | +27.1 / +20.0 at global route | | | detailed route not finished |
-| `regs` | | | | -62.5 at WC after clock-tree synthesis | | | | fails setup |
-| `cmp` | 28,385 | 3,960.3 | 42.4% | +0.8 / +197.2 at global route | +30.4 / +20.1 at global route | | | detailed route not finished |
-| `slice` | 6,448 | 713.1 | 35.8% | +193.0 / +301.5 at global route | +35.2 / +22.0 at global route | | | detailed route not finished |
+| `seq` | 9,228 | 1,384.8 | 23.8% | +10.6 / +122.0 | +12.7 / +6.8 | 0 | 0 | pass |
+| `regs` | | | | | | | | detailed routing not finished |
+| `cmp` | 27,129 | 3,923.6 | 42.0% | +12.0 / +213.0 | +24.7 / +15.1 | 0 | 0 | pass |
+| `slice` | 6,238 | 716.6 | 29.9% | +206.2 / +315.4 | +37.8 / +18.5 | 0 | 0 | pass |
+| `collar` | 6,099 | 780.6 | 28.9% | +527.3 / +649.9 | +57.9 / +18.9 | 0 | 0 | pass |
+| `slice_shared` | 6,205 | 714.9 | 29.8% | +199.2 / +311.9 | +32.5 / +13.9 | 0 | 0 | pass |
 
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make test`
 reports them without failing. Missing features, unmet targets and known weaknesses:
 
-- `make pnr` does not pass, and after two attempts at each failing unit the misses are
-  listed here with their best figures. Five units pass every check. The register file
-  misses setup at the slow corner by 62.5 ps after clock-tree synthesis, on the path
-  from the TAP request through the shared register read mux to `apb_prdata`. That path
-  is false whenever APB is served, because the mux then selects the APB address, but
-  the SDC does not say so, and the block's ports are timed against the ideal clock
-  while the flops sit about 250 ps down the clock tree. The two earlier misses of this
-  unit (237.8 ps and 245.6 ps, both to `apb_pslverr`) were fixed in the RTL. The
-  sequencer, the comparator and the slice met setup and hold at both corners at global
-  route but had not finished detailed routing: the router was still clearing its
-  violations (1,214 in the slice after three passes, 2,233 in the sequencer after one).
-  The earlier sequencer run, which did finish, missed hold at the fast corner by 8.5 ps
-  on the history RAM's write data, before the 20 ps hold margin was set. The slice
-  stands for all 17 partitions, so the shared partition's 64-chain compactor is not
-  laid out on its own.
-- `.ci/run` took 36 minutes on two cores of a loaded machine, over the half hour aimed
-  at (see Building and testing). It has not been measured on an idle two-core machine.
+- `make pnr` has not passed every unit. `regs`, with the three-cycle APB access, was
+  still in detailed routing when this was written. Its earlier layout runs of release
+  1.0.0 had been lost with the session that ran them.
+- The memory BIST controller (`wkl_mbist`) has not been laid out, and `make pnr` has not
+  been run on the units that the memory BIST integration changed (`seq`, `regs`,
+  `quiesce`, `occ`). The controller alone synthesizes to 32,689 cells (4,715 um2) at two
+  register stages, with +74 ps of setup slack at its outputs before placement, which is
+  more than a unit of the present layout config takes in one session. Most of it is the
+  per-collar state of 17 partitions of 32 positions (active levels, fail input, fail map,
+  unrepairable and kept answers) and the 64-entry memory fail FIFO in flops.
+- `make gls` has not been run on the memory BIST RTL. The collar's RTL is not read by
+  Icarus (it indexes packed struct arrays in loops), so its four-state checks can only
+  run on a netlist, and none has been run on a netlist with collars.
+- Mutant M51 (the reset value of the collar's registered spare match) survives. It
+  changes the functional read data only in cycles with no read in the cycle before,
+  where the data has no specified value, so it is argued equivalent, but no equivalence
+  checker has been run and the two waivers are taken. `mutants_unit_collar` is listed in
+  `dv/known_issues.txt`, which also hides the kills of M49, M50 and M52 from CI.
+- The harness has no fault hook in a collar's spare words. `mbist_failing_spare` makes a
+  spare fail by loading it with wrong data, so a spare that still fails in pass 2 is not
+  tested at the top level.
+- The collar proofs run at depths of 2 and 3 with two spares. A new spare at the address
+  of an older one needs three spares, so that case is covered by `unit_collar_shared_address`
+  only. In the proofs a reset ends the session, so a collar that goes on after its own
+  power-on reset alone is covered by the unit tests only.
+- The top-level memory BIST tests in `make test` run at two register stages. Stage
+  counts 0 and 8 are checked by `unit_mbist_k0`, `unit_mbist_k8`, `unit_memories_k0` and
+  `unit_memories_k8`, and the top-level abort, chain and reset tests were run at 0 and 8
+  by hand only.
+- `.ci/run` has not been measured on an idle two-core machine. The runs shared the machine with layout
+  runs (see Building and testing). With four tests at a time this version took 30
+  minutes on a loaded machine, so on two cores it is expected well over the half hour
+  aimed at, and the collars in every partition make each harness test slower. Under load
+  the `tap_cdc_status` proof can run out of its time-out.
+- The thinnest setup margins after detailed routing are in `quiesce` (+3.8 ps), `seq`
+  (+10.6 ps, the seed path from the configuration through the seed select) and `cmp`
+  (+12.0 ps, from the fail FIFO's count through its empty decode to the status). The
+  history RAM's write data in `seq` meets hold at the fast corner by 6.8 ps, after
+  detailed routing took about 13 ps of the 20 ps margin that hold repair leaves.
 - With some random power-up values (Verilator `+verilator+seed+4` and `+7`, not the seed
   that CI uses) the TAP crossing's bound checker fires at the first TCK edges of a
   hybrid test, before any TAP access. The TCK side's core-reset synchronizer can power
