@@ -240,8 +240,9 @@ the register file keeps the TAP waiting at most one cycle, as it does behind an 
 access. The core reset bound means that a capture on the fifth TCK edge after the reset,
 or any later one, reads the outcome.
 
-The 18 edges are the 16 of the handshake and the two edges that the TAP keeps reading
-PENDING after it. The outcomes follow the sections "TAP" and "Resets in the hybrid build"
+The 18 edges are the bound that the interface specification gives for an access's
+outcome: the 16 of the handshake and the two edges that the TAP keeps reading PENDING
+after it. The outcomes follow the sections "TAP" and "Resets in the hybrid build"
 of the interface specification. Read data is 0 in every outcome but OK of a read.
 
 ========================================================  ==========================================

@@ -890,7 +890,10 @@ the rising edge on which the TCK side's synchronized acknowledge goes low at the
 the handshake. The two extra edges give the TCK side time to see a core reset that met
 the handshake. A capture on edge F + 2 therefore still reads PENDING, and one on
 edge F + 3 reads the outcome. After a TAP reset that met the access, PENDING can last up
-to two rising edges longer. CORE_RESET means the access was issued while the core was in
+to two rising edges longer. While the core clock has an edge in every TCK period, no
+reset meets the access and the register file keeps it waiting at most one core cycle
+(as behind an APB access), the outcome of an access is read within 18 rising edges of
+``tck`` after its Update-DR. CORE_RESET means the access was issued while the core was in
 reset, or the core was reset while it was outstanding, and all its effects were removed
 by that reset. DISCARDED means the TAP was reset while the access was outstanding: the
 access took effect exactly once and its response was dropped.
