@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through it and reported the faults they could show. A second
 reading of the plan added cases R2-1 to R2-5, and a review of the hybrid build added the
-H cases. The V cases were found while closing the first release, by the proofs, by new
+H cases. The V cases were found while closing the first release and release 1.0.1, by the proofs, by new
 tests, by the layout runs and by reading the RTL. Each row gives the failing case, its
 severity, the fix now in the specification, and the test or run that covers it. Test
 names refer to the tests of ``make test``.
@@ -267,8 +267,8 @@ names refer to the tests of ``make test``.
      - The layout flow repairs hold after clock-tree synthesis, with a 20 ps margin
        for the change that detailed routing makes.
      - ``make pnr-occ`` meets hold at both corners (+10.7 ps at BC). ``make
-       pnr-seq`` still misses by 8.5 ps at BC on the write data after detailed
-       routing, in a run made before the margin was set.
+       pnr-seq`` meets it too, with +6.8 ps at BC on the history RAM's write data
+       after detailed routing (8.5 ps short in a run made before the margin was set).
    * - V-08
      - After clock-tree synthesis the register file missed setup by 237.8 ps on a
        one-cycle path from the parity check of the protected words through the
@@ -282,7 +282,7 @@ names refer to the tests of ``make test``.
        start permission allows it, before an APB or TAP start of the same cycle
        takes precedence (``report_regs_sched_allowed``). Neither changes an outcome
        at the ports.
-     - ``make pnr-regs`` (still misses, see the README), bound checker assertion
+     - ``make pnr-regs`` (met once the APB response was registered, V-10), bound checker assertion
        ``config_ok_a``, ``sched_after_config_write``, ``start_after_compare_write``,
        ``start_after_parity_inject``, ``start_after_rule_terms``,
        ``start_apb_after_config_write``, ``start_apb_after_tap_write``
@@ -295,3 +295,17 @@ names refer to the tests of ``make test``.
        the test expects the write to be accepted.
      - ``sched_after_config_write``, which fails on a copy whose lock ignores the
        start permission
+   * - V-10
+     - After clock-tree synthesis the register file missed setup by 62.5 ps from the
+       TAP request through the shared read mux to ``apb_prdata``. The block's ports
+       are timed against the ideal clock at the pin, while the flops that drive them
+       sit about 250 ps down the clock tree, so a response formed in the access cycle
+       could not meet the port budget.
+     - medium
+     - Every APB access takes one wait state. The register file still serves the
+       request in the first access-phase cycle, and its read data and error are
+       registered, so ``apb_pready``, ``apb_prdata`` and ``apb_pslverr`` leave flops.
+       Every ordering rule between APB, TAP and session starts keeps its cycle.
+     - ``make pnr-regs``, ``make gls`` (the read of ``ID`` after reset),
+       ``regs_map``, ``tap_apb_same_cycle``, the start-edge tests and the bound
+       checker of ``wkl_apb``

@@ -1,6 +1,6 @@
 # Wakatipu-LBIST
 
-Version 1.0.0
+Version 1.0.1
 
 Wakatipu-LBIST is a logic BIST and scan-compression subsystem for the PE array of an
 edge inference accelerator. It drives 1,024 scan chains (16 identical PE clusters of 60
@@ -65,7 +65,7 @@ There are two builds over one core (`wkl_lbist`):
 - Quiesce handshake, wrapper cells, per-partition input isolation, macro write block and
   ordered functional reset, with an abort accepted in every phase, a bounded return to
   the functional-safe state and a bounded wait for the acknowledge to fall.
-- APB4 register slave, sticky error classes with alarms and a maskable interrupt,
+- APB4 register slave with a three-cycle access whose response leaves flops, sticky error classes with alarms and a maskable interrupt,
   counters and a periodic session scheduler.
 - Hybrid build: continuous-flow decompression of 16 tester channels into the ring
   generator on a four-cycle grid set by a start word from the tester, a compressed mask
@@ -104,7 +104,7 @@ on `PATH`.
 | `make encode` | encodes 1,000 random cubes of 1,500 specified bits through the decompressor with galois, checks every cube against the packed elimination, and fails below the target or on a disagreement (outside CI, `ENCODE_JOBS` workers, about 23 CPU minutes) |
 | `make mutants` | runs every row of the mutant table (deliberate test bugs, each applied to a copy) against its test |
 | `make synth` | synthesizes both builds for ASAP7 and times them at 480 MHz before placement (outside CI) |
-| `make pnr` | lays out the nine layout units of the hybrid build on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
+| `make pnr` | lays out the ten layout units of the hybrid build on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
 | `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller, comparator push rules and the TAP crossing (also run by `make test`) |
 | `make coverage` | line and branch coverage of the RTL of both builds over their top-level and unit tests (`make test` runs the same runs as its own tests, then only the report) |
 | `make gls` | synthesizes both builds, then runs `compare_one_fault` of the harness on each netlist in Verilator and a reset check from unknown values on each netlist in Icarus (outside CI: synthesis takes 7 to 15 minutes a build, the Verilator build of each netlist 2 to 4 minutes on two cores). In Verilator the netlists' flops and clock gates use functional models of the three ASAP7 sequential cells in `dv/gls/`, because Verilator turns the library's flop tables into blocking updates in no fixed order |
@@ -123,9 +123,9 @@ measured it.
 | --- | --- | --- | --- |
 | 4,096 patterns at L = 256 with quiesce and restore, settle 8 | at most 4,400,000 core cycles | 4,256,938 | `make test` (`session_full_settle8`) |
 | the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
-| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +598.1 ps in-system, +438.4 ps hybrid | `make synth` |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +730.2 ps in both builds | `make synth` |
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` |
-| cells and area after synthesis | | 63,018 cells, 9,359.6 um2 in-system; 67,217 cells, 10,014.9 um2 hybrid | `make synth` |
+| cells and area after synthesis | | 63,156 cells, 9,381.4 um2 in-system; 67,589 cells, 10,062.5 um2 hybrid | `make synth` |
 | replicated stimulus output registers kept by synthesis | 17 of 17 | 17 of 17 in both builds | `make synth` |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 99.9% of lines, 99.7% of branches | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
@@ -137,20 +137,17 @@ measured it.
 | cubes of 1,500 specified bits that encode for 16 channels, 4 init cycles, solved by galois | at least 95% | 100.0% (1,000 of 1,000; the packed elimination agrees on 1,000 of 1,000) | `make encode` |
 | detected faults attributed to the right cluster and interval | at least 98% | 100.00% (2,000 of a fixed random sample of 2,000 of the 119,489 detected faults) | `make attribution` |
 | the same, faults first detected in intervals 0 to 3 | at least 98% | 12 of 12 | `make test` (`attrib_sample`) |
-| synthesized netlists started from unknown values in Icarus, every output known after reset | every output | all known and at their reset values, both builds | `make gls` |
+| synthesized netlists started from unknown values in Icarus, every output known after reset, then one APB read | every output | all known and at their reset values, and the read of `ID` completes in three cycles, both builds | `make gls` |
 | synthesized netlist passes one top-level test (`compare_one_fault`) | pass | pass on both builds | `make gls` |
 
-`.ci/run` on a clean clone with an empty HOME (lint, elab and the 152 tests of
-`make test`, one per core), pinned to two cores of an eight-core machine (`taskset -c
-0,1`), passed in 2,144 s (36 minutes), over the half hour that CI aims at. Layout and
-simulation runs on the other six cores kept the load average, where sampled, at 12 to
-26, and the two-core figure has not been measured on an idle machine. Every top-level and
-Verilator unit test runs once, on the coverage build, and every mutant row still runs.
-The longest tests were `attrib_sample` (450 s), `formal` (395 s), the two full-size
-sessions (about 225 s each), `ref_cluster_netlist` (204 s) and the mutant tests of the
-comparator, the datapath and the register file (160 to 180 s each). The same flow
-before its build and ordering changes took 2,809 s on the same two cores, with a
-heavier load beside it for part of that run.
+`.ci/run` on a clean clone of release 1.0.1 with an empty HOME (lint, elab and the 152
+tests of `make test`), three tests at a time (`TEST_JOBS=3`) on an eight-core machine
+that was running layout, synthesis and simulation beside it at a load of 8 to 14, took
+1,584 s (26 minutes). 151 tests passed, and `formal` failed because its
+`tap_cdc_status` proof ran out of the 600 s time-out under that load. `make test-formal`
+on the same clone then proved 8 of 8. The longest tests of earlier runs were
+`attrib_sample`, `formal`, the two full-size sessions, `ref_cluster_netlist` and the
+mutant tests of the comparator, the datapath and the register file.
 
 Synthesis runs the stock OpenROAD flow's Yosys step on ASAP7 and times the netlist with
 OpenROAD at the slow and fast corners with ideal clocks.
@@ -161,15 +158,19 @@ its own, from the one `syn/config.mk` (`WKL_UNIT`) and `syn/constraints.sdc`, wh
 budgets between units add up to one clock period on every path that crosses them. The
 units are the clock controller with its clock gates (`occ`), the TAP with its crossing
 (`tap`), one cluster partition's X-control, compactor and MISR (`slice`, standing for
-all 17), the sequencer with the history macro (`seq`), the register file with APB and
+the 16 clusters), the shared partition's with its 64-chain compactor (`slice_shared`),
+the sequencer with the history macro (`seq`), the register file with APB and
 the core synchronizers (`regs`), the comparator (`cmp`), PRPG, phase shifter and
 decompressor (`stimulus`), quiesce with reporting (`quiesce`) and the tester outputs
-(`tester_io`). The runs below were made on a heavily loaded machine, two cores each.
-`tap`, `occ`, `tester_io` and `stimulus` ran on an earlier version of the RTL and SDC in
-which nothing that those units contain or face has changed since. The others ran on the
-final RTL and SDC. The `seq`, `cmp` and `slice` figures use global-route parasitics,
-because their detailed routing had not finished when this was written, and the `regs`
-figure is from clock-tree synthesis.
+(`tester_io`). The slices take only the configuration fields that X-control reads, so
+that their die edges hold no pin for the rest, and they space their pins three tracks
+apart under a placement density cap of 0.40, so that the logic behind the pins does not
+pack into a band along each edge. The runs below were made on a loaded machine, two to
+four cores each. `tap`, `occ`, `quiesce`, `tester_io` and `stimulus` ran for release
+1.0.0 on RTL and SDC in which nothing that those units contain or face has changed
+since, and `seq` and `cmp` on the RTL and configuration of release 1.0.0, which release
+1.0.1 leaves as they were for them. `slice`, `slice_shared` and `regs` ran on release
+1.0.1.
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result (`make pnr-UNIT`) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -178,33 +179,26 @@ figure is from clock-tree synthesis.
 | `quiesce` | 2,580 | 294.7 | 50.9% | +3.8 / +54.4 | +18.9 / +18.1 | 0 | 0 | pass |
 | `tester_io` | 1,436 | 181.4 | 10.0% | +797.8 / +901.1 | +36.4 / +18.2 | 0 | 0 | pass |
 | `stimulus` | 7,931 | 1,046.9 | 20.3% | +15.7 / +112.2 | +29.6 / +17.9 | 0 | 0 | pass |
-| `seq` | 10,149 | 1,411.6 | 24.3% | +3.7 / +119.2 at global route | +27.1 / +20.0 at global route | | | detailed route not finished |
-| `regs` | | | | -62.5 at WC after clock-tree synthesis | | | | fails setup |
-| `cmp` | 28,385 | 3,960.3 | 42.4% | +0.8 / +197.2 at global route | +30.4 / +20.1 at global route | | | detailed route not finished |
-| `slice` | 6,448 | 713.1 | 35.8% | +193.0 / +301.5 at global route | +35.2 / +22.0 at global route | | | detailed route not finished |
+| `seq` | 9,228 | 1,384.8 | 23.8% | +10.6 / +122.0 | +12.7 / +6.8 | 0 | 0 | pass |
+| `regs` | 16,678 | 1,903.5 | 22.3% | +29.9 / +280.2 | +31.0 / +18.6 | 0 | 0 | pass |
+| `cmp` | 27,129 | 3,923.6 | 42.0% | +12.0 / +213.0 | +24.7 / +15.1 | 0 | 0 | pass |
+| `slice` | 6,238 | 716.6 | 29.9% | +206.2 / +315.4 | +37.8 / +18.5 | 0 | 0 | pass |
+| `slice_shared` | 6,205 | 714.9 | 29.8% | +199.2 / +311.9 | +32.5 / +13.9 | 0 | 0 | pass |
 
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make test`
 reports them without failing. Missing features, unmet targets and known weaknesses:
 
-- `make pnr` does not pass, and after two attempts at each failing unit the misses are
-  listed here with their best figures. Five units pass every check. The register file
-  misses setup at the slow corner by 62.5 ps after clock-tree synthesis, on the path
-  from the TAP request through the shared register read mux to `apb_prdata`. That path
-  is false whenever APB is served, because the mux then selects the APB address, but
-  the SDC does not say so, and the block's ports are timed against the ideal clock
-  while the flops sit about 250 ps down the clock tree. The two earlier misses of this
-  unit (237.8 ps and 245.6 ps, both to `apb_pslverr`) were fixed in the RTL. The
-  sequencer, the comparator and the slice met setup and hold at both corners at global
-  route but had not finished detailed routing: the router was still clearing its
-  violations (1,214 in the slice after three passes, 2,233 in the sequencer after one).
-  The earlier sequencer run, which did finish, missed hold at the fast corner by 8.5 ps
-  on the history RAM's write data, before the 20 ps hold margin was set. The slice
-  stands for all 17 partitions, so the shared partition's 64-chain compactor is not
-  laid out on its own.
-- `.ci/run` took 36 minutes on two cores of a loaded machine, over the half hour aimed
-  at (see Building and testing). It has not been measured on an idle two-core machine.
+- `.ci/run` has not been measured on an idle two-core machine. The release's own run shared the machine with
+  layout runs that the release needed (see Building and testing), and the earlier
+  two-core figure, 36 minutes under load, is over the half hour aimed at. Under load
+  the `tap_cdc_status` proof can run out of its time-out.
+- The thinnest setup margins after detailed routing are in `quiesce` (+3.8 ps), `seq`
+  (+10.6 ps, the seed path from the configuration through the seed select) and `cmp`
+  (+12.0 ps, from the fail FIFO's count through its empty decode to the status). The
+  history RAM's write data in `seq` meets hold at the fast corner by 6.8 ps, after
+  detailed routing took about 13 ps of the 20 ps margin that hold repair leaves.
 - With some random power-up values (Verilator `+verilator+seed+4` and `+7`, not the seed
   that CI uses) the TAP crossing's bound checker fires at the first TCK edges of a
   hybrid test, before any TAP access. The TCK side's core-reset synchronizer can power
