@@ -203,7 +203,7 @@ layout unit yet (see Known issues).
 | `tester_io` | 1,436 | 181.4 | 10.0% | +797.8 / +901.1 | +36.4 / +18.2 | 0 | 0 | pass |
 | `stimulus` | 7,931 | 1,046.9 | 20.3% | +15.7 / +112.2 | +29.6 / +17.9 | 0 | 0 | pass |
 | `seq` | 9,228 | 1,384.8 | 23.8% | +10.6 / +122.0 | +12.7 / +6.8 | 0 | 0 | pass |
-| `regs` | | | | | | | | detailed routing not finished |
+| `regs` | 16,678 | 1,903.5 | 22.3% | +29.9 / +280.2 | +31.0 / +18.6 | 0 | 0 | pass |
 | `cmp` | 27,129 | 3,923.6 | 42.0% | +12.0 / +213.0 | +24.7 / +15.1 | 0 | 0 | pass |
 | `slice` | 6,238 | 716.6 | 29.9% | +206.2 / +315.4 | +37.8 / +18.5 | 0 | 0 | pass |
 | `collar` | 6,099 | 780.6 | 28.9% | +527.3 / +649.9 | +57.9 / +18.9 | 0 | 0 | pass |
@@ -214,9 +214,6 @@ layout unit yet (see Known issues).
 Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make test`
 reports them without failing. Missing features, unmet targets and known weaknesses:
 
-- `make pnr` has not passed every unit. `regs`, with the three-cycle APB access, was
-  still in detailed routing when this was written. Its earlier layout runs of release
-  1.0.0 had been lost with the session that ran them.
 - The memory BIST controller (`wkl_mbist`) has not been laid out, and `make pnr` has not
   been run on the units that the memory BIST integration changed (`seq`, `regs`,
   `quiesce`, `occ`). The controller alone synthesizes to 32,689 cells (4,715 um2) at two
