@@ -160,10 +160,10 @@ measured it.
 | collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,861 cells, 680.2 um2, setup +594.8 ps | `make synth-collar` |
 
 `.ci/run` on a clean clone of this version with an empty HOME (lint, elab and the 202
-tests of `make test`), four tests at a time (`TEST_JOBS=4`) on an eight-core machine
-that was running two layout units beside it at a load of 9 to 12, took 1,770 s (30
-minutes): 201 passed and `mutants_unit_collar` failed as a listed known issue. The
-longest tests were `attrib_sample` (412 s), `formal` (391 s), the two full-size
+tests of `make test`), with one test per core on an eight-core machine that ran nothing
+else, took 1,228 s (20 minutes): 201 passed and `mutants_unit_collar` failed as a listed
+known issue. An earlier run of the same tests, four at a time beside two layout runs,
+took 1,770 s. Its longest tests were `attrib_sample` (412 s), `formal` (391 s), the two full-size
 sessions (about 300 s each), `ref_cluster_netlist` (149 s) and `check_gf2` (134 s).
 Release 1.0.1 without memory BIST ran its 152 tests three at a time in 1,584 s on the
 same loaded machine. 151 passed there, and `formal` ran out of its 600 s time-out in the
@@ -240,10 +240,10 @@ reports them without failing. Missing features, unmet targets and known weakness
   counts 0 and 8 are checked by `unit_mbist_k0`, `unit_mbist_k8`, `unit_memories_k0` and
   `unit_memories_k8`, and the top-level abort, chain and reset tests were run at 0 and 8
   by hand only.
-- `.ci/run` has not been measured on an idle two-core machine. The runs shared the machine with layout
-  runs (see Building and testing). With four tests at a time this version took 30
-  minutes on a loaded machine, so on two cores it is expected well over the half hour
-  aimed at, and the collars in every partition make each harness test slower. Under load
+- `.ci/run` has not been measured on an idle two-core machine. It took 20 minutes on
+  eight idle cores and 30 minutes four tests at a time beside layout runs (see Building
+  and testing), so on two cores it is expected well over the half hour aimed at, and the
+  collars in every partition make each harness test slower. Under load
   the `tap_cdc_status` proof can run out of its time-out.
 - The thinnest setup margins after detailed routing are in `quiesce` (+3.8 ps), `seq`
   (+10.6 ps, the seed path from the configuration through the seed select) and `cmp`
