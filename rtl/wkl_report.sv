@@ -41,11 +41,14 @@ module wkl_report
     output logic           [       NUM_CLUSTERS-1:0] lbist_soc_fence
 );
 
-  localparam int unsigned NumCounters = 4;
+  localparam int unsigned NumCounters = 7;
   localparam int unsigned CounterRun = 0;
   localparam int unsigned CounterFail = 1;
   localparam int unsigned CounterAbort = 2;
   localparam int unsigned CounterSkip = 3;
+  localparam int unsigned CounterMbist = 4;
+  localparam int unsigned CounterRepair = 5;
+  localparam int unsigned CounterTransient = 6;
   localparam int unsigned PeriodWidth = 32;
 
   typedef logic [PeriodWidth-1:0] period_t;
@@ -212,52 +215,37 @@ module wkl_report
   end
 
   // Counters
-  // A clear in the same cycle as an increment clears.
+  // A clear in the same cycle as an increment clears. The repair and transient counters
+  // step by the counts that the controller posts as RELEASE begins.
+  logic [NumCounters-1:0] counter_clear;
   logic [NumCounters-1:0] counter_increment;
+  logic [NumCounters-1:0][COUNTER_WIDTH-1:0] counter_step;
   logic [NumCounters-1:0][COUNTER_WIDTH-1:0] counter_q;
+
+  assign counter_clear = {regs_report_mbist_counter_clear, regs_report_write.counter_clear};
 
   assign counter_increment[CounterRun] = seq_report_event.start;
   assign counter_increment[CounterFail] = session_done && (seq_report_event.result == RESULT_FAIL);
   assign counter_increment[CounterAbort] = session_done &&
       (seq_report_event.result == RESULT_ABORTED);
   assign counter_increment[CounterSkip] = sched_skip;
+  assign counter_increment[CounterMbist] = seq_report_mbist_start;
+  assign counter_increment[CounterRepair] = mbist_report_count.valid;
+  assign counter_increment[CounterTransient] = mbist_report_count.valid;
+
+  always_comb begin
+    counter_step = '{default: COUNTER_WIDTH'(1)};
+    counter_step[CounterRepair] = COUNTER_WIDTH'(mbist_report_count.repairs);
+    counter_step[CounterTransient] = COUNTER_WIDTH'(mbist_report_count.transients);
+  end
 
   for (genvar counter = 0; counter < NumCounters; counter++) begin : g_counter
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         counter_q[counter] <= '0;
-      end else if (regs_report_write.counter_clear[counter] || counter_increment[counter]) begin
-        counter_q[counter] <= regs_report_write.counter_clear[counter] ? '0 :
-            counter_q[counter] + 1'b1;
-      end
-    end
-  end
-
-  // MBIST counters: sessions started, spare words committed and spare words released as
-  // transient, the last two by the counts the controller posts as RELEASE begins
-  localparam int unsigned NumMbistCounters = 3;
-  localparam int unsigned CounterMbist = 0;
-  localparam int unsigned CounterRepair = 1;
-  localparam int unsigned CounterTransient = 2;
-
-  logic [NumMbistCounters-1:0][COUNTER_WIDTH-1:0] mbist_counter_q;
-  logic [NumMbistCounters-1:0][COUNTER_WIDTH-1:0] mbist_counter_step;
-  logic [NumMbistCounters-1:0] mbist_counter_enable;
-
-  assign mbist_counter_step[CounterMbist] = COUNTER_WIDTH'(1);
-  assign mbist_counter_step[CounterRepair] = COUNTER_WIDTH'(mbist_report_count.repairs);
-  assign mbist_counter_step[CounterTransient] = COUNTER_WIDTH'(mbist_report_count.transients);
-  assign mbist_counter_enable[CounterMbist] = seq_report_mbist_start;
-  assign mbist_counter_enable[CounterRepair] = mbist_report_count.valid;
-  assign mbist_counter_enable[CounterTransient] = mbist_report_count.valid;
-
-  for (genvar counter = 0; counter < NumMbistCounters; counter++) begin : g_mbist_counter
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        mbist_counter_q[counter] <= '0;
-      end else if (regs_report_mbist_counter_clear[counter] || mbist_counter_enable[counter]) begin
-        mbist_counter_q[counter] <= regs_report_mbist_counter_clear[counter] ? '0 :
-            mbist_counter_q[counter] + mbist_counter_step[counter];
+      end else if (counter_clear[counter] || counter_increment[counter]) begin
+        counter_q[counter] <= counter_clear[counter] ? '0 :
+            counter_q[counter] + counter_step[counter];
       end
     end
   end
@@ -266,9 +254,9 @@ module wkl_report
   assign report_regs_memory = memory_q;
   assign report_regs_irq_memory = irq_memory_q;
   assign report_regs_mbist_sched = mbist_every_q;
-  assign report_regs_count_mbist = mbist_counter_q[0];
-  assign report_regs_count_repair = mbist_counter_q[1];
-  assign report_regs_count_transient = mbist_counter_q[2];
+  assign report_regs_count_mbist = counter_q[CounterMbist];
+  assign report_regs_count_repair = counter_q[CounterRepair];
+  assign report_regs_count_transient = counter_q[CounterTransient];
 
   always_comb begin
     report_regs_status.errors       = errors_q;
