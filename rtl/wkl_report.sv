@@ -234,7 +234,9 @@ module wkl_report
   assign counter_increment[CounterTransient] = mbist_report_count.valid;
 
   always_comb begin
-    counter_step = '{default: COUNTER_WIDTH'(1)};
+    for (int counter = 0; counter < NumCounters; counter++) begin
+      counter_step[counter] = COUNTER_WIDTH'(1);
+    end
     counter_step[CounterRepair] = COUNTER_WIDTH'(mbist_report_count.repairs);
     counter_step[CounterTransient] = COUNTER_WIDTH'(mbist_report_count.transients);
   end
