@@ -18,6 +18,7 @@ WKL_UNIT_TOP_stimulus := wkl_pnr_stimulus
 WKL_UNIT_TOP_quiesce := wkl_pnr_quiesce
 WKL_UNIT_TOP_tester_io := wkl_tester_io
 WKL_UNIT_TOP_collar := wkl_pnr_collar
+WKL_UNIT_TOP_mbist := wkl_mbist
 
 # The collar is placed by the integrator outside both builds, so its unit reads
 # the collar's own file list and wrapper only.
