@@ -1,9 +1,9 @@
 # Simulation of the synthesized netlists of both builds, included by the Makefile
 #
 # make gls synthesizes both builds one after the other (make synth-BUILD), then runs
-# compare_one_fault of the C++ harness on each netlist in Verilator and the reset check
-# from unknown values on each netlist in Icarus. It runs outside CI because both builds
-# must be synthesized first, which takes far longer than CI allows.
+# compare_one_fault and mbist_stuck_at of the C++ harness on each netlist in Verilator and
+# the reset check from unknown values on each netlist in Icarus. It runs outside CI because
+# both builds must be synthesized first, which takes far longer than CI allows.
 
 GLS_DIR := $(BUILD_DIR)/gls
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -18,9 +18,24 @@ GLS_SEQ_MODELS := dv/gls/asap7_seq_models.v
 GLS_VERILATOR_CELLS = $(filter-out $(wildcard $(GLS_CELL_DIR)/*_SEQ_RVT_*.v),$(GLS_CELLS)) $(GLS_SEQ_MODELS)
 GLS_MACROS := dv/models/fakeregfile_128x64.v
 
-# The harness test and its source file, built alone into each netlist binary
-GLS_TEST := compare_one_fault
-GLS_TEST_SOURCES := dv/tests/compare_tests.cpp
+# The netlist keeps the block's module name, so the RTL harness top places it as it
+# places the RTL, with real collars and behavioural macros on every partition. The
+# collars are RTL, not netlists: make synth-collar synthesizes the largest collar only,
+# and the harness needs five sizes. The collar checkers are left out with the rest of
+# the assertions.
+GLS_COLLAR_FILELIST := rtl/wkl_mbist_collar.f
+GLS_COLLAR_RTL := $(shell sed -e 's/\#.*//' $(GLS_COLLAR_FILELIST))
+GLS_HARNESS_SV_wkl_lbist_insys := $(GLS_COLLAR_RTL) $(TB_MBIST_MODELS) dv/tb/wkl_tb_insys.sv
+GLS_HARNESS_SV_wkl_lbist_hybrid := $(GLS_COLLAR_RTL) $(TB_MBIST_MODELS) dv/tb/wkl_tb_hybrid.sv
+GLS_HARNESS_TOP_wkl_lbist_insys := wkl_tb_insys
+GLS_HARNESS_TOP_wkl_lbist_hybrid := wkl_tb_hybrid
+GLS_WAIVERS := dv/gls/gls_waivers.vlt
+
+# Harness tests run on each netlist, and their sources, built alone into each binary.
+# Both are plain tests, which the hybrid harness runs as well.
+GLS_SIM_TEST := compare_one_fault
+GLS_MBIST_TEST := mbist_stuck_at
+GLS_TEST_SOURCES := dv/tests/compare_tests.cpp dv/tests/mbist_tests.cpp
 GLS_HARNESS_SOURCES := $(sort $(wildcard dv/tb/*.cpp dv/model/*.cpp) $(GLS_TEST_SOURCES))
 
 # The cell models trip many style and timing warnings that say nothing about the design.
@@ -30,12 +45,12 @@ GLS_HARNESS_SOURCES := $(sort $(wildcard dv/tb/*.cpp dv/model/*.cpp) $(GLS_TEST_
 GLS_VERILATOR_FLAGS := -O2 -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
   -x-initial unique -x-assign unique -j 2
 GLS_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O2
-GLS_CFLAGS_wkl_lbist_insys :=
-GLS_CFLAGS_wkl_lbist_hybrid := -DWKL_HYBRID
+GLS_CFLAGS_wkl_lbist_insys := -DWKL_MBIST_TB
+GLS_CFLAGS_wkl_lbist_hybrid := -DWKL_HYBRID -DWKL_MBIST_TB
 GLS_IVERILOG_FLAGS_wkl_lbist_insys :=
 GLS_IVERILOG_FLAGS_wkl_lbist_hybrid := -DWKL_GLS_HYBRID
 
-GLS_TESTS := $(foreach build,$(BUILDS),gls_sim_$(build) gls_reset_$(build))
+GLS_TESTS := $(foreach build,$(BUILDS),gls_sim_$(build) gls_mbist_$(build) gls_reset_$(build))
 GLS_TEST_TIMEOUT := 3600
 
 .PHONY: gls gls-build gls-tests
@@ -68,23 +83,28 @@ $$(GLS_NETLIST_$(1)):
 	@echo "FAIL gls $(1): no netlist at $$@, run make synth-$(1) or make gls"
 	@exit 1
 
-$$(GLS_BIN_$(1)): $$(GLS_NETLIST_$(1)) $(GLS_MACROS) $(GLS_SEQ_MODELS) $(GLS_HARNESS_SOURCES) $(TB_HEADERS) dv/gls/gls.mk \
-  | gls-check-cells
+$$(GLS_BIN_$(1)): $$(GLS_NETLIST_$(1)) $(GLS_MACROS) $(GLS_SEQ_MODELS) $(GLS_WAIVERS) $(GLS_COLLAR_FILELIST) \
+  $(GLS_HARNESS_SV_$(1)) $(GLS_HARNESS_SOURCES) $(TB_HEADERS) dv/gls/gls.mk | gls-check-cells
 	@mkdir -p $(GLS_DIR)/$(1)/obj
 	@rm -f $$@
 	$(VERILATOR) --cc --exe --build $(GLS_VERILATOR_FLAGS) \
-	  --top-module $(1) --Mdir $(GLS_DIR)/$(1)/obj -o wkl_gls_tb \
+	  --top-module $(GLS_HARNESS_TOP_$(1)) --prefix V$(1) --Mdir $(GLS_DIR)/$(1)/obj -o wkl_gls_tb \
 	  -CFLAGS "-std=c++17 $(GLS_CFLAGS_$(1)) $(addprefix -I,$(TB_INCLUDES))" \
 	  -MAKEFLAGS "$(GLS_CXX_OPT)" \
-	  $$(GLS_NETLIST_$(1)) $(GLS_MACROS) $$(GLS_VERILATOR_CELLS) $(abspath $(GLS_HARNESS_SOURCES)) \
+	  $(GLS_WAIVERS) $(GLS_HARNESS_SV_$(1)) $$(GLS_NETLIST_$(1)) $(GLS_MACROS) $$(GLS_VERILATOR_CELLS) \
+	  $(abspath $(GLS_HARNESS_SOURCES)) \
 	  > $(GLS_DIR)/$(1)/build.log 2>&1 \
 	  || { grep -E '^%Error' $(GLS_DIR)/$(1)/build.log | head -n 20; tail -n 20 $(GLS_DIR)/$(1)/build.log; \
 	       echo "FAIL gls $(1): Verilator build, log in $(GLS_DIR)/$(1)/build.log"; exit 1; }
 
-.PHONY: test-gls_sim_$(1) test-gls_reset_$(1)
+.PHONY: test-gls_sim_$(1) test-gls_mbist_$(1) test-gls_reset_$(1)
 test-gls_sim_$(1): $$(GLS_BIN_$(1))
-	$$(GLS_BIN_$(1)) +test=$(GLS_TEST) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS)
-	@echo "PASS gls_sim_$(1): $(GLS_TEST) on the synthesized netlist"
+	$$(GLS_BIN_$(1)) +test=$(GLS_SIM_TEST) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS)
+	@echo "PASS gls_sim_$(1): $(GLS_SIM_TEST) on the synthesized netlist"
+
+test-gls_mbist_$(1): $$(GLS_BIN_$(1))
+	$$(GLS_BIN_$(1)) +test=$(GLS_MBIST_TEST) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS)
+	@echo "PASS gls_mbist_$(1): $(GLS_MBIST_TEST) on the synthesized netlist"
 
 # Icarus starts every net at X, and the run takes no initial values from anywhere.
 test-gls_reset_$(1): $$(GLS_NETLIST_$(1)) $(GLS_MACROS) dv/gls/wkl_gls_reset_tb.sv | gls-check-cells

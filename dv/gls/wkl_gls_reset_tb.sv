@@ -26,7 +26,8 @@ module wkl_gls_reset_tb;
   localparam int AccWidth = 32;
   localparam int ErrorClasses = 5;
   localparam int MemBits = NumPartitions * 32;
-  localparam int MemCmdBits = NumPartitions * 20;
+  localparam int MemCmdWidth = 20;
+  localparam int MemCmdBits = NumPartitions * MemCmdWidth;
   localparam int MemChainBits = NumPartitions * 4;
 
   localparam realtime CoreHalfPeriod = 1.042ns;
@@ -192,6 +193,13 @@ module wkl_gls_reset_tb;
     samples++;
   endtask
 
+  // Valid bit of each partition's collar command, its top bit
+  function automatic logic [NumPartitions-1:0] command_valid();
+    for (int partition = 0; partition < NumPartitions; partition++) begin
+      command_valid[partition] = lbist_mem_cmd[partition*MemCmdWidth+MemCmdWidth-1];
+    end
+  endfunction
+
   // Reset values of the interface specification, which hold until a session starts.
   // The APB outputs are checked only while rst_core_n is low.
   task automatic check_values(input string phase);
@@ -214,6 +222,7 @@ module wkl_gls_reset_tb;
     if (lbist_soc_irq !== 1'b0) fail({"lbist_soc_irq not 0 ", phase});
     if (lbist_soc_alarm !== '0) fail({"lbist_soc_alarm not 0 ", phase});
     if (lbist_mem_active !== '0) fail({"lbist_mem_active not 0 ", phase});
+    if (command_valid() !== '0) fail({"lbist_mem_cmd valid bits not 0 ", phase});
     if (lbist_mem_cmd !== '0) fail({"lbist_mem_cmd not 0 ", phase});
     if (lbist_mem_chain !== '0) fail({"lbist_mem_chain not 0 ", phase});
     if (tdo !== 1'b0) fail({"tdo not 0 ", phase});
