@@ -117,7 +117,7 @@ module wkl_lbist
   /* verilator lint_off UNUSEDSIGNAL */
   reg_rsp_t regs_tap_rsp;
   tap_core_status_t regs_cdc_status;
-  logic [1:0] regs_cdc_mbist_status;
+  tap_mbist_status_t regs_cdc_mbist_status;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wkl_apb u_apb (

@@ -57,7 +57,7 @@ module wkl_regs
     output logic             [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
     output logic                                     regs_report_parity_rise,
     output tap_core_status_t                         regs_cdc_status,
-    output logic             [                  1:0] regs_cdc_mbist_status
+    output tap_mbist_status_t                        regs_cdc_mbist_status
 );
 
   localparam int unsigned WordAddrWidth = REG_ADDR_WIDTH - 2;
@@ -859,12 +859,13 @@ module wkl_regs
       regs_cdc_status       <= '0;
       regs_cdc_mbist_status <= '0;
     end else begin
-      regs_cdc_mbist_status         <= {mbist_regs_status.chain_busy, report_regs_memory};
-      regs_cdc_status.start_allowed <= seq_regs_status.start_allowed;
-      regs_cdc_status.errors        <= report_regs_status.errors;
-      regs_cdc_status.result        <= seq_regs_status.result;
-      regs_cdc_status.phase         <= seq_regs_status.phase;
-      regs_cdc_status.busy          <= seq_regs_status.busy;
+      regs_cdc_status.start_allowed    <= seq_regs_status.start_allowed;
+      regs_cdc_status.errors           <= report_regs_status.errors;
+      regs_cdc_status.result           <= seq_regs_status.result;
+      regs_cdc_status.phase            <= seq_regs_status.phase;
+      regs_cdc_status.busy             <= seq_regs_status.busy;
+      regs_cdc_mbist_status.chain_busy <= mbist_regs_status.chain_busy;
+      regs_cdc_mbist_status.memory     <= report_regs_memory;
     end
   end
 

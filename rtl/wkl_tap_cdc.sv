@@ -21,7 +21,7 @@ module wkl_tap_cdc
     output reg_req_t               cdc_regs_req,
     input  reg_rsp_t               regs_cdc_rsp,
     input  tap_core_status_t       regs_cdc_status,
-    input  logic             [1:0] regs_cdc_mbist_status
+    input  tap_mbist_status_t      regs_cdc_mbist_status
 );
 
   // Core reset on tck
@@ -429,8 +429,8 @@ module wkl_tap_cdc
   logic snap_load;
   tap_core_status_t core_snap_q;
   tap_core_status_t snap_q;
-  logic [1:0] core_mbist_snap_q;
-  logic [1:0] mbist_snap_q;
+  tap_mbist_status_t core_mbist_snap_q;
+  tap_mbist_status_t mbist_snap_q;
 
   wkl_sync #(
       .WIDTH      (1),
@@ -480,8 +480,8 @@ module wkl_tap_cdc
     end
   end
 
-  // CHAIN_BUSY and MEMORY sit in bits 15 and 14, the two lowest of the zero field
-  assign cdc_tap_status.zero           = {16'd0, sync_core_up ? mbist_snap_q : 2'b00};
+  assign cdc_tap_status.zero           = '0;
+  assign cdc_tap_status.mbist          = sync_core_up ? mbist_snap_q : '0;
   assign cdc_tap_status.access_pending = view_in_flight;
   assign cdc_tap_status.core_reset     = !sync_core_up;
   assign cdc_tap_status.core           = sync_core_up ? snap_q : '0;

@@ -58,7 +58,7 @@ module wkl_pnr_regs
     output logic             [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
     output logic                                     regs_report_parity_rise,
     output tap_core_status_t                         regs_cdc_status,
-    output logic             [                  1:0] regs_cdc_mbist_status
+    output tap_mbist_status_t                        regs_cdc_mbist_status
 );
 
   reg_req_t apb_regs_req;

@@ -15,7 +15,7 @@ module wkl_pnr_tap
     output reg_req_t               tap_regs_req,
     input  reg_rsp_t               regs_tap_rsp,
     input  tap_core_status_t       regs_cdc_status,
-    input  logic             [1:0] regs_cdc_mbist_status
+    input  tap_mbist_status_t      regs_cdc_mbist_status
 );
 
   tap_access_t tap_cdc_access;
