@@ -119,3 +119,11 @@ WKL_UNIT_DENSITY_slice_shared := 0.40
 ifneq ($(WKL_UNIT_DENSITY_$(WKL_UNIT)),)
   export PLACE_DENSITY = $(WKL_UNIT_DENSITY_$(WKL_UNIT))
 endif
+
+# Hold buffer allowance, in percent of the instances
+WKL_UNIT_MAX_BUFFER_PERCENT_mbist := 50
+ifneq ($(WKL_UNIT_MAX_BUFFER_PERCENT_$(WKL_UNIT)),)
+  export WKL_MAX_BUFFER_PERCENT = $(WKL_UNIT_MAX_BUFFER_PERCENT_$(WKL_UNIT))
+  export PRE_CTS_TCL = $(WKL_ROOT)/syn/pnr/hold_buffers.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(WKL_ROOT)/syn/pnr/hold_buffers.tcl
+endif

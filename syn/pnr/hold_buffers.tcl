@@ -1,0 +1,13 @@
+# Hold repair with a larger buffer allowance, sourced before clock-tree synthesis and
+# global routing of the units that set WKL_MAX_BUFFER_PERCENT
+
+# Every collar fail and chain input of the memory BIST controller goes straight into a
+# flop, and each needs about 150 ps of hold delay against the propagated clock, because
+# the block's own ports are timed at the ideal clock. That is more buffers than the
+# repair's default allowance of 20 % of the instances.
+if {[info commands wkl_repair_timing_helper] eq ""} {
+  rename repair_timing_helper wkl_repair_timing_helper
+  proc repair_timing_helper {args} {
+    wkl_repair_timing_helper {*}$args -max_buffer_percent $::env(WKL_MAX_BUFFER_PERCENT)
+  }
+}
