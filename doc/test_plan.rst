@@ -853,17 +853,21 @@ words per row, and depths of 10, 16, 20, 24 and 300.
 Synthesized netlist
 -------------------
 
-``make gls`` (outside CI) synthesizes both builds as ``make synth`` does and runs two
+``make gls`` (outside CI) synthesizes both builds as ``make synth`` does and runs three
 checks on each netlist with the ASAP7 cell models and the register-file macro model.
 ``gls_reset_wkl_lbist_insys`` and ``gls_reset_wkl_lbist_hybrid`` start the netlist
-from unknown values in Icarus and require every output at its reset value at the end
-of reset and known in both clock phases for 64 cycles after it, with each partition
-clock equal to ``clk_core``. ``gls_sim_wkl_lbist_insys`` and
-``gls_sim_wkl_lbist_hybrid`` run ``compare_one_fault`` of the harness on the netlist in
-Verilator. There the flops and clock gates use the project's functional models
-(``dv/gls/asap7_seq_models.v``) and the combinational cells the library's models,
-because Verilator turns the library's flop tables into blocking updates in no fixed
-order, so flop-to-flop paths would race.
+from unknown values in Icarus with the collar inputs idle, and require every output at
+its reset value at the end of reset and known in both clock phases for 64 cycles after
+it, with each partition clock equal to ``clk_core``. Among them are the MBIST-active
+levels and the command valid bits, which must be 0, and the repair-chain controls.
+``gls_sim_wkl_lbist_insys`` and ``gls_sim_wkl_lbist_hybrid`` run ``compare_one_fault``
+of the harness on the netlist in Verilator, and ``gls_mbist_wkl_lbist_insys`` and
+``gls_mbist_wkl_lbist_hybrid`` run ``mbist_stuck_at``. The netlist sits in the harness
+top in place of the RTL, with RTL collars and behavioural macros on every partition,
+since the collar is synthesized at its largest size only. There the flops and clock
+gates use the project's functional models (``dv/gls/asap7_seq_models.v``) and the
+combinational cells the library's models, because Verilator turns the library's flop
+tables into blocking updates in no fixed order, so flop-to-flop paths would race.
 
 Cases for the hybrid build
 --------------------------

@@ -123,7 +123,7 @@ on `PATH`.
 | `make pnr` | lays out the ten layout units of the hybrid build and the collar on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
 | `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller, comparator push rules, the TAP crossing and the collar's repair rules (also run by `make test`) |
 | `make coverage` | line and branch coverage of the RTL of both builds over their top-level and unit tests (`make test` runs the same runs as its own tests, then only the report) |
-| `make gls` | synthesizes both builds, then runs `compare_one_fault` of the harness on each netlist in Verilator and a reset check from unknown values on each netlist in Icarus (outside CI: synthesis takes 7 to 15 minutes a build, the Verilator build of each netlist 2 to 4 minutes on two cores). In Verilator the netlists' flops and clock gates use functional models of the three ASAP7 sequential cells in `dv/gls/`, because Verilator turns the library's flop tables into blocking updates in no fixed order |
+| `make gls` | synthesizes both builds, then runs `compare_one_fault` and `mbist_stuck_at` of the harness on each netlist in Verilator and a reset check from unknown values on each netlist in Icarus (outside CI: synthesis takes 7 to 15 minutes a build, the Verilator build of each netlist 2 to 4 minutes on two cores). In Verilator the netlist sits in the harness top with RTL collars and behavioural macros, as the RTL does in `make test`, and its flops and clock gates use functional models of the three ASAP7 sequential cells in `dv/gls/`, because Verilator turns the library's flop tables into blocking updates in no fixed order. The Icarus check ties the collar inputs idle, since Icarus can't read the collar's RTL |
 | `make fault-coverage` | stuck-at and launch-on-capture coverage of the reference cluster netlist with kyupy, outside CI |
 | `make attribution` | forces 2,000 of the detected stuck-at faults, one at a time, on the reference cluster netlist in a random cluster slot and checks the cluster and interval that the block names (outside CI, about 40 minutes with the default two shards, or 16 with `ATTRIB_SHARDS=6` on eight cores) |
 
@@ -153,8 +153,8 @@ measured it.
 | cubes of 1,500 specified bits that encode for 16 channels, 4 init cycles, solved by galois | at least 95% | 100.0% (1,000 of 1,000; the packed elimination agrees on 1,000 of 1,000) | `make encode` |
 | detected faults attributed to the right cluster and interval | at least 98% | 100.00% (2,000 of a fixed random sample of 2,000 of the 119,489 detected faults) | `make attribution` |
 | the same, faults first detected in intervals 0 to 3 | at least 98% | 12 of 12 | `make test` (`attrib_sample`) |
-| synthesized netlists started from unknown values in Icarus, every output known after reset, then one APB read | every output | all known and at their reset values, and the read of `ID` completes in three cycles, both builds, release 1.0.1 | `make gls` |
-| synthesized netlist passes one top-level test (`compare_one_fault`) | pass | pass on both builds, release 1.0.1 | `make gls` |
+| synthesized netlists started from unknown values in Icarus with the collar inputs idle, every output known after reset, then one APB read | every output | all known and at their reset values (MBIST-active levels and command valid bits 0), and the read of `ID` completes in three cycles, both builds | `make gls` |
+| synthesized netlist in the harness top with RTL collars passes `compare_one_fault` and a memory BIST session with repairs (`mbist_stuck_at`) | pass | both pass on both builds, and so did the other 8 tests of `compare_tests.cpp` and 15 of `mbist_tests.cpp`, run by hand on the same binaries | `make gls` |
 | March C- over 4,096 words, one background and one pass | 40,960 core cycles | 40,960, checked cycle by cycle | `make test` (`unit_mbist`) |
 | MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`) |
 | collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,861 cells, 680.2 um2, setup +594.8 ps | `make synth-collar` |
@@ -221,9 +221,11 @@ reports them without failing. Missing features, unmet targets and known weakness
   more than a unit of the present layout config takes in one session. Most of it is the
   per-collar state of 17 partitions of 32 positions (active levels, fail input, fail map,
   unrepairable and kept answers) and the 64-entry memory fail FIFO in flops.
-- `make gls` has not been run on the memory BIST RTL. The collar's RTL is not read by
-  Icarus (it indexes packed struct arrays in loops), so its four-state checks can only
-  run on a netlist, and none has been run on a netlist with collars.
+- The netlist simulations of `make gls` place RTL collars beside the block's netlist,
+  because `make synth-collar` synthesizes the largest collar only and the harness needs
+  five sizes. The collar's RTL is not read by Icarus (it indexes packed struct arrays in
+  loops), so no reset check from unknown values has run on a collar, and the Icarus check
+  of each build ties the collar inputs idle.
 - Mutant M51 (the reset value of the collar's registered spare match) survives. It
   changes the functional read data only in cycles with no read in the cycle before,
   where the data has no specified value, so it is argued equivalent, but no equivalence
