@@ -707,9 +707,11 @@ These tests run on the harness with behavioural macros behind real collars: thre
 register files per cluster (filter 32 x 16 with two spares, ifmap 12 x 16 without
 spares, psum 24 x 32 with four) and two single-port banks in the shared partition
 (64 x 64 with two spares, 48 x 64 with three). The depths are small for speed. Faults
-are set in the macro models from C++, and the memory BIST model predicts the command
-stream, every fail-map bit, FIFO entry and drop, the query answers, the result, fence,
-memory class and counters, every committed repair and every macro word.
+are set in the macro models from C++, and one bit of every spare word can be held stuck
+by a force from the harness top on the collar's spare storage. The memory BIST model
+predicts the command stream, every fail-map bit, FIFO entry and drop, the query answers,
+the result, fence, memory class and counters, every committed repair and every macro
+word.
 
 .. list-table::
    :header-rows: 1
@@ -746,6 +748,23 @@ memory class and counters, every committed repair and every macro word.
      - A failing spare of the starting repair is retired when a free spare takes its
        address and stays in service without one (M-05).
      - Compare and allocation
+   * - mbist_spare_stuck_replaced
+     - A stuck bit in a committed spare of a register file and of a shared bank fails in
+       pass 1. The next free spare takes the address and the stuck one is retired, pass 2
+       keeps the new spare because the macro word behind it is still stuck, and
+       functional reads of both polarities are served by the new spare (M-05).
+     - Compare and allocation, Commit, Functional access
+   * - mbist_spare_stuck_no_free
+     - The same with both spares committed. The stuck spare stays in service, its pass-2
+       fail makes the collar unrepairable, the committed repair is unchanged and the
+       stuck spare still serves its address. The cluster is fenced and the shared bank
+       fences nothing.
+     - Compare and allocation, Session outcome
+   * - mbist_spare_retired_after_fresh
+     - A spare retired for a stuck bit is left out of the fresh analyses that follow, so
+       a second failing address finds no spare. After the collar's power-on reset the
+       stuck spare is allocated again and fails in pass 2.
+     - Repair state, Compare and allocation
    * - mbist_backgrounds_random
      - Every background and both address orders under a random march table.
      - March table, Backgrounds

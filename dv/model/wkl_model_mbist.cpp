@@ -173,6 +173,11 @@ void Model::load_macros(const std::map<int, macro::Macro>& macros) {
       auto found = macros.find(id);
       if (found == macros.end()) throw std::runtime_error("no macro behind collar " + std::to_string(id));
       macros_.emplace(id, found->second);
+      CollarState& state = collar(partition, position);
+      for (int spare = 0; spare < kMaxSpares; ++spare) {
+        state.spare_stuck_mask[spare] = macro::spare_stuck_mask(id, spare);
+        state.spare_stuck_value[spare] = macro::spare_stuck_value(id, spare);
+      }
     }
   }
 }
@@ -201,7 +206,7 @@ uint64_t Model::functional_read(int partition, int position, int address) {
   const CollarState& state = collar(partition, position);
   const uint64_t data = macro(partition, position).read(address);
   for (int spare = 0; spare < params.spares; ++spare)
-    if (state.committed[spare].valid && state.committed[spare].addr == address) return state.spare_word[spare];
+    if (state.committed[spare].valid && state.committed[spare].addr == address) return state.spare_read(spare);
   return data;
 }
 
@@ -263,7 +268,7 @@ Session Model::run(const Config& config) {
     if (!serving.empty()) {
       const int spare = serving.front();
       if (!state.spare_known[spare]) session.unknown_read = true;
-      returned = state.spare_word[spare];
+      returned = state.spare_read(spare);
     }
 
     // Pass 2 confirms every new spare at the address, also one behind a lower-numbered

@@ -103,10 +103,18 @@ struct CollarState {
   // Spare word contents, which have no reset, and whether the model knows them
   std::array<uint64_t, kMaxSpares> spare_word{};
   std::array<bool, kMaxSpares> spare_known{};
+  // Spare word cells stuck by a fault: a set mask bit reads the value bit, whatever was
+  // written
+  std::array<uint64_t, kMaxSpares> spare_stuck_mask{};
+  std::array<uint64_t, kMaxSpares> spare_stuck_value{};
   // Status of the last session, as captured into the chain
   bool fail = false;
   bool unrepairable = false;
   uint64_t first_bits = 0;
+
+  uint64_t spare_read(int spare) const {
+    return (spare_word[spare] & ~spare_stuck_mask[spare]) | (spare_stuck_value[spare] & spare_stuck_mask[spare]);
+  }
 };
 
 // One cycle of a class's command stream
@@ -189,8 +197,9 @@ class Model {
   CollarState& collar(int partition, int position) { return collars_[partition][position]; }
   const CollarState& collar(int partition, int position) const { return collars_[partition][position]; }
 
-  // The model's own copy of every macro, words and faults, taken from the harness's store
-  // before a session. A position's macro id is macro::macro_id(partition, position).
+  // The model's own copy of every macro, words and faults, and the stuck cells of the
+  // spare words in front of it, taken from the harness's store before a session. A
+  // position's macro id is macro::macro_id(partition, position).
   void load_macros(const std::map<int, macro::Macro>& macros);
   macro::Macro& macro(int partition, int position);
 

@@ -1,6 +1,7 @@
 // Behavioural macro words and faults
 #include "macro_store.h"
 
+#include <array>
 #include <random>
 #include <stdexcept>
 #include <string>
@@ -20,6 +21,29 @@ uint64_t& store_seed() {
 }
 
 uint64_t bit_of(int bit) { return uint64_t{1} << bit; }
+
+// Hooked bit of every spare word and its stuck value (-1 for none), per collar, and a count
+// that changes with every edit so that the harness top knows when to read them again
+struct SpareHook {
+  std::array<int, 4> bit{-1, -1, -1, -1};
+  std::array<int, 4> stuck{-1, -1, -1, -1};
+};
+
+std::map<int, SpareHook>& spare_hooks() {
+  static std::map<int, SpareHook> hooks;
+  return hooks;
+}
+
+int& spare_fault_version() {
+  static int version = 0;
+  return version;
+}
+
+const SpareHook* find_hook(int id, int spare) {
+  auto found = spare_hooks().find(id);
+  if (found == spare_hooks().end() || spare < 0 || spare >= 4 || found->second.bit[spare] < 0) return nullptr;
+  return &found->second;
+}
 
 }  // namespace
 
@@ -131,8 +155,37 @@ int Macro::pending_transients() const {
   return count;
 }
 
+int spare_hook_bit(int id, int spare) {
+  const SpareHook* hook = find_hook(id, spare);
+  return hook == nullptr ? -1 : hook->bit[spare];
+}
+
+void set_spare_stuck(int id, int spare, int value) {
+  if (find_hook(id, spare) == nullptr) throw std::invalid_argument("spare word without a fault hook");
+  spare_hooks()[id].stuck[spare] = value ? 1 : 0;
+  ++spare_fault_version();
+}
+
+void clear_spare_faults(int id) {
+  auto found = spare_hooks().find(id);
+  if (found != spare_hooks().end()) found->second.stuck.fill(-1);
+  ++spare_fault_version();
+}
+
+uint64_t spare_stuck_mask(int id, int spare) {
+  const SpareHook* hook = find_hook(id, spare);
+  return hook == nullptr || hook->stuck[spare] < 0 ? 0 : bit_of(hook->bit[spare]);
+}
+
+uint64_t spare_stuck_value(int id, int spare) {
+  const SpareHook* hook = find_hook(id, spare);
+  return hook == nullptr || hook->stuck[spare] != 1 ? 0 : bit_of(hook->bit[spare]);
+}
+
 void reset_store(uint64_t seed) {
   store().clear();
+  spare_hooks().clear();
+  ++spare_fault_version();
   store_seed() = seed;
 }
 
@@ -164,6 +217,20 @@ unsigned long long wkl_macro_read(int id, int address) {
 
 void wkl_macro_write(int id, int address, unsigned long long data) {
   wkl::macro::get(id).write(address, data);
+}
+
+// Spare word hooks of dv/tb/wkl_tb_memories.sv. The version argument of the look-up is not
+// used here. It makes the harness top call it again when the version changes.
+void wkl_spare_hook(int id, int spare, int bit) {
+  if (spare >= 0 && spare < 4) wkl::macro::spare_hooks()[id].bit[spare] = bit;
+}
+
+int wkl_spare_fault_version() { return wkl::macro::spare_fault_version(); }
+
+// 0 for no fault, 2 for stuck at 0 and 3 for stuck at 1
+int wkl_spare_stuck(int id, int spare, int) {
+  const wkl::macro::SpareHook* hook = wkl::macro::find_hook(id, spare);
+  return hook == nullptr || hook->stuck[spare] < 0 ? 0 : 2 + hook->stuck[spare];
 }
 
 }

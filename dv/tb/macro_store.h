@@ -91,8 +91,18 @@ class Macro {
   uint64_t writes_ = 0;
 };
 
-// Drops every macro and seeds the contents of those registered from now on. The harness
-// calls it before it builds the design.
+// Stuck cells in the spare words of the collar in front of macro id. The harness top hooks
+// one bit of each spare word and forces it on the collar's spare storage from the next
+// core edge on, so that it reads value whatever is written to it.
+int spare_hook_bit(int id, int spare);
+// Throws when the spare word has no hooked bit
+void set_spare_stuck(int id, int spare, int value);
+void clear_spare_faults(int id);
+uint64_t spare_stuck_mask(int id, int spare);
+uint64_t spare_stuck_value(int id, int spare);
+
+// Drops every macro and spare fault and seeds the contents of the macros registered from
+// now on. The harness calls it before it builds the design.
 void reset_store(uint64_t seed);
 bool exists(int id);
 Macro& get(int id);

@@ -76,6 +76,27 @@ module wkl_tb_memories
     endcase
   endfunction
 
+  // Stuck spare bits set from C++. The collar has no fault hook of its own, so the hooked
+  // bit of each spare word is forced on the collar's spare storage. Only one bit per word
+  // is hooked to keep the harness build short, since Verilator gives every forced bit
+  // code of its own. The fault list is read again whenever its version changes, which is
+  // looked up once per cycle.
+  import "DPI-C" function void wkl_spare_hook(
+    input int id,
+    input int spare,
+    input int bit_index
+  );
+  import "DPI-C" function int wkl_spare_fault_version();
+  import "DPI-C" function int wkl_spare_stuck(
+    input int id,
+    input int spare,
+    input int version
+  );
+
+  int spare_fault_version;
+
+  always_ff @(posedge clk_core) spare_fault_version <= wkl_spare_fault_version();
+
   // Selected collar of a functional read, for the data one cycle later
   partition_t read_partition_q;
   position_t  read_position_q;
@@ -146,6 +167,7 @@ module wkl_tb_memories
         localparam int unsigned Width = collar_width(Shared, position);
         localparam int unsigned AddrWidth = $clog2(Depth);
         localparam int MacroId = partition * MBIST_POSITIONS + position;
+        localparam int unsigned Spares = collar_spares(Shared, position);
 
         mem_chain_t                 collar_chain;
         logic                       selected;
@@ -172,7 +194,7 @@ module wkl_tb_memories
             .WIDTH        (Width),
             .SINGLE_PORT  (Shared),
             .WORDS_PER_ROW(collar_words_per_row(Shared, position)),
-            .SPARES       (collar_spares(Shared, position)),
+            .SPARES       (Spares),
             .POSITION     (position)
         ) u_collar (
             .clk              (part_clk[partition]),
@@ -196,6 +218,21 @@ module wkl_tb_memories
             .mem_macro_wr_addr(macro_wr_addr),
             .mem_macro_wr_data(macro_wr_data)
         );
+
+        // Spare stuck-at hook, on a bit that moves with the partition and the spare
+        for (genvar spare = 0; spare < Spares; spare++) begin : g_spare
+          localparam int HookBit = (partition + 3 * spare) % Width;
+          logic [1:0] stuck;
+
+          initial wkl_spare_hook(MacroId, spare, HookBit);
+
+          assign stuck = 2'(wkl_spare_stuck(MacroId, spare, spare_fault_version));
+
+          always @(stuck) begin
+            if (!stuck[1]) release u_collar.spare_word_q[spare][HookBit];
+            else force u_collar.spare_word_q[spare][HookBit] = stuck[0];
+          end
+        end
 
         if (Shared) begin : g_bank
           wkl_tb_sram_1p #(

@@ -229,9 +229,10 @@ reports them without failing. Missing features, unmet targets and known weakness
   where the data has no specified value, so it is argued equivalent, but no equivalence
   checker has been run and the two waivers are taken. `mutants_unit_collar` is listed in
   `dv/known_issues.txt`, which also hides the kills of M49, M50 and M52 from CI.
-- The harness has no fault hook in a collar's spare words. `mbist_failing_spare` makes a
-  spare fail by loading it with wrong data, so a spare that still fails in pass 2 is not
-  tested at the top level.
+- The harness's only fault in a collar's spare words is a stuck-at on one bit of each
+  word (a bit that moves with the partition and the spare), forced on the collar's spare
+  storage by the harness top, which names that storage inside the collar. There is no
+  transition or coupling fault in a spare word.
 - The collar proofs run at depths of 2 and 3 with two spares. A new spare at the address
   of an older one needs three spares, so that case is covered by `unit_collar_shared_address`
   only. In the proofs a reset ends the session, so a collar that goes on after its own
