@@ -797,7 +797,10 @@ the collar command ports, the active levels, the PE clock force and the quiesce 
 for the harness's MBIST_STAGES. ``make test`` runs them at the default of 2. The abort,
 chain and reset tests were also run by hand on harnesses built with
 ``TB_MBIST_STAGES=0`` and ``TB_MBIST_STAGES=8``, where the drain edges and the
-192-cycle bound hold as they do at 2.
+192-cycle bound hold as they do at 2. The two stage tests at the end of the table run in
+``make test`` at 0 and 8 register stages only, each stage count on an in-system harness
+of its own that holds these two tests alone (``mbist_stages_k0`` and
+``mbist_stages_k8``).
 
 .. list-table::
    :header-rows: 1
@@ -859,6 +862,20 @@ chain and reset tests were also run by hand on harnesses built with
      - TAP starts updated at every offset around an APB chain shift (M-04): ERROR while
        the shift runs, and never a session begun inside it.
      - Repair chain
+   * - mbist_stages_round_trip
+     - A clean pass, then a repair of stuck cells in two cluster collars and a shared
+       bank. The command schedule keeps the edges of the stage count, every fail bit and
+       query answer enters the block 2K + 4 edges after its READ or QUERY left, the READ
+       fails give the model's fail map, FIFO entries and drops, and the repaired
+       addresses are served by their spares.
+     - Memory BIST: Round trip, Command schedule, Status queries
+   * - mbist_stages_abort_phases
+     - CTRL.ABORT once in QUIESCE, in HOLD, on edge M, at the first and last operation
+       of each pass, on the PASS2 edge and the edge before it, while the last fail bits
+       return, at the first and last query, on the last edge that discards, with COMMIT
+       leaving on A + 1, in COMMIT and in RELEASE. The drain takes the exact edges of the
+       stage count, and every abort is functional-safe within 192 cycles.
+     - Memory BIST: Abort
 
 The collar also has its own testbench (``dv/unit/collar``). A reference model of the
 collar, written from the specification, predicts every fail bit, query answer, chain

@@ -40,13 +40,16 @@ TB_FILELISTS := rtl/wkl_insys.f
 TB_CHECKERS := $(call build_checkers,rtl/wkl_insys.f)
 TB_RTL := $(shell sed -e 's/\/\/.*//' -e 's/\#.*//' $(TB_FILELISTS) 2>/dev/null | grep -v '^[[:space:]]*[-+]')
 HYBRID_TEST_SOURCES := $(shell grep -l '^WKL_HYBRID_TEST' $(wildcard dv/tests/*.cpp) /dev/null)
+TB_STAGE_SOURCES := dv/tests/mbist_stage_tests.cpp
 TB_COMMON_SOURCES := $(wildcard dv/tb/*.cpp dv/model/*.cpp)
-TB_SOURCES := $(sort $(TB_COMMON_SOURCES) $(filter-out $(HYBRID_TEST_SOURCES),$(wildcard dv/tests/*.cpp)))
+TB_SOURCES := $(sort $(TB_COMMON_SOURCES) \
+  $(filter-out $(HYBRID_TEST_SOURCES) $(TB_STAGE_SOURCES),$(wildcard dv/tests/*.cpp)))
 TBH_SOURCES := $(sort $(TB_COMMON_SOURCES) $(HYBRID_TEST_SOURCES))
 TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h dv/tests/*.h sw/*.h)
 TB_INCLUDES := $(abspath dv/tb dv/model sw)
 
-TB_TESTS := $(shell sed -n 's/^WKL_TEST(\([A-Za-z0-9_]*\)).*/\1/p' $(wildcard dv/tests/*.cpp))
+TB_TESTS := $(shell sed -n 's/^WKL_TEST(\([A-Za-z0-9_]*\)).*/\1/p' \
+  $(filter-out $(TB_STAGE_SOURCES),$(wildcard dv/tests/*.cpp)))
 HYBRID_TESTS := $(shell sed -n 's/^WKL_HYBRID_TEST(\([A-Za-z0-9_]*\)).*/\1/p' $(HYBRID_TEST_SOURCES))
 TOP_TESTS := $(TB_TESTS)
 
@@ -125,6 +128,35 @@ test-$(1): $(3)
 endef
 $(foreach name,$(TB_TESTS),$(eval $(call tb_test,$(name),$(TB_BIN),$(TB_TEST_DEPS))))
 $(foreach name,$(HYBRID_TESTS),$(eval $(call tb_test,$(name),$(TBH_BIN),$(TBH_TEST_DEPS))))
+
+# The stage tests run on in-system harnesses of their own at the smallest and largest
+# stage counts, each built with those tests alone and without coverage counters, and a
+# run of all of them is one test (mbist_stages_kK). They are listed with the unit tests,
+# so that make test starts their builds early. The default stage count is covered by the
+# other memory BIST tests.
+TB_STAGE_COUNTS := 0 8
+TB_STAGE_TESTS := $(addprefix mbist_stages_k,$(TB_STAGE_COUNTS))
+TB_STAGE_CXX_OPT ?= -O1
+UNIT_TESTS += $(TB_STAGE_TESTS)
+
+# $(1) stage count
+define tb_stage_test
+$(TB_DIR)/stages_k$(1)/wkl_tb: $(TB_FILELISTS) $(TB_RTL) $(TB_CHECKERS) $(TB_HARNESS_SV) $(TB_COMMON_SOURCES) \
+  $(TB_STAGE_SOURCES) $(TB_HEADERS) dv/tests.mk
+	@mkdir -p $(TB_DIR)/stages_k$(1)
+	@rm -f $$@
+	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -O2 -Wno-fatal \
+	  --top-module wkl_tb_insys --prefix Vwkl_lbist_insys --Mdir $(TB_DIR)/stages_k$(1) -o wkl_tb \
+	  -GMBIST_STAGES=$(1) -CFLAGS "-std=c++17 -DWKL_MBIST_TB $(addprefix -I,$(TB_INCLUDES))" \
+	  -MAKEFLAGS "OPT_FAST=$(TB_STAGE_CXX_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TB_STAGE_CXX_OPT)" \
+	  $(addprefix -f ,$(TB_FILELISTS)) $(TB_CHECKERS) $(TB_HARNESS_SV) \
+	  $(abspath $(TB_COMMON_SOURCES) $(TB_STAGE_SOURCES))
+
+.PHONY: test-mbist_stages_k$(1)
+test-mbist_stages_k$(1): $(TB_DIR)/stages_k$(1)/wkl_tb
+	$$< +seed=$(TB_SEED) +jobs=2 $(VERILATOR_RUN_FLAGS)
+endef
+$(foreach count,$(TB_STAGE_COUNTS),$(eval $(call tb_stage_test,$(count))))
 
 # The port-level checker on its own: every illegal case must trip its assertion and
 # every legal one must run to the end.

@@ -156,7 +156,7 @@ measured it.
 | synthesized netlists started from unknown values in Icarus, every output known after reset, then one APB read | every output | all known and at their reset values, and the read of `ID` completes in three cycles, both builds, release 1.0.1 | `make gls` |
 | synthesized netlist passes one top-level test (`compare_one_fault`) | pass | pass on both builds, release 1.0.1 | `make gls` |
 | March C- over 4,096 words, one background and one pass | 40,960 core cycles | 40,960, checked cycle by cycle | `make test` (`unit_mbist`) |
-| MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`) |
+| MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
 | collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,861 cells, 680.2 um2, setup +594.8 ps | `make synth-collar` |
 
 `.ci/run` on a clean clone of this version with an empty HOME (lint, elab and the 202
@@ -237,10 +237,13 @@ reports them without failing. Missing features, unmet targets and known weakness
   of an older one needs three spares, so that case is covered by `unit_collar_shared_address`
   only. In the proofs a reset ends the session, so a collar that goes on after its own
   power-on reset alone is covered by the unit tests only.
-- The top-level memory BIST tests in `make test` run at two register stages. Stage
-  counts 0 and 8 are checked by `unit_mbist_k0`, `unit_mbist_k8`, `unit_memories_k0` and
-  `unit_memories_k8`, and the top-level abort, chain and reset tests were run at 0 and 8
-  by hand only.
+- The top-level memory BIST tests in `make test` run at two register stages, except
+  `mbist_stages_round_trip` and `mbist_stages_abort_phases`, which run at 0 and 8 only
+  (`mbist_stages_k0` and `mbist_stages_k8`, on in-system harnesses of their own without
+  coverage counters). Stage counts 0 and 8 are also checked by `unit_mbist_k0`,
+  `unit_mbist_k8`, `unit_memories_k0` and `unit_memories_k8`, and the other top-level
+  abort, chain and reset tests were run at 0 and 8 by hand only. No hybrid harness is
+  built at 0 or 8 in `make test`.
 - `.ci/run` has not been measured on an idle two-core machine. It took 20 minutes on
   eight idle cores and 30 minutes four tests at a time beside layout runs (see Building
   and testing), so on two cores it is expected well over the half hour aimed at, and the
