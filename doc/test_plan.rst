@@ -870,11 +870,13 @@ of its own that holds these two tests alone (``mbist_stages_k0`` and
        addresses are served by their spares.
      - Memory BIST: Round trip, Command schedule, Status queries
    * - mbist_stages_abort_phases
-     - CTRL.ABORT once in QUIESCE, in HOLD, on edge M, at the first and last operation
-       of each pass, on the PASS2 edge and the edge before it, while the last fail bits
-       return, at the first and last query, on the last edge that discards, with COMMIT
-       leaving on A + 1, in COMMIT and in RELEASE. The drain takes the exact edges of the
-       stage count, and every abort is functional-safe within 192 cycles.
+     - CTRL.ABORT once in QUIESCE, in HOLD, at the first and last operation of each
+       pass, on the PASS2 edge and the edge before it, while the last fail bits return,
+       at the first and last query, on the last edge that discards, with COMMIT leaving
+       on A + 1, in COMMIT and in RELEASE. The drain takes the exact edges of the stage
+       count, and every abort is functional-safe within 192 cycles. An abort on the edge
+       on which MARCH would begin keeps MARCH from beginning and is checked as one in
+       HOLD.
      - Memory BIST: Abort
 
 The collar also has its own testbench (``dv/unit/collar``). A reference model of the
