@@ -360,8 +360,8 @@ MARCH transition itself, so START leaves the controller's output registers on th
 that enters MARCH. ``STATUS.PHASE`` shows COLLECT and COMMIT from the controller's
 ``collecting`` and ``committing`` flags (COMMIT also in the ``done`` cycle), so the phase
 changes on the edge that the first query or the commit leaves, with no cycle of lag in
-the sequencer. The codes 11 to 13 are local parameters of the sequencer, since
-``phase_e`` has no names for them yet.
+the sequencer. Only MARCH (code 11) is ever held in the phase register, and COLLECT and
+COMMIT (12 and 13) are names of ``phase_e`` that the status shows.
 
 The watchdog restarts on the controller's ``progress`` and does not fire once
 ``committing`` or ``done`` is high. An abort accepted in MARCH or COLLECT raises

@@ -100,7 +100,10 @@ package wkl_pkg;
     PHASE_CHECK   = 4'd7,
     PHASE_RESTORE = 4'd8,
     PHASE_RELEASE = 4'd9,
-    PHASE_SYNC    = 4'd10
+    PHASE_SYNC    = 4'd10,
+    PHASE_MARCH   = 4'd11,
+    PHASE_COLLECT = 4'd12,
+    PHASE_COMMIT  = 4'd13
   } phase_e;
 
   typedef enum logic [1:0] {

@@ -72,13 +72,6 @@ module wkl_seq
     CHECK_FINISH
   } check_state_e;
 
-  // STATUS.PHASE codes of an MBIST session. The sequencer itself stays in MARCH while the
-  // controller runs, and shows COLLECT and COMMIT from the controller's own flags so that
-  // the phase changes on the edges that the commands leave.
-  localparam phase_e PhaseMarch = phase_e'(4'd11);
-  localparam phase_e PhaseCollect = phase_e'(4'd12);
-  localparam phase_e PhaseCommit = phase_e'(4'd13);
-
   phase_e phase_q;
   phase_e phase_next;
   logic   phase_change;
@@ -93,7 +86,7 @@ module wkl_seq
   logic mbist_run;
   logic mbist_closing;
 
-  assign mbist_run = (phase_q == PhaseMarch);
+  assign mbist_run = (phase_q == PHASE_MARCH);
   assign mbist_closing = mbist_run && (mbist_seq.committing || mbist_seq.done);
 
   // The configuration is locked from the start to the return to IDLE, so the mode holds
@@ -419,11 +412,11 @@ module wkl_seq
         if (abort_request) begin
           phase_next = PHASE_RELEASE;
         end else if (quiesce_seq.held) begin
-          phase_next = mbist_q ? PhaseMarch : PHASE_SWITCH;
+          phase_next = mbist_q ? PHASE_MARCH : PHASE_SWITCH;
         end
       end
       // The controller drains an abort itself and ends with done either way
-      PhaseMarch: begin
+      PHASE_MARCH: begin
         if (mbist_seq.done) begin
           phase_next = PHASE_RELEASE;
         end
@@ -554,7 +547,7 @@ module wkl_seq
   logic mbist_memory_q;
   logic mbist_enter;
 
-  assign mbist_enter = (phase_q == PHASE_HOLD) && (phase_next == PhaseMarch);
+  assign mbist_enter = (phase_q == PHASE_HOLD) && (phase_next == PHASE_MARCH);
 
   always_comb begin
     seq_mbist         = '0;
@@ -695,10 +688,13 @@ module wkl_seq
   );
 
   // Status
+  // The phase register stays in MARCH while the controller runs. COLLECT and COMMIT are
+  // shown from the controller's own flags, so that the phase changes on the edges that
+  // the queries and the commit leave.
   phase_e phase_shown;
 
-  assign phase_shown = !mbist_run ? phase_q : mbist_closing ? PhaseCommit :
-      mbist_seq.collecting ? PhaseCollect : PhaseMarch;
+  assign phase_shown = !mbist_run ? phase_q : mbist_closing ? PHASE_COMMIT :
+      mbist_seq.collecting ? PHASE_COLLECT : PHASE_MARCH;
 
   always_comb begin
     seq_regs_status                  = '0;

@@ -36,10 +36,7 @@ module wkl_seq_checker
     input logic                             mbist_start_allowed,
     input logic                             mbist_start,
     input logic                             mbist_discard,
-    input logic                             mbist_committing,
-    input phase_e                           phase_march,
-    input phase_e                           phase_collect,
-    input phase_e                           phase_commit
+    input logic                             mbist_committing
 );
 
   logic abort_level;
@@ -52,7 +49,7 @@ module wkl_seq_checker
     unique case (from)
       PHASE_IDLE:    return to == PHASE_QUIESCE;
       PHASE_QUIESCE: return to inside {PHASE_HOLD, PHASE_RELEASE};
-      PHASE_HOLD:    return to inside {PHASE_SWITCH, PHASE_RELEASE} || to == phase_march;
+      PHASE_HOLD:    return to inside {PHASE_SWITCH, PHASE_RELEASE, PHASE_MARCH};
       PHASE_SWITCH:  return to inside {PHASE_SEED, PHASE_RESTORE};
       PHASE_SEED:    return to inside {PHASE_SHIFT, PHASE_SYNC, PHASE_RESTORE};
       PHASE_SYNC:    return to inside {PHASE_SHIFT, PHASE_RESTORE};
@@ -61,21 +58,21 @@ module wkl_seq_checker
       PHASE_CHECK:   return to == PHASE_RESTORE;
       PHASE_RESTORE: return to == PHASE_RELEASE;
       PHASE_RELEASE: return to == PHASE_IDLE;
-      default: begin
-        if (from == phase_march) return to == phase_collect || to == phase_commit;
-        if (from == phase_collect) return to == phase_commit;
-        if (from == phase_commit) return to == PHASE_RELEASE;
-        return 1'b0;
-      end
+      PHASE_MARCH:   return to inside {PHASE_COLLECT, PHASE_COMMIT};
+      PHASE_COLLECT: return to == PHASE_COMMIT;
+      PHASE_COMMIT:  return to == PHASE_RELEASE;
+      default:       return 1'b0;
     endcase
   endfunction
 
   // Phase walk
   phase_known_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbist_session ? (seq_phase inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_HOLD, PHASE_RELEASE} ||
-                       seq_phase == phase_march || seq_phase == phase_collect ||
-                       seq_phase == phase_commit) : seq_phase <= PHASE_SYNC);
+      mbist_session ? seq_phase inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_HOLD, PHASE_MARCH,
+                                        PHASE_COLLECT, PHASE_COMMIT, PHASE_RELEASE} :
+                      seq_phase inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_HOLD, PHASE_SWITCH,
+                                        PHASE_SEED, PHASE_SYNC, PHASE_SHIFT, PHASE_CAPTURE,
+                                        PHASE_CHECK, PHASE_RESTORE, PHASE_RELEASE});
 
   phase_edge_a :
   assert property (@(posedge clk) disable iff (!rst_n) seq_phase != $past(
@@ -276,11 +273,11 @@ module wkl_seq_checker
   // MBIST sessions
   mbist_start_enters_march_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbist_start |-> seq_phase == PHASE_HOLD && mbist_session ##1 seq_phase == phase_march);
+      mbist_start |-> seq_phase == PHASE_HOLD && mbist_session ##1 seq_phase == PHASE_MARCH);
 
   mbist_discard_in_run_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbist_discard |-> seq_phase == phase_march || seq_phase == phase_collect);
+      mbist_discard |-> seq_phase inside {PHASE_MARCH, PHASE_COLLECT});
 
   mbist_no_scan_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -346,8 +343,5 @@ bind wkl_seq wkl_seq_checker seq_checker (
     .mbist_start_allowed  (mbist_start_allowed),
     .mbist_start          (seq_mbist.start),
     .mbist_discard        (seq_mbist.discard),
-    .mbist_committing     (mbist_seq.committing),
-    .phase_march          (PhaseMarch),
-    .phase_collect        (PhaseCollect),
-    .phase_commit         (PhaseCommit)
+    .mbist_committing     (mbist_seq.committing)
 );
