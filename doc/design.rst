@@ -118,6 +118,9 @@ pass, and pulses ``pass_start`` on the first stimulus advance of each pass and
 ``pass_end`` on its last. ``capture`` is high during a window. The sequencer counts
 passes on ``pass_start`` and raises ``last_pass`` while pass N runs. After pass N the
 controller drops scan enable, lets it settle with the clocks stopped and shows ``done``.
+In CHECK the golden signature check in ``wkl_seq_check`` waits for the history to drain
+and then compares one partition's MISR per cycle with its golden signature, in two
+stages.
 
 When ``test_mode`` falls (RESTORE, or an abort), the controller completes a committed
 launch and capture pair, stops shift pulses, drops scan enable, waits S cycles without

@@ -12,6 +12,7 @@ rtl/wkl_regs.sv
 rtl/wkl_tap.sv
 rtl/wkl_tap_cdc.sv
 rtl/wkl_seq_history.sv
+rtl/wkl_seq_check.sv
 rtl/wkl_seq.sv
 rtl/wkl_occ.sv
 rtl/wkl_prpg.sv

@@ -10,6 +10,7 @@ rtl/wkl_regs_copies.sv
 rtl/wkl_regs_mbist.sv
 rtl/wkl_regs.sv
 rtl/wkl_seq_history.sv
+rtl/wkl_seq_check.sv
 rtl/wkl_seq.sv
 rtl/wkl_occ.sv
 rtl/wkl_prpg.sv

@@ -61,16 +61,8 @@ module wkl_seq
 );
 
   localparam int unsigned PassWidth = PATTERN_WIDTH + 1;
-  localparam int unsigned CheckIndexWidth = $clog2(NUM_PARTITIONS);
-  localparam logic [CheckIndexWidth-1:0] LastCheckIndex = CheckIndexWidth'(SHARED_PARTITION);
   localparam int unsigned IntervalBits = $clog2(INTERVAL_PATTERNS);
   localparam logic [IntervalBits-1:0] IntervalLastPattern = IntervalBits'(INTERVAL_PATTERNS - 1);
-
-  typedef enum logic [1:0] {
-    CHECK_DRAIN,
-    CHECK_GOLDEN,
-    CHECK_FINISH
-  } check_state_e;
 
   phase_e phase_q;
   phase_e phase_next;
@@ -308,89 +300,31 @@ module wkl_seq
   assign watchdog_fire = in_session && (phase_q != PHASE_QUIESCE) && !mbist_closing &&
       (regs_cfg.watchdog_limit != '0) && (watchdog_count_q == regs_cfg.watchdog_limit);
 
-  // Golden signature check, one partition per cycle in two stages
-  check_state_e check_state_q;
-  logic [CheckIndexWidth-1:0] check_index_q;
-  logic check_valid_q;
-  logic check_enabled_q;
-  logic [CheckIndexWidth-1:0] check_stage_index_q;
-  signature_t check_signature_q;
-  signature_t check_golden_q;
-  logic check_issue;
+  // Golden signature check
+  logic in_check;
   logic check_complete;
   logic history_drained;
-  cluster_mask_t golden_failed_q;
-  logic shared_mismatch_q;
+  cluster_mask_t golden_failed;
+  logic shared_mismatch;
 
-  assign check_issue = (phase_q == PHASE_CHECK) && (check_state_q == CHECK_GOLDEN);
-  assign check_complete = (phase_q == PHASE_CHECK) && (check_state_q == CHECK_FINISH) &&
-      !check_valid_q;
+  assign in_check = (phase_q == PHASE_CHECK);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_state_q <= CHECK_DRAIN;
-      check_index_q <= '0;
-    end else if (phase_q != PHASE_CHECK) begin
-      check_state_q <= CHECK_DRAIN;
-      check_index_q <= '0;
-    end else begin
-      case (check_state_q)
-        CHECK_DRAIN: begin
-          if (compressed) begin
-            check_state_q <= CHECK_FINISH;
-          end else if (history_drained) begin
-            check_state_q <= regs_cfg.golden_enable ? CHECK_GOLDEN : CHECK_FINISH;
-          end
-        end
-        CHECK_GOLDEN: begin
-          check_index_q <= check_index_q + 1'b1;
-          if (check_index_q == LastCheckIndex) begin
-            check_state_q <= CHECK_FINISH;
-          end
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_valid_q <= 1'b0;
-    end else begin
-      check_valid_q <= check_issue;
-    end
-  end
-
-  // The stage registers are written whenever check_valid_q rises, so they need no reset
-  always_ff @(posedge clk) begin
-    if (check_issue) begin
-      check_stage_index_q <= check_index_q;
-      check_signature_q   <= misr_seq_signature[check_index_q];
-      if (check_index_q == LastCheckIndex) begin
-        check_enabled_q <= 1'b1;
-        check_golden_q  <= regs_cfg.golden_shared;
-      end else begin
-        check_enabled_q <= regs_cfg.compare_enable[check_index_q[CLUSTER_WIDTH-1:0]];
-        check_golden_q  <= regs_cfg.golden_cluster;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      golden_failed_q   <= '0;
-      shared_mismatch_q <= 1'b0;
-    end else if (start_accept) begin
-      golden_failed_q   <= '0;
-      shared_mismatch_q <= 1'b0;
-    end else if (check_valid_q && check_enabled_q && (check_signature_q != check_golden_q)) begin
-      if (check_stage_index_q == LastCheckIndex) begin
-        shared_mismatch_q <= 1'b1;
-      end else begin
-        golden_failed_q[check_stage_index_q[CLUSTER_WIDTH-1:0]] <= 1'b1;
-      end
-    end
-  end
+  wkl_seq_check u_check (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .seq_check_clear          (start_accept),
+      .seq_check_active         (in_check),
+      .regs_compressed          (compressed),
+      .regs_golden_enable       (regs_cfg.golden_enable),
+      .regs_compare_enable      (regs_cfg.compare_enable),
+      .regs_golden_cluster      (regs_cfg.golden_cluster),
+      .regs_golden_shared       (regs_cfg.golden_shared),
+      .history_check_drained    (history_drained),
+      .misr_check_signature     (misr_seq_signature),
+      .check_seq_complete       (check_complete),
+      .check_seq_failed         (golden_failed),
+      .check_seq_shared_mismatch(shared_mismatch)
+  );
 
   // Phase register
   always_comb begin
@@ -568,7 +502,7 @@ module wkl_seq
   end
 
   assign failed_clusters = mbist_q ? mbist_fence_q : (session_cleared_q && !compressed) ?
-      (cmp_seq_failed | golden_failed_q) : '0;
+      (cmp_seq_failed | golden_failed) : '0;
 
   // A release timeout ends the session in the cycle it fires, so the outcome takes it
   // beside the registers it also sets. An abort that met the MBIST commit on its way out
@@ -592,7 +526,7 @@ module wkl_seq
     if (!rst_n) begin
       failed_q <= 1'b0;
     end else if (start_accept || check_complete) begin
-      failed_q <= !start_accept && ((|failed_clusters) || shared_mismatch_q);
+      failed_q <= !start_accept && ((|failed_clusters) || shared_mismatch);
     end
   end
 

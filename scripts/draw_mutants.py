@@ -20,6 +20,7 @@ UNIT_TEST = {
     "wkl_report.sv": "unit_regs",
     "wkl_reset_sync.sv": "unit_sync",
     "wkl_seq.sv": "unit_seq",
+    "wkl_seq_check.sv": "unit_seq",
     "wkl_seq_history.sv": "unit_seq",
     "wkl_occ.sv": "unit_occ",
     "wkl_clock_gate.sv": "unit_clock_gate",

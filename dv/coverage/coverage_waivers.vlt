@@ -11,10 +11,10 @@ coverage_off -file "*rtl/wkl_regs.sv" -lines 68-70
 // at 41: function automatic word_addr_t word_at(logic [REG_ADDR_WIDTH-1:0] offset);
 coverage_off -file "*rtl/wkl_regs_mbist.sv" -lines 41-43
 
-// phase_q only ever takes the eleven named phases and MARCH, and the default arm covers
-// the four unused codes of the 4-bit field.
-// at 476: default: phase_next = PHASE_IDLE;
-coverage_off -file "*rtl/wkl_seq.sv" -lines 476
+// phase_q only ever holds the codes 0 to 11 (IDLE to SYNC, and MARCH), and the default
+// arm covers the four codes of the 4-bit field that it never holds.
+// at 403: default: phase_next = PHASE_IDLE;
+coverage_off -file "*rtl/wkl_seq.sv" -lines 403
 
 // The sixteen TAP states fill the 4-bit state code, so the default arm has no code
 // left to decode.
