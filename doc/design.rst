@@ -294,8 +294,9 @@ file locks configuration writes in that cycle too.
 The start permission must leave flops, because the refusal it feeds reaches
 ``apb_pslverr`` in the same cycle through the sequencer. The parity check over the 18
 protected words and the compare rule (three clusters, golden check or compressed) are
-therefore formed in the register file from the values that the words take at the coming
-edge and kept in one flop, ``regs_seq_config_ok``. In simulation it always equals the same
+therefore formed in ``wkl_regs_config``, the register file's unit that holds the locked
+configuration words, from the values that the words take at the coming edge and kept in
+one flop, ``regs_seq_config_ok``. In simulation it always equals the same
 check on the stored words, and the bound checker asserts this. Only an upset that changes
 a stored word without a write reaches it a cycle late. For a protected word or its
 parity bit the parity abort level, which stays combinational, stops a session started in

@@ -8,6 +8,7 @@ rtl/wkl_fifo.sv
 rtl/wkl_apb.sv
 rtl/wkl_regs_copies.sv
 rtl/wkl_regs_mbist.sv
+rtl/wkl_regs_config.sv
 rtl/wkl_regs.sv
 rtl/wkl_tap.sv
 rtl/wkl_tap_cdc.sv

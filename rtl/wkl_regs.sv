@@ -2,11 +2,11 @@
 //
 // We serve one request per cycle, the APB request first and a waiting TAP request in a
 // cycle without one. The response comes combinationally from the registered address and
-// a write takes effect at the end of the cycle. Configuration words are held here and
-// locked while a session runs, seeds and goldens carry an even parity bit each, and the
-// registers of the other units are read from their status ports or forwarded as writes.
-// Each master reads the fail FIFO and the history through its own copies, so that APB
-// and TAP reads can interleave. The MBIST registers sit in their own unit below.
+// a write takes effect at the end of the cycle. The locked configuration words with their
+// parity sit in one unit below and the MBIST registers in another, and the registers of
+// the other units are read from their status ports or forwarded as writes. Each master
+// reads the fail FIFO and the history through its own copies, so that APB and TAP reads
+// can interleave.
 
 module wkl_regs
   import wkl_pkg::*;
@@ -77,8 +77,6 @@ module wkl_regs
   localparam word_addr_t AddrIrqStatus = word_at(12'h014);
   localparam word_addr_t AddrIrqEnable = word_at(12'h018);
   localparam word_addr_t AddrFence = word_at(12'h01C);
-  localparam word_addr_t AddrPatterns = word_at(12'h020);
-  localparam word_addr_t AddrWatchdogLimit = word_at(12'h044);
   localparam word_addr_t AddrSchedPeriod = word_at(12'h048);
   localparam word_addr_t AddrCounterClear = word_at(12'h050);
   localparam word_addr_t AddrCountRun = word_at(12'h054);
@@ -97,112 +95,18 @@ module wkl_regs
   localparam word_addr_t AddrHistNoMajority3 = word_at(12'h090);
   localparam word_addr_t AddrErrInject = word_at(12'h094);
   localparam word_addr_t AddrParityStatus = word_at(12'h098);
-  localparam word_addr_t AddrCompCfg = word_at(12'h0A0);
-  localparam word_addr_t AddrChanClusterEnable = word_at(12'h0A4);
   localparam word_addr_t AddrFirstFail0 = word_at(12'h100);
   localparam word_addr_t AddrFirstFail15 = word_at(12'h13C);
   localparam word_addr_t AddrVoteFail0 = word_at(12'h140);
   localparam word_addr_t AddrVoteFail15 = word_at(12'h17C);
   localparam word_addr_t AddrSignature0 = word_at(12'h180);
   localparam word_addr_t AddrSignature16 = word_at(12'h1C0);
-  localparam word_addr_t AddrSeed0Lo = word_at(12'h200);
-  localparam word_addr_t AddrGoldenShared = word_at(12'h244);
-  localparam word_addr_t AddrStaticMask0 = word_at(12'h300);
-  localparam word_addr_t AddrStaticMask3 = word_at(12'h30C);
-  localparam word_addr_t AddrWindow0 = word_at(12'h340);
-  localparam word_addr_t AddrWindow15 = word_at(12'h37C);
   localparam word_addr_t AddrMbistFirst = word_at(12'h400);
   localparam word_addr_t AddrMbistLast = word_at(12'h4A8);
 
   // Fixed values
   localparam word_t IdValue = 32'h574B_4C01;
   localparam word_t BuildValue = {16'(NUM_CHAINS), 8'(NUM_PARTITIONS), 7'd0, HYBRID};
-
-  // Settings words from PATTERNS to WATCHDOG_LIMIT, in address order
-  localparam int unsigned NumSettings = 10;
-  localparam int unsigned SettingsIndexWidth = $clog2(NumSettings);
-  localparam int unsigned SettingPatterns = 0;
-  localparam int unsigned SettingShiftLength = 1;
-  localparam int unsigned SettingClock = 2;
-  localparam int unsigned SettingReseed = 3;
-  localparam int unsigned SettingCompare = 4;
-  localparam int unsigned SettingCapture = 5;
-  localparam int unsigned SettingMacroBound = 6;
-  localparam int unsigned SettingCheck = 7;
-  localparam int unsigned SettingQuiesceTimeout = 8;
-  localparam int unsigned SettingWatchdog = 9;
-
-  localparam word_t [NumSettings-1:0] SettingsBits = {
-    32'h000F_FFFF,  // WATCHDOG_LIMIT
-    32'h000F_FFFF,  // QUIESCE_TIMEOUT
-    32'h0000_0001,  // CHECK_CFG
-    32'h0001_FFFF,  // MACRO_BOUND
-    32'h0001_FFFF,  // CAPTURE_ENABLE
-    32'h0000_FFFF,  // COMPARE_ENABLE
-    32'h0000_00FF,  // RESEED_CFG
-    32'h0000_331F,  // CLOCK_CFG
-    32'h0000_00FF,  // SHIFT_LENGTH
-    32'h0000_FFFF  // PATTERNS
-  };
-
-  localparam word_t [NumSettings-1:0] SettingsReset = {
-    32'h0000_1000,  // WATCHDOG_LIMIT
-    32'h0000_1000,  // QUIESCE_TIMEOUT
-    32'h0000_0001,  // CHECK_CFG
-    32'h0001_FFFF,  // MACRO_BOUND
-    32'h0001_FFFF,  // CAPTURE_ENABLE
-    32'h0000_FFFF,  // COMPARE_ENABLE
-    32'h0000_0000,  // RESEED_CFG
-    32'h0000_0208,  // CLOCK_CFG
-    32'h0000_00FF,  // SHIFT_LENGTH
-    32'h0000_0FFF  // PATTERNS
-  };
-
-  localparam int unsigned NumStaticMasks = 4;
-  localparam word_t [NumStaticMasks-1:0] StaticMaskBits = {
-    32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'h0FFF_FFFF, 32'hFFFF_FFFF
-  };
-  localparam int unsigned WindowBits = $bits(window_t);
-
-  localparam logic [SETTLE_WIDTH-1:0] SettleMin = SETTLE_WIDTH'(SETTLE_MIN);
-  localparam logic [SETTLE_WIDTH-1:0] SettleMax = SETTLE_WIDTH'(SETTLE_MAX);
-
-  // Compressed configuration, hybrid build only
-  localparam word_t CompCfgBits = 32'h0000_0F1F;
-  localparam word_t CompCfgReset = 32'h0000_0400;
-  localparam int unsigned CompCompressedBit = 0;
-  localparam int unsigned CompIsoOffBit = 1;
-  localparam int unsigned CompMaskEntriesLsb = 2;
-  localparam int unsigned CompInitCyclesLsb = 8;
-  localparam word_t ChanClusterEnableReset = 32'h0000_FFFF;
-  localparam logic [MASK_ENTRIES_WIDTH-1:0] MaskEntriesMax = MASK_ENTRIES_WIDTH'(MASK_ENTRIES_MAX);
-  localparam logic [INIT_CYCLES_WIDTH-1:0] InitCyclesMin = INIT_CYCLES_WIDTH'(INIT_CYCLES_MIN);
-
-  // Compare rule
-  // A majority needs three compared clusters, unless the golden check or a compressed
-  // session stands in for the compare.
-  localparam int unsigned ClusterCountWidth = $clog2(NUM_CLUSTERS + 1);
-  localparam logic [ClusterCountWidth-1:0] MinCompareClusters = 3;
-
-  function automatic logic compare_rule_met(logic [NUM_CLUSTERS-1:0] compare_enable,
-                                            logic golden_enable, logic compressed);
-    logic [ClusterCountWidth-1:0] count;
-    count = '0;
-    for (int cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin
-      count += ClusterCountWidth'(compare_enable[cluster]);
-    end
-    return compressed || golden_enable || (count >= MinCompareClusters);
-  endfunction
-
-  localparam logic ConfigOkReset = compare_rule_met(
-      SettingsReset[SettingCompare][NUM_CLUSTERS-1:0],
-      SettingsReset[SettingCheck][0],
-      CompCfgReset[CompCompressedBit]
-  );
-
-  function automatic word_t merge_bytes(word_t old_value, word_t new_value, word_t byte_mask);
-    return (old_value & ~byte_mask) | (new_value & byte_mask);
-  endfunction
 
   // Request selection
   logic apb_served;
@@ -246,28 +150,17 @@ module wkl_regs
   end
 
   // Register groups
-  logic in_settings;
   logic in_hist_no_majority;
   logic in_first_fail;
   logic in_vote_fail;
   logic in_signature;
-  logic in_protected;
-  logic in_static_mask;
-  logic in_window;
-  logic in_hybrid_cfg;
   logic in_mbist;
 
-  assign in_settings = (word_addr >= AddrPatterns) && (word_addr <= AddrWatchdogLimit);
   assign in_hist_no_majority = (word_addr >= AddrHistNoMajority0) &&
       (word_addr <= AddrHistNoMajority3);
   assign in_first_fail = (word_addr >= AddrFirstFail0) && (word_addr <= AddrFirstFail15);
   assign in_vote_fail = (word_addr >= AddrVoteFail0) && (word_addr <= AddrVoteFail15);
   assign in_signature = (word_addr >= AddrSignature0) && (word_addr <= AddrSignature16);
-  assign in_protected = (word_addr >= AddrSeed0Lo) && (word_addr <= AddrGoldenShared);
-  assign in_static_mask = (word_addr >= AddrStaticMask0) && (word_addr <= AddrStaticMask3);
-  assign in_window = (word_addr >= AddrWindow0) && (word_addr <= AddrWindow15);
-  assign in_hybrid_cfg = HYBRID &&
-      ((word_addr == AddrCompCfg) || (word_addr == AddrChanClusterEnable));
   assign in_mbist = (word_addr >= AddrMbistFirst) && (word_addr <= AddrMbistLast);
 
   // Address decode
@@ -278,6 +171,7 @@ module wkl_regs
   logic mbist_writable;
   logic mbist_locked;
   logic mbist_refused;
+  logic config_locked;
 
   always_comb begin
     addr_mapped   = 1'b1;
@@ -293,8 +187,7 @@ module wkl_regs
         addr_writable = 1'b1;
       end
       default: begin
-        addr_locked = in_settings || in_protected || in_static_mask || in_window ||
-            in_hybrid_cfg || (in_mbist && mbist_locked);
+        addr_locked = config_locked || (in_mbist && mbist_locked);
         addr_writable = addr_locked || (in_mbist && mbist_writable);
         addr_mapped = addr_locked || in_hist_no_majority || in_first_fail || in_vote_fail ||
             in_signature || (in_mbist && mbist_mapped);
@@ -315,7 +208,6 @@ module wkl_regs
   logic start_refused;
   logic access_error;
   logic write_valid;
-  logic locked_write;
 
   assign config_lock = seq_regs_status.busy || report_regs_sched_allowed;
 
@@ -339,7 +231,6 @@ module wkl_regs
   // can fail a write to a mapped writable address, and CTRL holds no state here, so the
   // lock stays off every other enable path.
   assign write_valid = access_valid && access_write;
-  assign locked_write = write_valid && !config_lock;
 
   // Session control
   // START and ABORT in one write fails the access, yet the abort still goes out. The
@@ -348,265 +239,29 @@ module wkl_regs
   assign regs_seq_mbist = ctrl_mbist;
   assign regs_seq_abort = ctrl_write && ctrl_abort;
 
-  // Settings
-  word_t [NumSettings-1:0] settings_q;
-  word_t [NumSettings-1:0] settings_next;
-  logic  [NumSettings-1:0] settings_write;
-
-  for (genvar index = 0; index < NumSettings; index++) begin : g_settings
-    word_t merged;
-
-    assign settings_write[index] = locked_write && (word_addr == AddrPatterns + word_addr_t'(index));
-    assign merged = merge_bytes(settings_q[index], write_data, write_mask) & SettingsBits[index];
-
-    if (index == SettingClock) begin : g_settle
-      logic [SETTLE_WIDTH-1:0] settle_written;
-      logic [SETTLE_WIDTH-1:0] settle_stored;
-
-      // SETTLE is stored saturated to 1..20, so reads show the value in use
-      assign settle_written = merged[SETTLE_WIDTH-1:0];
-      assign settle_stored = (settle_written < SettleMin) ? SettleMin :
-          (settle_written > SettleMax) ? SettleMax : settle_written;
-      assign settings_next[index] = {merged[REG_DATA_WIDTH-1:SETTLE_WIDTH], settle_stored};
-    end else begin : g_plain
-      assign settings_next[index] = merged;
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        settings_q[index] <= SettingsReset[index];
-      end else if (settings_write[index]) begin
-        settings_q[index] <= settings_next[index];
-      end
-    end
-  end
-
-  // Static masks and mask windows
-  word_t [NumStaticMasks-1:0] static_mask_q;
-  window_t [NUM_WINDOWS-1:0] window_q;
-
-  for (genvar index = 0; index < NumStaticMasks; index++) begin : g_static_mask
-    logic mask_write;
-
-    assign mask_write = locked_write && (word_addr == AddrStaticMask0 + word_addr_t'(index));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        static_mask_q[index] <= '0;
-      end else if (mask_write) begin
-        static_mask_q[index] <= merge_bytes(static_mask_q[index], write_data, write_mask) &
-            StaticMaskBits[index];
-      end
-    end
-  end
-
-  for (genvar index = 0; index < NUM_WINDOWS; index++) begin : g_window
-    logic window_write;
-
-    assign window_write = locked_write && (word_addr == AddrWindow0 + word_addr_t'(index));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        window_q[index] <= '0;
-      end else if (window_write) begin
-        window_q[index] <= (window_q[index] & ~write_mask[WindowBits-1:0]) |
-            (write_data[WindowBits-1:0] & write_mask[WindowBits-1:0]);
-      end
-    end
-  end
-
-  // Seeds and golden signatures with parity
-  // Word i is SEED(i/2) LO for even i and HI for odd i, then the two goldens.
-  logic [PROTECTED_INDEX_WIDTH-1:0] protected_index;
-  word_t [NUM_PROTECTED_WORDS-1:0] protected_word_q;
-  logic [NUM_PROTECTED_WORDS-1:0] protected_parity_q;
+  // Configuration registers
+  word_t config_read_data;
   logic [NUM_PROTECTED_WORDS-1:0] parity_status;
-  logic [NUM_PROTECTED_WORDS-1:0] parity_status_next;
-  logic inject_write;
-  logic inject_flip;
-  logic [PROTECTED_INDEX_WIDTH-1:0] inject_index;
 
-  assign protected_index = word_addr[PROTECTED_INDEX_WIDTH-1:0];
-
-  assign inject_write = write_valid && (word_addr == AddrErrInject);
-  assign inject_flip = write_data[REG_DATA_WIDTH-1] && write_strobe[REG_STRB_WIDTH-1];
-  assign inject_index = write_data[PROTECTED_INDEX_WIDTH-1:0] & {PROTECTED_INDEX_WIDTH{write_strobe[0]}};
-
-  for (genvar index = 0; index < NUM_PROTECTED_WORDS; index++) begin : g_protected
-    logic  word_write;
-    logic  parity_flip;
-    word_t merged;
-
-    assign word_write = locked_write && (word_addr == AddrSeed0Lo + word_addr_t'(index));
-    assign parity_flip = inject_write && inject_flip && (inject_index == PROTECTED_INDEX_WIDTH'(index));
-    assign merged = merge_bytes(protected_word_q[index], write_data, write_mask);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        protected_word_q[index] <= '0;
-      end else if (word_write) begin
-        protected_word_q[index] <= merged;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        protected_parity_q[index] <= 1'b0;
-      end else if (word_write || parity_flip) begin
-        protected_parity_q[index] <= word_write ? ^merged : !protected_parity_q[index];
-      end
-    end
-
-    // Continuous check
-    assign parity_status[index] = ^{protected_word_q[index], protected_parity_q[index]};
-
-    // Status after this edge: a write stores matching parity and a flip inverts it
-    assign parity_status_next[index] = !word_write && (parity_flip ^ parity_status[index]);
-  end
-
-  assign regs_seq_parity_error = |parity_status;
-
-  // A bit that rises sets ERROR.PARITY in any phase. A standing error that software has
-  // cleared from ERROR stays cleared until a bit rises again.
-  logic [NUM_PROTECTED_WORDS-1:0] parity_status_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      parity_status_q <= '0;
-    end else begin
-      parity_status_q <= parity_status;
-    end
-  end
-
-  assign regs_report_parity_rise = |(parity_status & ~parity_status_q);
-
-  // Compressed configuration
-  word_t comp_cfg;
-  word_t chan_cluster_enable;
-  logic  compressed_next;
-
-  if (HYBRID) begin : g_comp_cfg
-    logic comp_cfg_write;
-    logic chan_enable_write;
-    word_t comp_cfg_merged;
-    logic [MASK_ENTRIES_WIDTH-1:0] mask_entries_written;
-    logic [INIT_CYCLES_WIDTH-1:0] init_cycles_written;
-    word_t comp_cfg_next;
-    word_t comp_cfg_q;
-    word_t chan_cluster_enable_q;
-
-    assign comp_cfg_write = locked_write && (word_addr == AddrCompCfg);
-    assign chan_enable_write = locked_write && (word_addr == AddrChanClusterEnable);
-    assign comp_cfg_merged = merge_bytes(comp_cfg_q, write_data, write_mask) & CompCfgBits;
-
-    // MASK_ENTRIES is stored saturated to 4 and INIT_CYCLES to 4..15
-    assign mask_entries_written = comp_cfg_merged[CompMaskEntriesLsb+:MASK_ENTRIES_WIDTH];
-    assign init_cycles_written = comp_cfg_merged[CompInitCyclesLsb+:INIT_CYCLES_WIDTH];
-
-    always_comb begin
-      comp_cfg_next = comp_cfg_merged;
-      comp_cfg_next[CompMaskEntriesLsb+:MASK_ENTRIES_WIDTH] =
-          (mask_entries_written > MaskEntriesMax) ? MaskEntriesMax : mask_entries_written;
-      comp_cfg_next[CompInitCyclesLsb+:INIT_CYCLES_WIDTH] =
-          (init_cycles_written < InitCyclesMin) ? InitCyclesMin : init_cycles_written;
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        comp_cfg_q <= CompCfgReset;
-      end else if (comp_cfg_write) begin
-        comp_cfg_q <= comp_cfg_next;
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        chan_cluster_enable_q <= ChanClusterEnableReset;
-      end else if (chan_enable_write) begin
-        chan_cluster_enable_q <= merge_bytes(chan_cluster_enable_q, write_data, write_mask) &
-            ChanClusterEnableReset;
-      end
-    end
-
-    assign comp_cfg = comp_cfg_q;
-    assign chan_cluster_enable = chan_cluster_enable_q;
-    assign compressed_next = comp_cfg_write ? comp_cfg_next[CompCompressedBit] :
-        comp_cfg_q[CompCompressedBit];
-  end else begin : g_no_comp_cfg
-    assign comp_cfg = CompCfgReset;
-    assign chan_cluster_enable = ChanClusterEnableReset;
-    assign compressed_next = CompCfgReset[CompCompressedBit];
-  end
-
-  // Start permission of the configuration
-  // The parity check and the compare rule are registered from the values the words take
-  // at this edge, so the start permission leaves a flop and still sees a write of the
-  // cycle before. Only an upset of a stored word reaches it a cycle late. For a protected
-  // word the parity abort level stops a session started in that cycle.
-  logic [NUM_CLUSTERS-1:0] compare_enable_next;
-  logic golden_enable_next;
-  logic config_ok_next;
-  logic config_ok_q;
-
-  assign compare_enable_next = settings_write[SettingCompare] ?
-      settings_next[SettingCompare][NUM_CLUSTERS-1:0] :
-      settings_q[SettingCompare][NUM_CLUSTERS-1:0];
-  assign golden_enable_next = settings_write[SettingCheck] ? settings_next[SettingCheck][0] :
-      settings_q[SettingCheck][0];
-  assign config_ok_next = !(|parity_status_next) && compare_rule_met(
-      compare_enable_next, golden_enable_next, compressed_next
+  wkl_regs_config #(
+      .HYBRID(HYBRID)
+  ) u_config (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .regs_config_write        (write_valid),
+      .regs_config_lock         (config_lock),
+      .regs_config_word_addr    (word_addr),
+      .regs_config_write_data   (write_data),
+      .regs_config_write_mask   (write_mask),
+      .config_regs_locked       (config_locked),
+      .config_regs_read_data    (config_read_data),
+      .config_regs_parity_status(parity_status),
+      .regs_cfg                 (regs_cfg),
+      .regs_seq_parity_error    (regs_seq_parity_error),
+      .regs_seq_config_ok       (regs_seq_config_ok),
+      .regs_seq_parity_ok       (regs_seq_parity_ok),
+      .regs_report_parity_rise  (regs_report_parity_rise)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      config_ok_q <= ConfigOkReset;
-    end else begin
-      config_ok_q <= config_ok_next;
-    end
-  end
-
-  assign regs_seq_config_ok = config_ok_q;
-
-  // An MBIST start needs the parity check alone
-  logic parity_ok_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      parity_ok_q <= 1'b1;
-    end else begin
-      parity_ok_q <= !(|parity_status_next);
-    end
-  end
-
-  assign regs_seq_parity_ok = parity_ok_q;
-
-  // Configuration out
-  always_comb begin
-    regs_cfg.patterns_m1         = settings_q[SettingPatterns][PATTERN_WIDTH-1:0];
-    regs_cfg.shift_length_m1     = settings_q[SettingShiftLength][SHIFT_WIDTH-1:0];
-    regs_cfg.settle              = settings_q[SettingClock][SETTLE_WIDTH-1:0];
-    regs_cfg.single_pulse        = settings_q[SettingClock][8];
-    regs_cfg.pe_force_capture    = settings_q[SettingClock][9];
-    regs_cfg.low_toggle          = low_toggle_e'(settings_q[SettingClock][13:12]);
-    regs_cfg.reseed_interval     = settings_q[SettingReseed][RESEED_WIDTH-1:0];
-    regs_cfg.compare_enable      = settings_q[SettingCompare][NUM_CLUSTERS-1:0];
-    regs_cfg.capture_enable      = settings_q[SettingCapture][NUM_PARTITIONS-1:0];
-    regs_cfg.macro_bound         = settings_q[SettingMacroBound][NUM_PARTITIONS-1:0];
-    regs_cfg.golden_enable       = settings_q[SettingCheck][0];
-    regs_cfg.quiesce_timeout     = settings_q[SettingQuiesceTimeout][TIMER_WIDTH-1:0];
-    regs_cfg.watchdog_limit      = settings_q[SettingWatchdog][TIMER_WIDTH-1:0];
-    regs_cfg.static_mask_cluster = {static_mask_q[1][CLUSTER_CHAINS-33:0], static_mask_q[0]};
-    regs_cfg.static_mask_shared  = {static_mask_q[3], static_mask_q[2]};
-    regs_cfg.windows             = window_q;
-    regs_cfg.seeds               = protected_word_q[2*NUM_SEEDS-1:0];
-    regs_cfg.golden_cluster      = protected_word_q[NUM_PROTECTED_WORDS-2];
-    regs_cfg.golden_shared       = protected_word_q[NUM_PROTECTED_WORDS-1];
-    regs_cfg.compressed          = comp_cfg[CompCompressedBit];
-    regs_cfg.iso_off             = comp_cfg[CompIsoOffBit];
-    regs_cfg.mask_entries        = comp_cfg[CompMaskEntriesLsb+:MASK_ENTRIES_WIDTH];
-    regs_cfg.init_cycles         = comp_cfg[CompInitCyclesLsb+:INIT_CYCLES_WIDTH];
-    regs_cfg.chan_cluster_enable = chan_cluster_enable[NUM_CLUSTERS-1:0];
-  end
 
   // Writes forwarded to reporting
   localparam int unsigned IrqMemoryBit = NUM_ERROR_CLASSES + 1;
@@ -626,7 +281,8 @@ module wkl_regs
   assign report_done_write = write_valid && (word_addr == AddrIrqStatus);
   assign report_fence_write = write_valid && (word_addr == AddrFence);
   assign report_counter_write = write_valid && (word_addr == AddrCounterClear);
-  assign sched_period_merged = merge_bytes(report_regs_status.sched_period, write_data, write_mask);
+  assign sched_period_merged = (report_regs_status.sched_period & ~write_mask) |
+      (write_data & write_mask);
   assign irq_enable_merged = (report_regs_status.irq_enable & ~write_mask[NUM_ERROR_CLASSES:0]) |
       (write_data[NUM_ERROR_CLASSES:0] & write_mask[NUM_ERROR_CLASSES:0]);
 
@@ -720,15 +376,8 @@ module wkl_regs
   word_t first_fail_word;
   word_t vote_fail_word;
   word_t signature_word;
-  word_t settings_word;
-  logic [SettingsIndexWidth-1:0] settings_index;
   logic [1:0] hist_no_majority_index;
   word_t hist_no_majority_word;
-  localparam int unsigned SettingsSlots = 2 ** SettingsIndexWidth;
-  localparam int unsigned ProtectedSlots = 2 ** PROTECTED_INDEX_WIDTH;
-  word_t [SettingsSlots-1:0] settings_padded;
-  word_t [ProtectedSlots-1:0] protected_padded;
-  word_t protected_word;
   signature_t [NUM_CLUSTERS-1:0] cluster_signature;
   first_fail_t [NUM_CLUSTERS-1:0] first_fail_all;
   vote_fail_t [NUM_CLUSTERS-1:0] vote_fail_all;
@@ -782,18 +431,8 @@ module wkl_regs
   assign signature_word = word_addr[4] ? misr_regs_signature[SHARED_PARTITION] :
       cluster_signature[word_addr[CLUSTER_WIDTH-1:0]];
 
-  assign settings_index = SettingsIndexWidth'(word_addr - AddrPatterns);
   assign hist_no_majority_index = 2'(word_addr - AddrHistNoMajority0);
   assign hist_no_majority_word = hist_no_majority_all[hist_no_majority_index];
-  assign settings_word = settings_padded[settings_index];
-  assign protected_word = protected_padded[protected_index];
-
-  // The selects index arrays padded with zero words up to a power of two, so no index
-  // falls outside them.
-  assign settings_padded = {{(SettingsSlots - NumSettings) {word_t'(0)}}, settings_q};
-  assign protected_padded = {
-    {(ProtectedSlots - NUM_PROTECTED_WORDS) {word_t'(0)}}, protected_word_q
-  };
 
   // History data of the master served
   logic [HIST_WIDTH-1:0] hist_data;
@@ -813,15 +452,12 @@ module wkl_regs
   word_t read_data;
   word_t group_read_data;
 
-  assign group_read_data = ({REG_DATA_WIDTH{in_settings}} & settings_word) |
-      ({REG_DATA_WIDTH{in_hist_no_majority}} & hist_no_majority_word) |
+  assign group_read_data = ({REG_DATA_WIDTH{in_hist_no_majority}} & hist_no_majority_word) |
       ({REG_DATA_WIDTH{in_first_fail}} & first_fail_word) |
       ({REG_DATA_WIDTH{in_vote_fail}} & vote_fail_word) |
       ({REG_DATA_WIDTH{in_signature}} & signature_word) |
-      ({REG_DATA_WIDTH{in_protected}} & protected_word) |
-      ({REG_DATA_WIDTH{in_static_mask}} & static_mask_q[word_addr[1:0]]) |
-      ({REG_DATA_WIDTH{in_window}} & word_t'(window_q[word_addr[3:0]])) |
-      ({REG_DATA_WIDTH{in_mbist}} & mbist_read_data);
+      ({REG_DATA_WIDTH{in_mbist}} & mbist_read_data) |
+      config_read_data;
 
   always_comb begin
     unique case (word_addr)
@@ -847,8 +483,6 @@ module wkl_regs
       AddrHistStatus:
       read_data = {23'd0, seq_regs_status.hist_unrecorded, seq_regs_status.hist_count};
       AddrParityStatus: read_data = word_t'(parity_status);
-      AddrCompCfg: read_data = in_hybrid_cfg ? comp_cfg : '0;
-      AddrChanClusterEnable: read_data = in_hybrid_cfg ? chan_cluster_enable : '0;
       default: read_data = group_read_data;
     endcase
   end

@@ -16,6 +16,7 @@ EXCLUDED = {"wkl_pkg.sv", "wkl_tables_pkg.sv", "wkl_lbist.sv", "wkl_lbist_insys.
 UNIT_TEST = {
     "wkl_apb.sv": "unit_regs",
     "wkl_regs.sv": "unit_regs",
+    "wkl_regs_config.sv": "unit_regs",
     "wkl_regs_copies.sv": "unit_regs",
     "wkl_report.sv": "unit_regs",
     "wkl_reset_sync.sv": "unit_sync",

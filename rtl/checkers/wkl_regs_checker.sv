@@ -24,6 +24,7 @@ module wkl_regs_checker
     input logic                                        report_write_any,
     input logic             [ NUM_PROTECTED_WORDS-1:0] parity_status,
     input logic                                        regs_seq_config_ok,
+    input logic                                        regs_seq_parity_ok,
     input logic                                        regs_report_parity_rise,
     input logic                                        fail_hi_read,
     input logic                                        served_copy_valid,
@@ -160,8 +161,8 @@ module wkl_regs_checker
       fail_hi_read && fifo_count != '0 && !(served_copy_valid && served_copy_stale) |->
       regs_cmp_fifo_pop);
 
-  // Start permission flop
-  // Nothing in simulation changes a protected word but a write, so the flop must always
+  // Start permission flops
+  // Nothing in simulation changes a protected word but a write, so the flops must always
   // equal the parity check and the compare rule on the stored configuration.
   int   compare_count;
   logic config_ok_expected;
@@ -172,6 +173,9 @@ module wkl_regs_checker
 
   config_ok_a :
   assert property (@(posedge clk) disable iff (!rst_n) regs_seq_config_ok == config_ok_expected);
+
+  parity_ok_a :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_seq_parity_ok == (parity_status == '0));
 
   // TAP status, one cycle behind
   cdc_status_a :
@@ -203,6 +207,7 @@ bind wkl_regs wkl_regs_checker #(
     .access_error(access_error),
     .parity_status(parity_status),
     .regs_seq_config_ok(regs_seq_config_ok),
+    .regs_seq_parity_ok(regs_seq_parity_ok),
     .regs_report_parity_rise(regs_report_parity_rise),
     .fail_hi_read(fail_hi_read),
     .served_copy_valid(u_copies.served_copy_valid),
