@@ -3,7 +3,8 @@
 // In CHECK we wait for the history to drain and then compare one partition's MISR with
 // its golden signature per cycle, clusters first and the shared partition last, in two
 // stages so that the MISR select and the 32-bit compare sit in separate cycles. A
-// compressed session skips the check, and the failures are cleared by the next start.
+// compressed session, or one with the golden check off, skips the compares, and the
+// failures are cleared by the next start.
 
 module wkl_seq_check
   import wkl_pkg::*;
