@@ -18,6 +18,7 @@ UNIT_TEST = {
     "wkl_regs.sv": "unit_regs",
     "wkl_regs_config.sv": "unit_regs",
     "wkl_regs_copies.sv": "unit_regs",
+    "wkl_regs_mbist.sv": "unit_regs",
     "wkl_report.sv": "unit_regs",
     "wkl_reset_sync.sv": "unit_sync",
     "wkl_seq.sv": "unit_seq",
