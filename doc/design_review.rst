@@ -363,5 +363,6 @@ names refer to the tests of ``make test``.
        spare is kept only when that word fails again, otherwise it is released and
        counted as transient. A pass-1 fail on a spare of the starting repair retires it
        when a free spare takes its address.
-     - ``mbist_transient_everywhere``, ``mbist_failing_spare``, ``unit_collar``,
+     - ``mbist_transient_everywhere``, ``mbist_failing_spare``,
+       ``mbist_spare_stuck_replaced``, ``mbist_spare_stuck_no_free``, ``unit_collar``,
        ``unit_collar_shared_address``

@@ -1562,7 +1562,8 @@ Abort
 An abort of an MBIST session is requested and counted from edge A as in section
 "Abort". In QUIESCE and HOLD the steps are undone as in an LBIST session: the wrappers,
 PE clock force and macro write block are released and the request withdrawn at once.
-In MARCH and COLLECT the command stream stops: no operation or query leaves after edge
+An abort on edge M, where MARCH would begin, is taken as one in HOLD, so no START leaves
+and no active level rises. In MARCH and COLLECT the command stream stops: no operation or query leaves after edge
 A + 1, DISCARD leaves on edge F = A + 2, the active levels fall on edge A + 2K + 7
 after every operation in flight has drained, and RELEASE begins on edge A + 3K + 16.
 These edges hold for ``CTRL.ABORT``. An abort from the pin or a low ``pll_lock`` passes
