@@ -118,6 +118,9 @@ pass, and pulses ``pass_start`` on the first stimulus advance of each pass and
 ``pass_end`` on its last. ``capture`` is high during a window. The sequencer counts
 passes on ``pass_start`` and raises ``last_pass`` while pass N runs. After pass N the
 controller drops scan enable, lets it settle with the clocks stopped and shows ``done``.
+In CHECK the golden signature check in ``wkl_seq_check`` waits for the history to drain
+and then compares one partition's MISR per cycle with its golden signature, in two
+stages.
 
 When ``test_mode`` falls (RESTORE, or an abort), the controller completes a committed
 launch and capture pair, stops shift pulses, drops scan enable, waits S cycles without
@@ -291,8 +294,9 @@ file locks configuration writes in that cycle too.
 The start permission must leave flops, because the refusal it feeds reaches
 ``apb_pslverr`` in the same cycle through the sequencer. The parity check over the 18
 protected words and the compare rule (three clusters, golden check or compressed) are
-therefore formed in the register file from the values that the words take at the coming
-edge and kept in one flop, ``regs_seq_config_ok``. In simulation it always equals the same
+therefore formed in ``wkl_regs_config``, the register file's unit that holds the locked
+configuration words, from the values that the words take at the coming edge and kept in
+one flop, ``regs_seq_config_ok``. In simulation it always equals the same
 check on the stored words, and the bound checker asserts this. Only an upset that changes
 a stored word without a write reaches it a cycle late. For a protected word or its
 parity bit the parity abort level, which stays combinational, stops a session started in
@@ -360,8 +364,8 @@ MARCH transition itself, so START leaves the controller's output registers on th
 that enters MARCH. ``STATUS.PHASE`` shows COLLECT and COMMIT from the controller's
 ``collecting`` and ``committing`` flags (COMMIT also in the ``done`` cycle), so the phase
 changes on the edge that the first query or the commit leaves, with no cycle of lag in
-the sequencer. The codes 11 to 13 are local parameters of the sequencer, since
-``phase_e`` has no names for them yet.
+the sequencer. Only MARCH (code 11) is ever held in the phase register, and COLLECT and
+COMMIT (12 and 13) are names of ``phase_e`` that the status shows.
 
 The watchdog restarts on the controller's ``progress`` and does not fire once
 ``committing`` or ``done`` is high. An abort accepted in MARCH or COLLECT raises

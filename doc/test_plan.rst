@@ -707,9 +707,11 @@ These tests run on the harness with behavioural macros behind real collars: thre
 register files per cluster (filter 32 x 16 with two spares, ifmap 12 x 16 without
 spares, psum 24 x 32 with four) and two single-port banks in the shared partition
 (64 x 64 with two spares, 48 x 64 with three). The depths are small for speed. Faults
-are set in the macro models from C++, and the memory BIST model predicts the command
-stream, every fail-map bit, FIFO entry and drop, the query answers, the result, fence,
-memory class and counters, every committed repair and every macro word.
+are set in the macro models from C++, and one bit of every spare word can be held stuck
+by a force from the harness top on the collar's spare storage. The memory BIST model
+predicts the command stream, every fail-map bit, FIFO entry and drop, the query answers,
+the result, fence, memory class and counters, every committed repair and every macro
+word.
 
 .. list-table::
    :header-rows: 1
@@ -746,6 +748,23 @@ memory class and counters, every committed repair and every macro word.
      - A failing spare of the starting repair is retired when a free spare takes its
        address and stays in service without one (M-05).
      - Compare and allocation
+   * - mbist_spare_stuck_replaced
+     - A stuck bit in a committed spare of a register file and of a shared bank fails in
+       pass 1. The next free spare takes the address and the stuck one is retired, pass 2
+       keeps the new spare because the macro word behind it is still stuck, and
+       functional reads of both polarities are served by the new spare (M-05).
+     - Compare and allocation, Commit, Functional access
+   * - mbist_spare_stuck_no_free
+     - The same with both spares committed. The stuck spare stays in service, its pass-2
+       fail makes the collar unrepairable, the committed repair is unchanged and the
+       stuck spare still serves its address. The cluster is fenced and the shared bank
+       fences nothing.
+     - Compare and allocation, Session outcome
+   * - mbist_spare_retired_after_fresh
+     - A spare retired for a stuck bit is left out of the fresh analyses that follow, so
+       a second failing address finds no spare. After the collar's power-on reset the
+       stuck spare is allocated again and fails in pass 2.
+     - Repair state, Compare and allocation
    * - mbist_backgrounds_random
      - Every background and both address orders under a random march table.
      - March table, Backgrounds
@@ -778,7 +797,10 @@ the collar command ports, the active levels, the PE clock force and the quiesce 
 for the harness's MBIST_STAGES. ``make test`` runs them at the default of 2. The abort,
 chain and reset tests were also run by hand on harnesses built with
 ``TB_MBIST_STAGES=0`` and ``TB_MBIST_STAGES=8``, where the drain edges and the
-192-cycle bound hold as they do at 2.
+192-cycle bound hold as they do at 2. The two stage tests at the end of the table run in
+``make test`` at 0 and 8 register stages only, each stage count on an in-system harness
+of its own that holds these two tests alone (``mbist_stages_k0`` and
+``mbist_stages_k8``).
 
 .. list-table::
    :header-rows: 1
@@ -840,6 +862,22 @@ chain and reset tests were also run by hand on harnesses built with
      - TAP starts updated at every offset around an APB chain shift (M-04): ERROR while
        the shift runs, and never a session begun inside it.
      - Repair chain
+   * - mbist_stages_round_trip
+     - A clean pass, then a repair of stuck cells in two cluster collars and a shared
+       bank. The command schedule keeps the edges of the stage count, every fail bit and
+       query answer enters the block 2K + 4 edges after its READ or QUERY left, the READ
+       fails give the model's fail map, FIFO entries and drops, and the repaired
+       addresses are served by their spares.
+     - Memory BIST: Round trip, Command schedule, Status queries
+   * - mbist_stages_abort_phases
+     - CTRL.ABORT once in QUIESCE, in HOLD, at the first and last operation of each
+       pass, on the PASS2 edge and the edge before it, while the last fail bits return,
+       at the first and last query, on the last edge that discards, with COMMIT leaving
+       on A + 1, in COMMIT and in RELEASE. The drain takes the exact edges of the stage
+       count, and every abort is functional-safe within 192 cycles. An abort on the edge
+       on which MARCH would begin keeps MARCH from beginning and is checked as one in
+       HOLD.
+     - Memory BIST: Abort
 
 The collar also has its own testbench (``dv/unit/collar``). A reference model of the
 collar, written from the specification, predicts every fail bit, query answer, chain

@@ -156,7 +156,7 @@ measured it.
 | synthesized netlists started from unknown values in Icarus with the collar inputs idle, every output known after reset, then one APB read | every output | all known and at their reset values (MBIST-active levels and command valid bits 0), and the read of `ID` completes in three cycles, both builds | `make gls` |
 | synthesized netlist in the harness top with RTL collars passes `compare_one_fault` and a memory BIST session with repairs (`mbist_stuck_at`) | pass | both pass on both builds, and so did the other 8 tests of `compare_tests.cpp` and 15 of `mbist_tests.cpp`, run by hand on the same binaries | `make gls` |
 | March C- over 4,096 words, one background and one pass | 40,960 core cycles | 40,960, checked cycle by cycle | `make test` (`unit_mbist`) |
-| MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`) |
+| MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
 | collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,861 cells, 680.2 um2, setup +594.8 ps | `make synth-collar` |
 
 `.ci/run` on a clean clone of this version with an empty HOME (lint, elab and the 202
@@ -231,17 +231,21 @@ reports them without failing. Missing features, unmet targets and known weakness
   where the data has no specified value, so it is argued equivalent, but no equivalence
   checker has been run and the two waivers are taken. `mutants_unit_collar` is listed in
   `dv/known_issues.txt`, which also hides the kills of M49, M50 and M52 from CI.
-- The harness has no fault hook in a collar's spare words. `mbist_failing_spare` makes a
-  spare fail by loading it with wrong data, so a spare that still fails in pass 2 is not
-  tested at the top level.
+- The harness's only fault in a collar's spare words is a stuck-at on one bit of each
+  word (a bit that moves with the partition and the spare), forced on the collar's spare
+  storage by the harness top, which names that storage inside the collar. There is no
+  transition or coupling fault in a spare word.
 - The collar proofs run at depths of 2 and 3 with two spares. A new spare at the address
   of an older one needs three spares, so that case is covered by `unit_collar_shared_address`
   only. In the proofs a reset ends the session, so a collar that goes on after its own
   power-on reset alone is covered by the unit tests only.
-- The top-level memory BIST tests in `make test` run at two register stages. Stage
-  counts 0 and 8 are checked by `unit_mbist_k0`, `unit_mbist_k8`, `unit_memories_k0` and
-  `unit_memories_k8`, and the top-level abort, chain and reset tests were run at 0 and 8
-  by hand only.
+- The top-level memory BIST tests in `make test` run at two register stages, except
+  `mbist_stages_round_trip` and `mbist_stages_abort_phases`, which run at 0 and 8 only
+  (`mbist_stages_k0` and `mbist_stages_k8`, on in-system harnesses of their own without
+  coverage counters). Stage counts 0 and 8 are also checked by `unit_mbist_k0`,
+  `unit_mbist_k8`, `unit_memories_k0` and `unit_memories_k8`, and the other top-level
+  abort, chain and reset tests were run at 0 and 8 by hand only. No hybrid harness is
+  built at 0 or 8 in `make test`.
 - `.ci/run` has not been measured on an idle two-core machine. It took 20 minutes on
   eight idle cores and 30 minutes four tests at a time beside layout runs (see Building
   and testing), so on two cores it is expected well over the half hour aimed at, and the
