@@ -549,9 +549,10 @@ because the stream length in the specification counts it.
 
 A walk that has sent its last slot drops ``march_running``. When both walks have dropped
 it, the schedule waits 2K + 6 cycles and then sends PASS2, if the fail map has any bit,
-or query 0. The decision reads a registered OR of the fail map that includes every fail
-of the pass, since the last one enters the input register on X + 2K + 5, the map on the
-next edge and the OR one edge later.
+or query 0. The decision reads a flag that is set with the first fail-map bit of the
+session, so it stands for an OR of the whole map without the 544-input gate. It holds
+every fail of the pass by X + 2K + 6, since the last one enters the input register on
+X + 2K + 5 and the map on the next edge, and the decision is taken two edges later.
 
 Fail logger
 ~~~~~~~~~~~
@@ -566,7 +567,7 @@ stage       what happens
 ==========  ==============================================================================
 S           ``mem_lbist_fail`` registered, the tags at the end of the lines
 S + 1       fail-map bits set, per partition the lowest failing position and the count of
-            its fails (or of its query answers), the UNREPAIRABLE and KEPT answers stored
+            its fails (or of its query answers), the UNREPAIRABLE answers stored
 S + 2       the lowest failing partition with its entry, and the sum of the 17 counts
 S + 3       the entry pushed, the drop increment (fails minus the accepted push) or the
             repair or transient total updated
@@ -575,7 +576,11 @@ S + 4       drop count saturating at 0xFFFF
 
 The count of a KEPT query leaves out collars whose UNREPAIRABLE answer was 1. Query 0
 comes first, so its answers are stored one edge before the first KEPT answer needs
-them. The 17 counts are added in a tree four adders deep, and the lowest position is
+them. The outcome needs only whether a partition had any UNREPAIRABLE or any KEPT
+answer, so beside the 544 UNREPAIRABLE bits that the counts need we keep one bit per
+partition of each, and the KEPT answers are not stored per collar at all. The FIFO
+entry takes the shared tag line only when no cluster failed, so stage S + 2 holds one
+tag rather than one per class. The 17 counts are added in a tree four adders deep, and the lowest position is
 found in groups of four, so no stage holds more than one short add or priority chain.
 The fail map, the FIFO, the drop count and the totals clear on edge M together with
 ``MBIST_STATUS.PASS2``.
@@ -612,7 +617,13 @@ the rest of the session, the active level falling on A + 2K + 7 and done with re
 aborted in the cycle that ends on A + 3K + 16. It also checks that every sample with a
 READ fail pushes the lowest failing partition and position two edges later, that
 nothing else is pushed, and that the aborted flag is set exactly when a discard of the
-current session was sent.
+current session was sent. A session command never meets a march operation of either
+class, since the output mux would drop the operation. COMMIT leaves only after query 8,
+with repair on and no discard, and only when pass 2 ran or the fail map is empty, which
+is the controller's half of the rule that no collar commits without a clean second
+pass. After COMMIT or DISCARD the active level stays up for exactly 2K + 5 edges, and
+the read and query flags at the end of each tag line match the commands that left a
+round trip earlier.
 
 Unit tests
 ~~~~~~~~~~

@@ -167,7 +167,7 @@ module wkl_mbist
         .regs_backgrounds (regs_mbist_cfg.backgrounds),
         .regs_depth_m1    (class_depth_m1[index]),
         .ctrl_march_start (march_start),
-        .ctrl_march_pass2 (pass2_send),
+        .ctrl_march_pass2 (pass2_q),
         .ctrl_march_stop  (abort_send),
         .march_cmd        (march_cmd[index]),
         .march_tag        (march_tag[index]),
@@ -259,8 +259,8 @@ module wkl_mbist
 
   // Fail logger
   position_mask_t [NUM_PARTITIONS-1:0] fail_map;
-  position_mask_t [NUM_PARTITIONS-1:0] unrepairable;
-  position_mask_t [NUM_PARTITIONS-1:0] kept;
+  logic [NUM_PARTITIONS-1:0] unrepairable;
+  logic [NUM_PARTITIONS-1:0] kept;
   logic [MBIST_REPAIR_COUNT_WIDTH-1:0] repairs;
   logic [MBIST_REPAIR_COUNT_WIDTH-1:0] transients;
   mem_fail_entry_t fifo_head;
@@ -301,10 +301,10 @@ module wkl_mbist
   logic repaired_q;
 
   for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_outcome
-    assign collar_failed[partition] = (unrepairable[partition] != '0) ||
-        (!regs_mbist_cfg.repair_enable && (kept[partition] != '0));
     assign map_failed[partition] = (fail_map[partition] != '0);
   end
+
+  assign collar_failed = unrepairable | (regs_mbist_cfg.repair_enable ? '0 : kept);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -5,7 +5,7 @@
 // fail-map bit at once, and the lowest failing partition and position is pushed two stages
 // later while the other fails of the cycle are counted as drops. The answers to the
 // status queries go through the same counting stages into the repair and transient
-// totals, and the unrepairable and kept answers are kept per collar for the outcome.
+// totals, and the unrepairable and kept answers are kept per partition for the outcome.
 
 module wkl_mbist_log
   import wkl_pkg::*;
@@ -24,8 +24,8 @@ module wkl_mbist_log
     output mem_fail_entry_t                                log_fifo_head,
     output logic            [    MEM_FAIL_COUNT_WIDTH-1:0] log_fifo_count,
     output logic            [        DROP_COUNT_WIDTH-1:0] log_fifo_dropped,
-    output position_mask_t  [          NUM_PARTITIONS-1:0] log_unrepairable,
-    output position_mask_t  [          NUM_PARTITIONS-1:0] log_kept,
+    output logic            [          NUM_PARTITIONS-1:0] log_unrepairable,
+    output logic            [          NUM_PARTITIONS-1:0] log_kept,
     output logic            [MBIST_REPAIR_COUNT_WIDTH-1:0] log_repairs,
     output logic            [MBIST_REPAIR_COUNT_WIDTH-1:0] log_transients,
     output logic                                           log_busy
@@ -123,10 +123,12 @@ module wkl_mbist_log
   position_mask_t [NUM_PARTITIONS-1:0] read_fail;
   position_mask_t [NUM_PARTITIONS-1:0] count_vector;
   position_mask_t [NUM_PARTITIONS-1:0] unrepairable_q;
-  position_mask_t [NUM_PARTITIONS-1:0] kept_q;
+  logic [NUM_PARTITIONS-1:0] fail_partitions;
+  logic [NUM_PARTITIONS-1:0] read_partitions;
 
   for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_read_fail
     logic class_read;
+    position_mask_t count_mask;
 
     if (partition == SHARED_PARTITION) begin : g_shared
       assign class_read = tag_shared_s1.read;
@@ -134,54 +136,54 @@ module wkl_mbist_log
       assign class_read = tag_cluster_s1.read;
     end
 
+    assign fail_partitions[partition] = (fail_q[partition] != '0);
+    assign read_partitions[partition] = class_read && fail_partitions[partition];
     assign read_fail[partition] = class_read ? fail_q[partition] : '0;
-    assign count_vector[partition] = read_fail[partition] |
-        (query_kept ? (fail_q[partition] & ~unrepairable_q[partition]) : '0) |
-        (query_released ? fail_q[partition] : '0);
+    assign count_mask = (class_read || query_released) ? '1 :
+        query_kept ? ~unrepairable_q[partition] : '0;
+    assign count_vector[partition] = fail_q[partition] & count_mask;
   end
 
   // Fail map
+  // The pass-2 decision reads a sticky flag set with the map rather than an OR of all
+  // 544 map bits. It equals that OR after every edge.
   position_mask_t [NUM_PARTITIONS-1:0] fail_map_q;
-  logic fail_any_q;
+  logic fail_seen_q;
   logic read_any;
-  logic [NUM_PARTITIONS-1:0] read_partitions;
-
-  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_read_any
-    assign read_partitions[partition] = (read_fail[partition] != '0);
-  end
 
   assign read_any = (read_partitions != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fail_map_q <= '0;
+      fail_map_q  <= '0;
+      fail_seen_q <= 1'b0;
     end else if (ctrl_log_clear || read_any) begin
-      fail_map_q <= ctrl_log_clear ? '0 : (fail_map_q | read_fail);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fail_any_q <= 1'b0;
-    end else begin
-      fail_any_q <= !ctrl_log_clear && (fail_map_q != '0);
+      fail_map_q  <= ctrl_log_clear ? '0 : (fail_map_q | read_fail);
+      fail_seen_q <= !ctrl_log_clear;
     end
   end
 
   // Unrepairable and kept answers
+  // The KEPT counts need the UNREPAIRABLE answer of every collar, but the outcome needs
+  // only one bit per partition of each answer.
+  logic [NUM_PARTITIONS-1:0] unrepairable_partitions_q;
+  logic [NUM_PARTITIONS-1:0] kept_partitions_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unrepairable_q <= '0;
+      unrepairable_partitions_q <= '0;
     end else if (ctrl_log_clear || query_unrepairable) begin
       unrepairable_q <= ctrl_log_clear ? '0 : fail_q;
+      unrepairable_partitions_q <= ctrl_log_clear ? '0 : fail_partitions;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kept_q <= '0;
+      kept_partitions_q <= '0;
     end else if (ctrl_log_clear || query_kept) begin
-      kept_q <= ctrl_log_clear ? '0 : (kept_q | fail_q);
+      kept_partitions_q <= ctrl_log_clear ? '0 : (kept_partitions_q | fail_partitions);
     end
   end
 
@@ -190,8 +192,7 @@ module wkl_mbist_log
   position_t [NUM_PARTITIONS-1:0] first_s2;
   position_count_t [NUM_PARTITIONS-1:0] count_s2;
   kind_t kind_s2;
-  mbist_tag_t tag_cluster_s2;
-  mbist_tag_t tag_shared_s2;
+  mbist_tag_t tag_s2;
 
   // Lowest set bit of 32 in groups of four, so no chain is longer than eight
   function automatic position_t lowest_position(input position_mask_t bits);
@@ -236,16 +237,17 @@ module wkl_mbist_log
   always_ff @(posedge clk) begin
     if (count_enable_s1) begin
       for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
-        any_s2[partition]   <= (read_fail[partition] != '0);
+        any_s2[partition]   <= read_partitions[partition];
         first_s2[partition] <= lowest_position(read_fail[partition]);
         count_s2[partition] <= popcount32(count_vector[partition]);
       end
-      tag_cluster_s2 <= tag_cluster_s1;
-      tag_shared_s2  <= tag_shared_s1;
+      tag_s2 <= (read_partitions[NUM_CLUSTERS-1:0] != '0) ? tag_cluster_s1 : tag_shared_s1;
     end
   end
 
   // Stage 3: lowest partition, its entry and the total
+  // The entry takes the tag of the shared class only when no cluster failed, which is
+  // exactly when the shared partition is the lowest failing one.
   logic push_s3;
   mem_fail_entry_t entry_s3;
   total_t total_s3;
@@ -262,19 +264,11 @@ module wkl_mbist_log
         entry_select.position  = first_s2[partition];
       end
     end
-    if (int'(entry_select.partition) == SHARED_PARTITION) begin
-      entry_select.pass2 = tag_shared_s2.pass2;
-      entry_select.background = tag_shared_s2.background;
-      entry_select.element = tag_shared_s2.element;
-      entry_select.operation = tag_shared_s2.operation;
-      entry_select.addr = tag_shared_s2.addr;
-    end else begin
-      entry_select.pass2 = tag_cluster_s2.pass2;
-      entry_select.background = tag_cluster_s2.background;
-      entry_select.element = tag_cluster_s2.element;
-      entry_select.operation = tag_cluster_s2.operation;
-      entry_select.addr = tag_cluster_s2.addr;
-    end
+    entry_select.pass2 = tag_s2.pass2;
+    entry_select.background = tag_s2.background;
+    entry_select.element = tag_s2.element;
+    entry_select.operation = tag_s2.operation;
+    entry_select.addr = tag_s2.addr;
   end
 
   // Adder tree over the 17 counts, four adders deep and then the shared partition's
@@ -297,15 +291,15 @@ module wkl_mbist_log
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      push_s3 <= 1'b0;
       count_valid_s3 <= 1'b0;
       kind_s3 <= '0;
     end else begin
-      push_s3 <= count_valid_s2 && kind_s2.read && !ctrl_log_clear;
       count_valid_s3 <= count_valid_s2 && !ctrl_log_clear;
       kind_s3 <= kind_s2;
     end
   end
+
+  assign push_s3 = count_valid_s3 && kind_s3.read;
 
   always_ff @(posedge clk) begin
     if (count_valid_s2) begin
@@ -347,8 +341,7 @@ module wkl_mbist_log
     if (!rst_n) begin
       drop_increment_q <= '0;
     end else begin
-      drop_increment_q <= (ctrl_log_clear || !(count_valid_s3 && kind_s3.read)) ? '0 :
-          total_s3 - total_t'(push_accept);
+      drop_increment_q <= (ctrl_log_clear || !push_s3) ? '0 : total_s3 - total_t'(push_accept);
     end
   end
 
@@ -382,18 +375,17 @@ module wkl_mbist_log
     end
   end
 
-  // The flags of the stage 2 tags have done their work by then
+  // The flags of the stage 2 tag have done their work by then
   logic unused_flags;
-  assign unused_flags = ^{tag_cluster_s2.read, tag_cluster_s2.query, tag_shared_s2.read,
-                          tag_shared_s2.query};
+  assign unused_flags = ^{tag_s2.read, tag_s2.query};
 
   // Outputs
   assign log_fail_map = fail_map_q;
-  assign log_fail_any = fail_any_q;
+  assign log_fail_any = fail_seen_q;
   assign log_fifo_head = fifo_empty ? '0 : fifo_head;
   assign log_fifo_dropped = dropped_q;
-  assign log_unrepairable = unrepairable_q;
-  assign log_kept = kept_q;
+  assign log_unrepairable = unrepairable_partitions_q;
+  assign log_kept = kept_partitions_q;
   assign log_repairs = repairs_q;
   assign log_transients = transients_q;
   assign log_busy = count_valid_s2 || count_valid_s3 || (drop_increment_q != '0);

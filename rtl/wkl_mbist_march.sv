@@ -95,7 +95,6 @@ module wkl_mbist_march
   logic running_q;
   logic pausing_q;
   logic final_pause_q;
-  logic pass2_q;
   element_index_t element_q;
   op_index_t op_q;
   mem_addr_t address_q;
@@ -167,14 +166,6 @@ module wkl_mbist_march
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass2_q <= 1'b0;
-    end else if (ctrl_march_start) begin
-      pass2_q <= ctrl_march_pass2;
-    end
-  end
-
   // The walk fields are loaded on a start before they are read
   always_ff @(posedge clk) begin
     if (element_step) begin
@@ -227,7 +218,7 @@ module wkl_mbist_march
     march_cmd.addr = address_q;
     march_cmd.background = background_q;
     march_cmd.invert = operation.invert;
-    march_cmd.pass2 = pass2_q;
+    march_cmd.pass2 = ctrl_march_pass2;
     if (!issue) begin
       march_cmd = '0;
     end
@@ -236,7 +227,7 @@ module wkl_mbist_march
   always_comb begin
     march_tag = '0;
     march_tag.read = issue && !operation.write;
-    march_tag.pass2 = pass2_q;
+    march_tag.pass2 = ctrl_march_pass2;
     march_tag.background = background_q;
     march_tag.element = element_q;
     march_tag.operation = op_q;

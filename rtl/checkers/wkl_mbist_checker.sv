@@ -6,8 +6,18 @@ module wkl_mbist_checker
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
+    input logic                                         repair_enable,
     input position_mask_t                               positions_cluster,
     input position_mask_t                               positions_shared,
+    input position_mask_t [         NUM_PARTITIONS-1:0] fail_map,
+    input logic                                         pass2,
+    input logic                                         session_valid,
+    input logic                                         cluster_issue,
+    input logic                                         shared_issue,
+    input logic                                         cluster_tag_read,
+    input logic                                         cluster_tag_query,
+    input logic                                         shared_tag_read,
+    input logic                                         shared_tag_query,
     input seq_mbist_t                                   seq_mbist,
     input logic                                         done,
     input mbist_result_e                                result,
@@ -34,6 +44,7 @@ module wkl_mbist_checker
 );
 
   localparam int unsigned K = MBIST_STAGES;
+  localparam int unsigned RoundTrip = 2 * K + MBIST_ROUND_TRIP;
   localparam logic [2:0] ScheduleIdle = 3'd0;
   localparam logic [2:0] ScheduleCollect = 3'd3;
   localparam logic [2:0] ScheduleCommit = 3'd4;
@@ -45,6 +56,11 @@ module wkl_mbist_checker
         lbist_mem_cmd[cluster] == lbist_mem_cmd[0] &&
         lbist_mem_active[cluster] == lbist_mem_active[0]);
   end
+
+  // A session command never displaces a march operation of either class
+  session_meets_no_operation_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(session_valid && (cluster_issue || shared_issue)));
 
   // A running walk that is not pausing sends a READ or WRITE on the next edge, so the
   // stream has no gap between operations, addresses, elements or backgrounds
@@ -83,6 +99,63 @@ module wkl_mbist_checker
     ) |-> lbist_mem_cmd[partition].valid &&
         lbist_mem_cmd[partition].op inside {MEM_OP_START, MEM_OP_START_FRESH});
   end
+
+  // COMMIT only after all nine queries, with repair on, no discard, and either a second
+  // pass or a first pass without a fail
+  logic commit_out;
+  logic final_out;
+  logic last_query_out;
+
+  assign commit_out = lbist_mem_cmd[0].valid && (lbist_mem_cmd[0].op == MEM_OP_COMMIT);
+  assign final_out = lbist_mem_cmd[0].valid &&
+      (lbist_mem_cmd[0].op inside {MEM_OP_COMMIT, MEM_OP_DISCARD});
+  assign last_query_out = lbist_mem_cmd[0].valid && (lbist_mem_cmd[0].op == MEM_OP_QUERY) &&
+      (lbist_mem_cmd[0].addr[3:0] == 4'(MBIST_QUERIES - 1));
+
+  commit_after_clean_pass_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_out |-> repair_enable && !aborted_q && (pass2 || fail_map == '0) &&
+      $past(
+      last_query_out
+  ) && lbist_mem_cmd[SHARED_PARTITION] == lbist_mem_cmd[0]);
+
+  // The active levels stay up until every command in flight has reached its collar
+  final_active_fall_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      final_out |-> active_q [* 2 * K + 5] ##1 !active_q);
+
+  // Each fail sample meets the tag of the command that left a round trip before. The
+  // command kinds go down a line of their own, which a core reset empties like the tag
+  // lines.
+  typedef struct packed {
+    logic cluster_read;
+    logic shared_read;
+    logic query;
+  } sent_t;
+
+  sent_t sent;
+  sent_t [RoundTrip-1:0] sent_q;
+
+  always_comb begin
+    sent.cluster_read = lbist_mem_cmd[0].valid && (lbist_mem_cmd[0].op == MEM_OP_READ);
+    sent.shared_read = lbist_mem_cmd[SHARED_PARTITION].valid &&
+        (lbist_mem_cmd[SHARED_PARTITION].op == MEM_OP_READ);
+    sent.query = lbist_mem_cmd[0].valid && (lbist_mem_cmd[0].op == MEM_OP_QUERY);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sent_q <= '0;
+    end else begin
+      sent_q <= {sent_q[RoundTrip-2:0], sent};
+    end
+  end
+
+  tag_round_trip_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cluster_tag_read == sent_q[RoundTrip-1].cluster_read &&
+      shared_tag_read == sent_q[RoundTrip-1].shared_read &&
+      cluster_tag_query == sent_q[RoundTrip-1].query && shared_tag_query == cluster_tag_query);
 
   // Nothing follows COMMIT or DISCARD
   after_commit_silent_a :
@@ -182,8 +255,18 @@ bind wkl_mbist wkl_mbist_checker #(
 ) mbist_checker (
     .clk              (clk),
     .rst_n            (rst_n),
+    .repair_enable    (regs_mbist_cfg.repair_enable),
     .positions_cluster(regs_mbist_cfg.positions_cluster),
     .positions_shared (regs_mbist_cfg.positions_shared),
+    .fail_map         (fail_map),
+    .pass2            (pass2_q),
+    .session_valid    (session_cmd.valid),
+    .cluster_issue    (march_cmd[0].valid),
+    .shared_issue     (march_cmd[1].valid),
+    .cluster_tag_read (u_log.tag_cluster_s1.read),
+    .cluster_tag_query(u_log.tag_cluster_s1.query),
+    .shared_tag_read  (u_log.tag_shared_s1.read),
+    .shared_tag_query (u_log.tag_shared_s1.query),
     .seq_mbist        (seq_mbist),
     .done             (mbist_seq.done),
     .result           (mbist_seq.result),
