@@ -590,8 +590,10 @@ flop set on the edge where the commit wait reaches 0, so everything posted with 
 leaves flops. The outcome fields hold the last session's values between sessions, and
 only done and the count's valid bit say when to take them. A completed session fails a
 partition that holds an unrepairable collar, or a collar that kept a spare while
-``MBIST_CFG.REPAIR`` is clear. An aborted session takes the fail map instead. The last
-query answer is counted by F + 2K + 8, well before done at F + 3K + 13.
+``MBIST_CFG.REPAIR`` is clear. An aborted session takes the fail map instead, through
+one flag per partition that is set with the partition's first map bit, so the outcome
+never ORs the 544 map bits. The last query answer is counted by F + 2K + 8, well
+before done at F + 3K + 13.
 
 Repair chain
 ~~~~~~~~~~~~

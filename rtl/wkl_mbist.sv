@@ -259,6 +259,7 @@ module wkl_mbist
 
   // Fail logger
   position_mask_t [NUM_PARTITIONS-1:0] fail_map;
+  logic [NUM_PARTITIONS-1:0] map_failed;
   logic [NUM_PARTITIONS-1:0] unrepairable;
   logic [NUM_PARTITIONS-1:0] kept;
   logic [MBIST_REPAIR_COUNT_WIDTH-1:0] repairs;
@@ -280,6 +281,7 @@ module wkl_mbist
       .regs_log_fifo_pop   (regs_mbist.fifo_pop),
       .log_fail_map        (fail_map),
       .log_fail_any        (fail_any),
+      .log_fail_partitions (map_failed),
       .log_fifo_head       (fifo_head),
       .log_fifo_count      (fifo_count),
       .log_fifo_dropped    (fifo_dropped),
@@ -296,13 +298,8 @@ module wkl_mbist
   // The answers are all in by F + 2K + 8 and the registers below are read at done, more
   // than K + 5 cycles later.
   logic [NUM_PARTITIONS-1:0] collar_failed;
-  logic [NUM_PARTITIONS-1:0] map_failed;
   logic [NUM_PARTITIONS-1:0] partition_failed_q;
   logic repaired_q;
-
-  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_outcome
-    assign map_failed[partition] = (fail_map[partition] != '0);
-  end
 
   assign collar_failed = unrepairable | (regs_mbist_cfg.repair_enable ? '0 : kept);
 

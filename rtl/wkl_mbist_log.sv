@@ -21,6 +21,7 @@ module wkl_mbist_log
     input  logic                                           regs_log_fifo_pop,
     output position_mask_t  [          NUM_PARTITIONS-1:0] log_fail_map,
     output logic                                           log_fail_any,
+    output logic            [          NUM_PARTITIONS-1:0] log_fail_partitions,
     output mem_fail_entry_t                                log_fifo_head,
     output logic            [    MEM_FAIL_COUNT_WIDTH-1:0] log_fifo_count,
     output logic            [        DROP_COUNT_WIDTH-1:0] log_fifo_dropped,
@@ -145,9 +146,11 @@ module wkl_mbist_log
   end
 
   // Fail map
-  // The pass-2 decision reads a sticky flag set with the map rather than an OR of all
-  // 544 map bits. It equals that OR after every edge.
+  // The pass-2 decision and the outcome of an aborted session read sticky flags set with
+  // the map, for the session and per partition, rather than ORs of the map bits. Each
+  // equals its OR after every edge.
   position_mask_t [NUM_PARTITIONS-1:0] fail_map_q;
+  logic [NUM_PARTITIONS-1:0] fail_map_partitions_q;
   logic fail_seen_q;
   logic read_any;
 
@@ -155,10 +158,12 @@ module wkl_mbist_log
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fail_map_q  <= '0;
+      fail_map_q <= '0;
+      fail_map_partitions_q <= '0;
       fail_seen_q <= 1'b0;
     end else if (ctrl_log_clear || read_any) begin
-      fail_map_q  <= ctrl_log_clear ? '0 : (fail_map_q | read_fail);
+      fail_map_q <= ctrl_log_clear ? '0 : (fail_map_q | read_fail);
+      fail_map_partitions_q <= ctrl_log_clear ? '0 : (fail_map_partitions_q | read_partitions);
       fail_seen_q <= !ctrl_log_clear;
     end
   end
@@ -382,6 +387,7 @@ module wkl_mbist_log
   // Outputs
   assign log_fail_map = fail_map_q;
   assign log_fail_any = fail_seen_q;
+  assign log_fail_partitions = fail_map_partitions_q;
   assign log_fifo_head = fifo_empty ? '0 : fifo_head;
   assign log_fifo_dropped = dropped_q;
   assign log_unrepairable = unrepairable_partitions_q;
