@@ -583,7 +583,10 @@ entry takes the shared tag line only when no cluster failed, so stage S + 2 hold
 tag rather than one per class. The 17 counts are added in a tree four adders deep, and the lowest position is
 found in groups of four, so no stage holds more than one short add or priority chain.
 The fail map, the FIFO, the drop count and the totals clear on edge M together with
-``MBIST_STATUS.PASS2``.
+``MBIST_STATUS.PASS2``. The FIFO head reaches the register file masked by a flop that
+is low exactly when the FIFO is empty, computed from the same push, pop and count as the
+FIFO's own count, so the read path starts at flops rather than at a compare of the
+count.
 
 The outcome and the two counts are registered in every cycle of COMMIT, and done is a
 flop set on the edge where the commit wait reaches 0, so everything posted with done

@@ -338,6 +338,21 @@ module wkl_mbist_log
   // The FIFO takes a push when full only together with a pop, as wkl_fifo decides it
   assign push_accept = push_s3 && (!fifo_full || regs_log_fifo_pop) && !ctrl_log_clear;
 
+  // The head is shown through a flop that follows the FIFO's count, so that the status
+  // read path starts at flops and not at a compare of the count. It is low exactly when
+  // the FIFO is empty.
+  logic fifo_filled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifo_filled_q <= 1'b0;
+    end else begin
+      fifo_filled_q <= !ctrl_log_clear && (push_accept ||
+          (log_fifo_count > MEM_FAIL_COUNT_WIDTH'(1)) ||
+          ((log_fifo_count == MEM_FAIL_COUNT_WIDTH'(1)) && !regs_log_fifo_pop));
+    end
+  end
+
   total_t drop_increment_q;
   logic [DROP_COUNT_WIDTH:0] dropped_sum;
   logic [DROP_COUNT_WIDTH-1:0] dropped_q;
@@ -380,15 +395,16 @@ module wkl_mbist_log
     end
   end
 
-  // The flags of the stage 2 tag have done their work by then
+  // The flags of the stage 2 tag have done their work by then, and only the checker
+  // compares the FIFO's own empty flag with the filled flag
   logic unused_flags;
-  assign unused_flags = ^{tag_s2.read, tag_s2.query};
+  assign unused_flags = ^{tag_s2.read, tag_s2.query, fifo_empty};
 
   // Outputs
   assign log_fail_map = fail_map_q;
   assign log_fail_any = fail_seen_q;
   assign log_fail_partitions = fail_map_partitions_q;
-  assign log_fifo_head = fifo_empty ? '0 : fifo_head;
+  assign log_fifo_head = fifo_filled_q ? fifo_head : '0;
   assign log_fifo_dropped = dropped_q;
   assign log_unrepairable = unrepairable_partitions_q;
   assign log_kept = kept_partitions_q;

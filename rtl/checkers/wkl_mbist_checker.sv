@@ -40,6 +40,8 @@ module wkl_mbist_checker
     input partition_t                                   entry_partition,
     input position_t                                    entry_position,
     input logic                                         push_accept,
+    input logic                                         fifo_empty,
+    input logic                                         fifo_filled,
     input logic                                         log_clear
 );
 
@@ -240,6 +242,9 @@ module wkl_mbist_checker
   push_needs_fail_a :
   assert property (@(posedge clk) disable iff (!rst_n) push_s3 |-> $past(read_any, 2));
 
+  fifo_filled_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_filled == !fifo_empty);
+
   push_accept_needs_push_a :
   assert property (@(posedge clk) disable iff (!rst_n) push_accept |-> push_s3);
 
@@ -289,5 +294,7 @@ bind wkl_mbist wkl_mbist_checker #(
     .entry_partition  (u_log.entry_s3.partition),
     .entry_position   (u_log.entry_s3.position),
     .push_accept      (u_log.push_accept),
+    .fifo_empty       (u_log.fifo_empty),
+    .fifo_filled      (u_log.fifo_filled_q),
     .log_clear        (u_log.ctrl_log_clear)
 );
