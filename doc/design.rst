@@ -580,8 +580,9 @@ them. The outcome needs only whether a partition had any UNREPAIRABLE or any KEP
 answer, so beside the 544 UNREPAIRABLE bits that the counts need we keep one bit per
 partition of each, and the KEPT answers are not stored per collar at all. The FIFO
 entry takes the shared tag line only when no cluster failed, so stage S + 2 holds one
-tag rather than one per class. The 17 counts are added in a tree four adders deep, and the lowest position is
-found in groups of four, so no stage holds more than one short add or priority chain.
+tag rather than one per class. The 17 counts are added in a tree four adders deep, and
+the lowest position is found in groups of four, so no stage holds more than one short
+add or priority chain.
 The fail map, the FIFO, the drop count and the totals clear on edge M together with
 ``MBIST_STATUS.PASS2``. The FIFO head reaches the register file masked by a flop that
 is low exactly when the FIFO is empty, computed from the same push, pop and count as the
@@ -628,7 +629,8 @@ with repair on and no discard, and only when pass 2 ran or the fail map is empty
 is the controller's half of the rule that no collar commits without a clean second
 pass. After COMMIT or DISCARD the active level stays up for exactly 2K + 5 edges, and
 the read and query flags at the end of each tag line match the commands that left a
-round trip earlier.
+round trip earlier. The flop that masks the FIFO head is checked against the FIFO's own
+empty flag in every cycle.
 
 Unit tests
 ~~~~~~~~~~
