@@ -16,10 +16,13 @@ EXCLUDED = {"wkl_pkg.sv", "wkl_tables_pkg.sv", "wkl_lbist.sv", "wkl_lbist_insys.
 UNIT_TEST = {
     "wkl_apb.sv": "unit_regs",
     "wkl_regs.sv": "unit_regs",
+    "wkl_regs_config.sv": "unit_regs",
     "wkl_regs_copies.sv": "unit_regs",
+    "wkl_regs_mbist.sv": "unit_regs",
     "wkl_report.sv": "unit_regs",
     "wkl_reset_sync.sv": "unit_sync",
     "wkl_seq.sv": "unit_seq",
+    "wkl_seq_check.sv": "unit_seq",
     "wkl_seq_history.sv": "unit_seq",
     "wkl_occ.sv": "unit_occ",
     "wkl_clock_gate.sv": "unit_clock_gate",
