@@ -106,16 +106,18 @@ endif
 
 # Routing near the die edges
 # With pins two tracks apart, the logic behind them packs into a band along
-# each edge. The slices space their pins further and cap the placement density
-# so that the band spreads, which eases detailed routing.
+# each edge. The slices and the memory BIST controller space their pins further and
+# cap the placement density so that the band spreads, which eases routing.
 WKL_UNIT_PIN_TRACKS_slice := 3
 WKL_UNIT_PIN_TRACKS_slice_shared := 3
+WKL_UNIT_PIN_TRACKS_mbist := 3
 ifneq ($(WKL_UNIT_PIN_TRACKS_$(WKL_UNIT)),)
   export PLACE_PINS_ARGS = -min_distance $(WKL_UNIT_PIN_TRACKS_$(WKL_UNIT)) -min_distance_in_tracks
 endif
 
 WKL_UNIT_DENSITY_slice := 0.40
 WKL_UNIT_DENSITY_slice_shared := 0.40
+WKL_UNIT_DENSITY_mbist := 0.40
 ifneq ($(WKL_UNIT_DENSITY_$(WKL_UNIT)),)
   export PLACE_DENSITY = $(WKL_UNIT_DENSITY_$(WKL_UNIT))
 endif
