@@ -397,34 +397,51 @@ module wkl_mbist_collar
   // START loads the pending repair from the committed one (without valid spares for
   // a fresh analysis) and clears the session state. The controller never sends it
   // while a compare is in flight.
+  spare_entry_t [Slots-1:0] pending_next;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      spare_entry_t entry;
+      entry = pending_q[slot];
+      if (start_command) begin
+        entry = committed_q[slot];
+        entry.valid = committed_q[slot].valid && command_q.op == MEM_OP_START;
+      end else begin
+        if (allocate && free_slot == SlotWidth'(slot)) begin
+          entry.addr  = fail_addr;
+          entry.valid = 1'b1;
+        end
+        if (retire && slot_3_q == SlotWidth'(slot)) begin
+          entry.valid   = 1'b0;
+          entry.retired = 1'b1;
+        end
+      end
+      pending_next[slot] = entry;
+    end
+  end
+
   always_ff @(posedge clk or negedge session_rst_n) begin
     if (!session_rst_n) begin
       pending_q <= '0;
       start_valid_q <= '0;
       new_q <= '0;
       confirmed_q <= '0;
-    end else if (start_command) begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        pending_q[slot].addr <= committed_q[slot].addr;
-        pending_q[slot].retired <= committed_q[slot].retired;
-        pending_q[slot].valid <= committed_q[slot].valid && command_q.op == MEM_OP_START;
-        start_valid_q[slot] <= committed_q[slot].valid && command_q.op == MEM_OP_START;
-      end
-      new_q <= '0;
-      confirmed_q <= '0;
     end else begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        if (allocate && free_slot == SlotWidth'(slot)) begin
-          pending_q[slot].addr <= fail_addr;
-          pending_q[slot].valid <= 1'b1;
-          new_q[slot] <= 1'b1;
+      pending_q <= pending_next;
+      if (start_command) begin
+        for (int slot = 0; slot < Slots; slot++) begin
+          start_valid_q[slot] <= committed_q[slot].valid && command_q.op == MEM_OP_START;
         end
-        if (retire && slot_3_q == SlotWidth'(slot)) begin
-          pending_q[slot].valid   <= 1'b0;
-          pending_q[slot].retired <= 1'b1;
-        end
-        if (confirm_slots[slot]) begin
-          confirmed_q[slot] <= 1'b1;
+        new_q <= '0;
+        confirmed_q <= '0;
+      end else begin
+        for (int slot = 0; slot < Slots; slot++) begin
+          if (allocate && free_slot == SlotWidth'(slot)) begin
+            new_q[slot] <= 1'b1;
+          end
+          if (confirm_slots[slot]) begin
+            confirmed_q[slot] <= 1'b1;
+          end
         end
       end
     end
@@ -460,6 +477,7 @@ module wkl_mbist_collar
   // COMMIT keeps a new spare only when pass 2 confirmed it. A chain update replaces
   // the whole repair and is never sent during a session.
   spare_entry_t [Slots-1:0] chain_entries;
+  spare_entry_t [Slots-1:0] commit_entries;
   logic [SegmentLength-1:0] capture_word;
 
   if (SPARES > 0) begin : g_spare_fields
@@ -470,15 +488,20 @@ module wkl_mbist_collar
     assign capture_word  = {first_bits_q, unrepairable_q, fail_seen_q};
   end
 
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      spare_entry_t entry;
+      entry = pending_q[slot];
+      entry.valid = pending_q[slot].valid && !(new_q[slot] && !kept[slot]);
+      commit_entries[slot] = entry;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_por_n) begin
     if (!rst_por_n) begin
       committed_q <= '0;
     end else if (commit_command && !unrepairable_q) begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        committed_q[slot].addr <= pending_q[slot].addr;
-        committed_q[slot].retired <= pending_q[slot].retired;
-        committed_q[slot].valid <= pending_q[slot].valid && !(new_q[slot] && !kept[slot]);
-      end
+      committed_q <= commit_entries;
     end else if (lbist_mem_chain.update) begin
       for (int slot = 0; slot < Slots; slot++) begin
         committed_q[slot] <= chain_entries[slot];

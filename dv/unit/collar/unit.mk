@@ -16,3 +16,7 @@ $(eval $(call collar_unit_test,unit_collar_one_spare,-GDEPTH=16 -GWIDTH=5 -GWORD
 $(eval $(call collar_unit_test,unit_collar_no_spare,-GDEPTH=10 -GWIDTH=3 -GSINGLE_PORT=1 -GSPARES=0 -GSEED=4))
 $(eval $(call collar_unit_test,unit_collar_wide,-GDEPTH=300 -GWIDTH=64 -GWORDS_PER_ROW=16 -GSPARES=4 -GSEED=5))
 $(eval $(call collar_unit_test,unit_collar_shared_address,-GDEPTH=24 -GWIDTH=8 -GSPARES=4 -GSHARED_ADDRESS_CASE=1))
+
+# Four-state run from unknown flops in Icarus, which has no concurrent assertions, so
+# the checkers are left out
+$(eval $(call icarus_unit_test,unit_collar_icarus,wkl_mbist_collar_x_tb,,rtl/wkl_pkg.sv rtl/wkl_mbist_collar.sv dv/unit/collar/wkl_mbist_collar_x_tb.sv))
