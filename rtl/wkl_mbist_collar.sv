@@ -293,41 +293,51 @@ module wkl_mbist_collar
   end
 
   // Test pipeline
-  // Stage 2 waits for the macro data, stage 3 holds it for the compare.
+  // Stage 2 waits for the macro data, stage 3 holds it for the compare. Only the read
+  // and answer bits are reset.
   typedef struct packed {
-    logic        read;
-    logic        answer;
     logic        pass2;
-    logic        served;
     mem_addr_t   addr;
     background_e background;
     logic        invert;
   } test_tag_t;
 
+  logic read_2_q;
+  logic read_3_q;
+  logic answer_2_q;
+  logic answer_3_q;
   test_tag_t tag_2_q;
   test_tag_t tag_3_q;
+  logic served_3_q;
   logic [SlotWidth-1:0] slot_3_q;
   word_t macro_data_3_q;
   word_t spare_data_3_q;
 
   always_ff @(posedge clk or negedge session_rst_n) begin
     if (!session_rst_n) begin
-      tag_2_q <= '0;
-      tag_3_q <= '0;
+      read_2_q   <= 1'b0;
+      read_3_q   <= 1'b0;
+      answer_2_q <= 1'b0;
+      answer_3_q <= 1'b0;
     end else begin
-      tag_2_q.read <= test_read;
-      tag_2_q.answer <= query_command && query_answer;
-      tag_2_q.pass2 <= command_q.pass2;
-      tag_2_q.served <= read_hit;
-      tag_2_q.addr <= command_q.addr;
-      tag_2_q.background <= command_q.background;
-      tag_2_q.invert <= command_q.invert;
-      tag_3_q <= tag_2_q;
+      read_2_q   <= test_read;
+      read_3_q   <= read_2_q;
+      answer_2_q <= query_command && query_answer;
+      answer_3_q <= answer_2_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tag_2_q.read) begin
+    tag_2_q.pass2 <= command_q.pass2;
+    tag_2_q.addr <= command_q.addr;
+    tag_2_q.background <= command_q.background;
+    tag_2_q.invert <= command_q.invert;
+    tag_3_q <= tag_2_q;
+    served_3_q <= read_hit_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_2_q) begin
       slot_3_q <= read_slot_q;
       macro_data_3_q <= macro_mem_rd_data;
       spare_data_3_q <= spare_read_q;
@@ -342,9 +352,9 @@ module wkl_mbist_collar
   logic  macro_mismatch;
 
   assign expected = background_word(tag_3_q.background, tag_3_q.addr, tag_3_q.invert);
-  assign returned = tag_3_q.served ? spare_data_3_q : macro_data_3_q;
+  assign returned = served_3_q ? spare_data_3_q : macro_data_3_q;
   assign difference = returned ^ expected;
-  assign mismatch = tag_3_q.read && (difference != '0);
+  assign mismatch = read_3_q && (difference != '0);
   assign macro_mismatch = (macro_data_3_q ^ expected) != '0;
 
   // Allocation and confirmation
@@ -373,12 +383,11 @@ module wkl_mbist_collar
   end
 
   assign free_slot = lowest_slot(free_slots);
-  assign retire_case = tag_3_q.served && pending_q[slot_3_q].valid;
+  assign retire_case = served_3_q && pending_q[slot_3_q].valid;
   assign allocate = mismatch && !tag_3_q.pass2 && (free_slots != '0)
       && (retire_case || held_slots == '0);
   assign retire = allocate && retire_case;
-  assign confirm_slots = (tag_3_q.read && tag_3_q.pass2 && macro_mismatch) ?
-      held_slots & new_q : '0;
+  assign confirm_slots = (read_3_q && tag_3_q.pass2 && macro_mismatch) ? held_slots & new_q : '0;
 
   // Fail bit
   logic fail_q;
@@ -387,7 +396,7 @@ module wkl_mbist_collar
     if (!session_rst_n) begin
       fail_q <= 1'b0;
     end else begin
-      fail_q <= mismatch || tag_3_q.answer;
+      fail_q <= mismatch || answer_3_q;
     end
   end
 
