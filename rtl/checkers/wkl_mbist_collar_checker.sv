@@ -33,6 +33,7 @@ module wkl_mbist_collar_checker
     input logic [Slots*EntryWidth-1:0] committed,
     input logic [           Slots-1:0] start_valid_q,
     input logic [           Slots-1:0] new_q,
+    input logic [           Slots-1:0] confirmed_q,
     input logic                        tag_2_read,
     input logic                        tag_3_read
 );
@@ -120,6 +121,16 @@ module wkl_mbist_collar_checker
       |=> (committed_valid & $past(
       new_q
   )) == '0);
+
+  // A clean commit keeps exactly the new spares that pass 2 confirmed
+  commit_keeps_confirmed_a :
+  assert property (@(posedge clk) disable iff (!session_rst_n)
+      commit_command && pass2_seen_q && !pass2_failed_q && !chain_update
+      |=> (committed_valid & $past(
+      new_q
+  )) == $past(
+      new_q & confirmed_q
+  ));
 
   committed_changes_only_on_commit_or_update_a :
   assert property (@(posedge clk) disable iff (!rst_por_n)
@@ -232,6 +243,7 @@ bind wkl_mbist_collar wkl_mbist_collar_checker #(
     .committed       (committed_q),
     .start_valid_q   (start_valid_q),
     .new_q           (new_q),
-    .tag_2_read      (tag_2_q.read),
-    .tag_3_read      (tag_3_q.read)
+    .confirmed_q     (confirmed_q),
+    .tag_2_read      (read_2_q),
+    .tag_3_read      (read_3_q)
 );
