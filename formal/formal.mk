@@ -5,7 +5,8 @@
 SBY ?= sby
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_TIMEOUT := 600
-FORMAL_PROOFS := fifo4 fifo5 fifo64 quiesce occ cmp_push tap_cdc_access tap_cdc_status collar collar_bank
+FORMAL_PROOFS := fifo4 fifo5 fifo64 quiesce occ cmp_push tap_cdc_access tap_cdc_status collar collar_bank \
+  collar_three_spares
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal:

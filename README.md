@@ -221,9 +221,9 @@ reports them without failing. Missing features, unmet targets and known weakness
   more than a unit of the present layout config takes in one session. Most of it is the
   per-collar state of 17 partitions of 32 positions (active levels, fail input, fail map,
   unrepairable and kept answers) and the 64-entry memory fail FIFO in flops.
-- `make gls` has not been run on the memory BIST RTL. The collar's RTL is not read by
-  Icarus (it indexes packed struct arrays in loops), so its four-state checks can only
-  run on a netlist, and none has been run on a netlist with collars.
+- `make gls` has not been run on the memory BIST RTL. The collar's RTL is started from
+  unknown flops in Icarus by `unit_collar_icarus`, but no netlist with collars has been
+  run.
 - Mutant M51 (the reset value of the collar's registered spare match) survives. It
   changes the functional read data only in cycles with no read in the cycle before,
   where the data has no specified value, so it is argued equivalent, but no equivalence
@@ -232,10 +232,11 @@ reports them without failing. Missing features, unmet targets and known weakness
 - The harness has no fault hook in a collar's spare words. `mbist_failing_spare` makes a
   spare fail by loading it with wrong data, so a spare that still fails in pass 2 is not
   tested at the top level.
-- The collar proofs run at depths of 2 and 3 with two spares. A new spare at the address
-  of an older one needs three spares, so that case is covered by `unit_collar_shared_address`
-  only. In the proofs a reset ends the session, so a collar that goes on after its own
-  power-on reset alone is covered by the unit tests only.
+- The collar proofs run at depths of 2 and 3 with two spares, and at depth 2 with three
+  spares (`collar_three_spares`), the smallest size at which a new spare can share its
+  address with an older one. Four spares are covered by the unit tests only. In the
+  proofs a reset ends the session, so a collar that goes on after its own power-on reset
+  alone is covered by the unit tests only.
 - The top-level memory BIST tests in `make test` run at two register stages. Stage
   counts 0 and 8 are checked by `unit_mbist_k0`, `unit_mbist_k8`, `unit_memories_k0` and
   `unit_memories_k8`, and the top-level abort, chain and reset tests were run at 0 and 8
