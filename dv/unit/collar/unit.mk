@@ -19,4 +19,4 @@ $(eval $(call collar_unit_test,unit_collar_shared_address,-GDEPTH=24 -GWIDTH=8 -
 
 # Four-state run from unknown flops in Icarus, which has no concurrent assertions, so
 # the checkers are left out
-$(eval $(call icarus_unit_test,unit_collar_icarus,wkl_mbist_collar_x_tb,,rtl/wkl_pkg.sv rtl/wkl_mbist_collar.sv dv/unit/collar/wkl_mbist_collar_x_tb.sv))
+$(eval $(call icarus_unit_test,unit_collar_icarus,wkl_mbist_collar_x_tb,-Idv/unit/collar_smoke,rtl/wkl_pkg.sv rtl/wkl_mbist_collar.sv dv/unit/collar/wkl_mbist_collar_x_tb.sv))

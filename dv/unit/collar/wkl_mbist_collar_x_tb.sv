@@ -9,69 +9,24 @@ module wkl_mbist_collar_x_tb
     parameter int unsigned SPARES = 4
 );
 
-  localparam int AddrWidth = $clog2(DEPTH);
-  localparam int SegmentLength = 2 + WIDTH + SPARES * (AddrWidth + 2);
-  localparam int SpareBase = 2 + WIDTH;
-  localparam int StuckAddress = DEPTH - 3;
+  localparam int Depth = DEPTH;
+  localparam int Width = WIDTH;
+  localparam int WordsPerRow = WORDS_PER_ROW;
+  localparam int Spares = SPARES;
+  localparam bit SinglePort = 1'b0;
+  localparam int AddrWidth = $clog2(Depth);
+  localparam int SegmentLength = 2 + Width + Spares * (AddrWidth + 2);
+  localparam int SpareBase = 2 + Width;
+  localparam int StuckAddress = Depth - 3;
 
-  // Every input starts unknown, as the flops do
-  logic clk = 1'b0;
-  logic rst_core_n;
-  logic rst_por_n;
-  logic lbist_mem_active;
-  mem_cmd_t lbist_mem_cmd;
-  logic mem_lbist_fail;
-  mem_chain_t lbist_mem_chain;
-  logic mem_lbist_chain;
-  logic acc_mem_rd_en;
-  logic [AddrWidth-1:0] acc_mem_rd_addr;
-  logic [WIDTH-1:0] mem_acc_rd_data;
-  logic acc_mem_wr_en;
-  logic [AddrWidth-1:0] acc_mem_wr_addr;
-  logic [WIDTH-1:0] acc_mem_wr_data;
-  logic mem_macro_rd_en;
-  logic [AddrWidth-1:0] mem_macro_rd_addr;
-  logic [WIDTH-1:0] macro_mem_rd_data;
-  logic mem_macro_wr_en;
-  logic [AddrWidth-1:0] mem_macro_wr_addr;
-  logic [WIDTH-1:0] mem_macro_wr_data;
-
-  always #5 clk = !clk;
-
-  wkl_mbist_collar #(
-      .DEPTH        (DEPTH),
-      .WIDTH        (WIDTH),
-      .WORDS_PER_ROW(WORDS_PER_ROW),
-      .SPARES       (SPARES)
-  ) dut (
-      .clk              (clk),
-      .rst_core_n       (rst_core_n),
-      .rst_por_n        (rst_por_n),
-      .lbist_mem_active (lbist_mem_active),
-      .lbist_mem_cmd    (lbist_mem_cmd),
-      .mem_lbist_fail   (mem_lbist_fail),
-      .lbist_mem_chain  (lbist_mem_chain),
-      .mem_lbist_chain  (mem_lbist_chain),
-      .acc_mem_rd_en    (acc_mem_rd_en),
-      .acc_mem_rd_addr  (acc_mem_rd_addr),
-      .mem_acc_rd_data  (mem_acc_rd_data),
-      .acc_mem_wr_en    (acc_mem_wr_en),
-      .acc_mem_wr_addr  (acc_mem_wr_addr),
-      .acc_mem_wr_data  (acc_mem_wr_data),
-      .mem_macro_rd_en  (mem_macro_rd_en),
-      .mem_macro_rd_addr(mem_macro_rd_addr),
-      .macro_mem_rd_data(macro_mem_rd_data),
-      .mem_macro_wr_en  (mem_macro_wr_en),
-      .mem_macro_wr_addr(mem_macro_wr_addr),
-      .mem_macro_wr_data(mem_macro_wr_data)
-  );
+  `include "wkl_mbist_collar_tb_common.svh"
 
   // Macro with known contents and bit 0 of one word stuck at 1. Its read data starts
   // known too, so that an unknown read data output can only come from the collar.
-  logic [WIDTH-1:0] macro_words[DEPTH];
+  logic [Width-1:0] macro_words[Depth];
 
   initial begin
-    for (int a = 0; a < DEPTH; a++) macro_words[a] = WIDTH'(a);
+    for (int a = 0; a < Depth; a++) macro_words[a] = Width'(a);
     macro_mem_rd_data = '0;
   end
 
@@ -79,7 +34,7 @@ module wkl_mbist_collar_x_tb
     if (mem_macro_wr_en) macro_words[mem_macro_wr_addr] <= mem_macro_wr_data;
     if (mem_macro_rd_en) begin
       macro_mem_rd_data <= macro_words[mem_macro_rd_addr] |
-          WIDTH'(int'(mem_macro_rd_addr) == StuckAddress);
+          Width'(int'(mem_macro_rd_addr) == StuckAddress);
     end
   end
 
@@ -116,35 +71,12 @@ module wkl_mbist_collar_x_tb
     repeat (cycles) @(negedge clk);
   endtask
 
-  task automatic quiet_inputs();
-    lbist_mem_active = 1'b0;
-    lbist_mem_cmd = '0;
-    lbist_mem_chain = '0;
-    acc_mem_rd_en = 1'b0;
-    acc_mem_wr_en = 1'b0;
-    acc_mem_rd_addr = '0;
-    acc_mem_wr_addr = '0;
-    acc_mem_wr_data = '0;
-  endtask
-
-  task automatic command(input mem_op_e op, input int address, input logic invert,
-                         input logic pass2);
-    lbist_mem_cmd = '0;
-    lbist_mem_cmd.valid = 1'b1;
-    lbist_mem_cmd.op = op;
-    lbist_mem_cmd.addr = MBIST_ADDR_WIDTH'(address);
-    lbist_mem_cmd.invert = invert;
-    lbist_mem_cmd.pass2 = pass2;
-    @(negedge clk);
-    lbist_mem_cmd = '0;
-  endtask
-
   // w0 up, r0 up, w1 up, r1 up, and the fail bits it returned
   task automatic march_pass(input logic pass2, output int fails);
     fail_bits = 0;
     for (int data = 0; data < 2; data++) begin
-      for (int a = 0; a < DEPTH; a++) command(MEM_OP_WRITE, a, 1'(data), pass2);
-      for (int a = 0; a < DEPTH; a++) command(MEM_OP_READ, a, 1'(data), pass2);
+      for (int a = 0; a < Depth; a++) send(MEM_OP_WRITE, a, 0, 1'(data), pass2);
+      for (int a = 0; a < Depth; a++) send(MEM_OP_READ, a, 0, 1'(data), pass2);
     end
     idle(8);
     fails = fail_bits;
@@ -165,17 +97,12 @@ module wkl_mbist_collar_x_tb
   endtask
 
   logic [SegmentLength-1:0] segment;
-  logic [WIDTH-1:0] data;
+  logic [Width-1:0] data;
   int fails;
 
   initial begin
-    // Both resets from unknown, with the inputs still unknown
-    #2;
-    rst_core_n = 1'b0;
-    rst_por_n = 1'b0;
-    #20;
-    quiet_inputs();
-    idle(2);
+    // Both resets from unknown flops
+    idle(3);
     #2;
     rst_core_n = 1'b1;
     rst_por_n = 1'b1;
@@ -188,30 +115,30 @@ module wkl_mbist_collar_x_tb
     // Functional access before any repair
     acc_mem_wr_en = 1'b1;
     acc_mem_wr_addr = AddrWidth'(1);
-    acc_mem_wr_data = WIDTH'(16'h5A5A);
+    acc_mem_wr_data = Width'(16'h5A5A);
     @(negedge clk);
     acc_mem_wr_en = 1'b0;
     acc_mem_rd_en = 1'b1;
     acc_mem_rd_addr = AddrWidth'(1);
     @(negedge clk);
     acc_mem_rd_en = 1'b0;
-    if (mem_acc_rd_data !== WIDTH'(16'h5A5A)) fail("functional read before a repair");
+    if (mem_acc_rd_data !== Width'(16'h5A5A)) fail("functional read before a repair");
 
     // A repair session: the stuck word fails in pass 1 and again in pass 2
     lbist_mem_active = 1'b1;
-    command(MEM_OP_START, 0, 1'b0, 1'b0);
+    send(MEM_OP_START, 0, 0, 1'b0, 1'b0);
     idle(8);
     march_pass(1'b0, fails);
     if (fails == 0) fail("stuck bit not seen in pass 1");
-    command(MEM_OP_PASS2, 0, 1'b0, 1'b0);
+    send(MEM_OP_PASS2, 0, 0, 1'b0, 1'b0);
     idle(8);
     march_pass(1'b1, fails);
     if (fails != 0) fail("repaired word failed in pass 2");
     fail_bits = 0;
-    for (int q = 0; q < int'(MBIST_QUERIES); q++) command(MEM_OP_QUERY, q, 1'b0, 1'b0);
+    for (int q = 0; q < int'(MBIST_QUERIES); q++) send(MEM_OP_QUERY, q, 0, 1'b0, 1'b0);
     idle(8);
     if (fail_bits != 1) fail($sformatf("%0d query answers, expected KEPT 0 alone", fail_bits));
-    command(MEM_OP_COMMIT, 0, 1'b0, 1'b0);
+    send(MEM_OP_COMMIT, 0, 0, 1'b0, 1'b0);
     idle(8);
     lbist_mem_active = 1'b0;
     idle(2);

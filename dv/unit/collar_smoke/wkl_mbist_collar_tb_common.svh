@@ -1,6 +1,6 @@
 // Signals, collar instance, clock, background data and command driver shared by the
-// collar smoke tests. The including module defines Depth, Width, WordsPerRow, Spares,
-// SinglePort and AddrWidth.
+// collar smoke tests and the collar's Icarus check. The including module defines Depth,
+// Width, WordsPerRow, Spares, SinglePort and AddrWidth.
 
   logic clk = 1'b0;
   logic rst_core_n = 1'b0;
@@ -73,16 +73,17 @@
     return word ^ {Width{invert}};
   endfunction
 
+  // Field by field, since Icarus does not read an assignment pattern of a struct
   task automatic send(mem_op_e op, int addr, int background, logic invert, logic pass2);
+    mem_cmd_t command;
+    command.valid = 1'b1;
+    command.op = op;
+    command.addr = MBIST_ADDR_WIDTH'(addr);
+    command.background = background_e'(background);
+    command.invert = invert;
+    command.pass2 = pass2;
     @(negedge clk);
-    lbist_mem_cmd <= '{
-        valid: 1'b1,
-        op: op,
-        addr: MBIST_ADDR_WIDTH'(addr),
-        background: background_e'(background),
-        invert: invert,
-        pass2: pass2
-    };
+    lbist_mem_cmd <= command;
     @(posedge clk);
     #1 lbist_mem_cmd <= '0;
   endtask
