@@ -145,7 +145,7 @@ measured it.
 | replicated stimulus and MBIST command output registers kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.9% of branches (the memory BIST files 100% of both) | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
-| formal proofs (unbounded, at small sizes) | | 10 of 10 proved | `make formal` |
+| formal proofs (unbounded, at small sizes) | | 11 of 11 proved | `make formal` |
 | mutants killed | every one, at most two waived | 47 of 50 live rows killed, M22 and M40 waived as equivalent by written arguments, M51 survives (see Known issues) | `make test` (`mutants_NAME`), `make mutants` |
 | ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, no linear dependency of four or fewer outputs within 32 shift cycles, 124 distinct weight-3 compactor columns, and within each partition no column times x^t equal to another in the MISR for t from 1 to 16,384 (so no shifted copies) | | all hold | `make test` (`check_gf2`) |
 | stuck-at coverage, 4,096 patterns on the reference cluster | at least 90% | 93.72% of 127,500 pin faults | `make fault-coverage` |
