@@ -145,7 +145,7 @@ measured it.
 | replicated stimulus and MBIST command output registers kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.9% of branches (the memory BIST files 100% of both) | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
-| formal proofs (unbounded, at small sizes) | | 10 of 10 proved | `make formal` |
+| formal proofs (unbounded, at small sizes) | | 11 of 11 proved | `make formal` |
 | mutants killed | every one, at most two waived | 47 of 50 live rows killed, M22 and M40 waived as equivalent by written arguments, M51 survives (see Known issues) | `make test` (`mutants_NAME`), `make mutants` |
 | ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, no linear dependency of four or fewer outputs within 32 shift cycles, 124 distinct weight-3 compactor columns, and within each partition no column times x^t equal to another in the MISR for t from 1 to 16,384 (so no shifted copies) | | all hold | `make test` (`check_gf2`) |
 | stuck-at coverage, 4,096 patterns on the reference cluster | at least 90% | 93.72% of 127,500 pin faults | `make fault-coverage` |
@@ -157,7 +157,7 @@ measured it.
 | synthesized netlist passes one top-level test (`compare_one_fault`) | pass | pass on both builds, release 1.0.1 | `make gls` |
 | March C- over 4,096 words, one background and one pass | 40,960 core cycles | 40,960, checked cycle by cycle | `make test` (`unit_mbist`) |
 | MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
-| collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,861 cells, 680.2 um2, setup +594.8 ps | `make synth-collar` |
+| collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,753 cells, 670.5 um2, setup +610.9 ps | `make synth-collar` |
 
 `.ci/run` on a clean clone of this version with an empty HOME (lint, elab and the 202
 tests of `make test`), with one test per core on an eight-core machine that ran nothing
@@ -221,9 +221,9 @@ reports them without failing. Missing features, unmet targets and known weakness
   more than a unit of the present layout config takes in one session. Most of it is the
   per-collar state of 17 partitions of 32 positions (active levels, fail input, fail map,
   unrepairable and kept answers) and the 64-entry memory fail FIFO in flops.
-- `make gls` has not been run on the memory BIST RTL. The collar's RTL is not read by
-  Icarus (it indexes packed struct arrays in loops), so its four-state checks can only
-  run on a netlist, and none has been run on a netlist with collars.
+- `make gls` has not been run on the memory BIST RTL. The collar's RTL is started from
+  unknown flops in Icarus by `unit_collar_icarus`, but no netlist with collars has been
+  run.
 - Mutant M51 (the reset value of the collar's registered spare match) survives. It
   changes the functional read data only in cycles with no read in the cycle before,
   where the data has no specified value, so it is argued equivalent, but no equivalence
@@ -233,10 +233,11 @@ reports them without failing. Missing features, unmet targets and known weakness
   word (a bit that moves with the partition and the spare), forced on the collar's spare
   storage by the harness top, which names that storage inside the collar. There is no
   transition or coupling fault in a spare word.
-- The collar proofs run at depths of 2 and 3 with two spares. A new spare at the address
-  of an older one needs three spares, so that case is covered by `unit_collar_shared_address`
-  only. In the proofs a reset ends the session, so a collar that goes on after its own
-  power-on reset alone is covered by the unit tests only.
+- The collar proofs run at depths of 2 and 3 with two spares, and at depth 2 with three
+  spares (`collar_three_spares`), the smallest size at which a new spare can share its
+  address with an older one. Four spares are covered by the unit tests only. In the
+  proofs a reset ends the session, so a collar that goes on after its own power-on reset
+  alone is covered by the unit tests only.
 - The top-level memory BIST tests in `make test` run at two register stages, except
   `mbist_stages_round_trip` and `mbist_stages_abort_phases`, which run at 0 and 8 only
   (`mbist_stages_k0` and `mbist_stages_k8`, on in-system harnesses of their own without
