@@ -160,37 +160,37 @@ RTL of the last run, where the runner found it by its text.
 ====  ========================  ========  ========================  ============================  ===============
 id    line                      class     operator                  test                          result
 ====  ========================  ========  ========================  ============================  ===============
-M01   wkl_regs.sv:511           control   swap && and ||            unit_regs                     killed
-M02   wkl_occ.sv:212            control   swap != and ==            unit_occ                      killed
-M03   wkl_seq.sv:453            control   swap == and !=            unit_seq                      killed
+M01   wkl_regs.sv:281           control   swap && and ||            unit_regs                     killed
+M02   wkl_occ.sv:159            control   swap != and ==            unit_occ                      killed
+M03   wkl_seq.sv:428            control   swap == and !=            unit_seq                      killed
 M04   wkl_fifo.sv:48            control   invert if condition       unit_fifo_64x8                killed
 M05   wkl_cmp_vote.sv:146       control   replace 1'b0 with 1'b1    unit_cmp                      killed
-M06   wkl_occ.sv:528            control   swap == and !=            unit_occ                      killed
+M06   wkl_occ.sv:355            control   swap == and !=            unit_occ                      killed
 M07   wkl_cmp_vote.sv:130       control   replace 1'b1 with 1'b0    unit_cmp                      killed
-M08   wkl_cmp.sv:182            control   invert if condition       unit_cmp                      killed
-M09   wkl_quiesce.sv:199        control   swap == and !=            unit_quiesce                  killed
-M10   wkl_cmp.sv:104            control   swap == and !=            unit_cmp                      killed
+M08   wkl_cmp.sv:179            control   invert if condition       unit_cmp                      killed
+M09   wkl_quiesce.sv:179        control   swap == and !=            unit_quiesce                  killed
+M10   wkl_cmp.sv:101            control   swap == and !=            unit_cmp                      killed
 M11   wkl_fifo.sv:43            control   swap && and ||            unit_fifo_64x8                killed
-M12   wkl_regs.sv:513           control   swap == and !=            unit_regs                     killed
-M13   wkl_seq_history.sv:134    control   swap + and -              unit_seq                      killed
-M14   wkl_report.sv:148         control   remove !                  unit_regs                     killed
-M15   wkl_seq_history.sv:87     control   swap && and ||            unit_seq                      killed
-M16   wkl_regs.sv:636           datapath  swap - and +              unit_regs                     killed
+M12   wkl_regs.sv:283           control   swap == and !=            unit_regs                     killed
+M13   wkl_seq_history.sv:133    control   swap + and -              unit_seq                      killed
+M14   wkl_report.sv:151         control   remove !                  unit_regs                     killed
+M15   wkl_seq_history.sv:86     control   swap && and ||            unit_seq                      killed
+M16   wkl_regs.sv:434           datapath  swap - and +              unit_regs                     killed
 M17   wkl_regs.sv:352           datapath  index + 1                 unit_regs                     does not build
-M18   wkl_quiesce.sv:195        datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
+M18   wkl_quiesce.sv:175        datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
 M19   wkl_apb.sv:100            datapath  swap && and ||            unit_regs                     killed
-M20   wkl_cmp.sv:107            datapath  swap || and &&            unit_cmp                      killed
-M21   wkl_pkg.sv:414            datapath  index + 1                 unit_cmp_directed_icarus      killed
+M20   wkl_cmp.sv:104            datapath  swap || and &&            unit_cmp                      killed
+M21   wkl_pkg.sv:289            datapath  index + 1                 unit_cmp_directed_icarus      killed
 M22   wkl_cmp_vote.sv:155       datapath  replace 1'b0 with 1'b1    unit_cmp                      equivalent
-M23   wkl_report.sv:125         datapath  swap != and ==            unit_regs                     killed
-M24   wkl_report.sv:126         datapath  swap == and !=            unit_regs                     killed
-M25   wkl_pkg.sv:417            datapath  swap + and -              unit_cmp                      killed
+M23   wkl_report.sv:118         datapath  swap != and ==            unit_regs                     killed
+M24   wkl_report.sv:119         datapath  swap == and !=            unit_regs                     killed
+M25   wkl_pkg.sv:292            datapath  swap + and -              unit_cmp                      killed
 M26   wkl_reset_sync.sv:17      datapath  invert if condition       unit_sync                     killed
-M27   wkl_seq.sv:228            datapath  index + 1                 unit_seq                      killed
-M28   wkl_quiesce.sv:88         datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
-M29   wkl_seq.sv:353            datapath  replace 1'b1 with 1'b0    unit_seq                      killed
+M27   wkl_seq.sv:248            datapath  index + 1                 unit_seq                      killed
+M28   wkl_quiesce.sv:85         datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
+M29   wkl_seq_check.sv:113      datapath  replace 1'b1 with 1'b0    unit_seq                      killed
 M30   wkl_compactor.sv:43       datapath  index + 1                 unit_datapath                 killed
-M31   wkl_regs.sv:473           datapath  index + 1                 unit_regs                     killed
+M31   wkl_regs_config.sv:399    datapath  index + 1                 unit_regs                     killed
 M32   wkl_decomp.sv:169         control   index + 1                 unit_decomp                   does not build
 M33   wkl_tap_cdc.sv:101        control   replace 1'b1 with 1'b0    unit_tap_cdc                  killed
 M34   wkl_decomp.sv:183         control   swap && and ||            unit_decomp                   killed
@@ -200,26 +200,26 @@ M37   wkl_decomp.sv:111         datapath  invert if condition       unit_decomp 
 M38   wkl_tap_cdc.sv:195        datapath  invert if condition       unit_tap_cdc                  killed
 M39   wkl_tap.sv:123            datapath  invert if condition       unit_tap_cdc                  killed
 M40   wkl_decomp.sv:62          control   swap && and ||            unit_decomp                   equivalent
-M41   wkl_mbist_log.sv:295      control   swap + and -              unit_mbist                    killed
-M42   wkl_mbist_march.sv:187    control   invert if condition       unit_mbist                    killed
+M41   wkl_mbist_log.sv:294      control   swap + and -              unit_mbist                    killed
+M42   wkl_mbist_march.sv:178    control   invert if condition       unit_mbist                    killed
 M43   wkl_mbist.sv:148          control   invert if condition       unit_mbist                    killed
-M44   wkl_mbist_log.sv:355      control   replace 1'b0 with 1'b1    unit_mbist                    killed
+M44   wkl_mbist_log.sv:368      control   replace 1'b0 with 1'b1    unit_mbist                    killed
 M45   wkl_mbist.sv:142          datapath  replace 1'b0 with 1'b1    unit_mbist                    killed
-M46   wkl_mbist.sv:359          datapath  swap == and !=            unit_mbist                    killed
-M47   wkl_mbist_march.sv:159    datapath  invert if condition       unit_mbist                    killed
-M48   wkl_mbist_log.sv:262      datapath  index + 1                 unit_mbist                    killed
-M49   wkl_mbist_collar.sv:423   control   replace 1'b0 with 1'b1    unit_collar                   killed
+M46   wkl_mbist.sv:356          datapath  swap == and !=            unit_mbist                    killed
+M47   wkl_mbist_march.sv:158    datapath  invert if condition       unit_mbist                    killed
+M48   wkl_mbist_log.sv:269      datapath  index + 1                 unit_mbist                    killed
+M49   wkl_mbist_collar.sv:424   control   replace 1'b0 with 1'b1    unit_collar                   killed
 M50   wkl_mbist_collar.sv:155   control   replace 1'b0 with 1'b1    unit_collar                   killed
-M51   wkl_mbist_collar.sv:258   datapath  replace 1'b0 with 1'b1    unit_collar                   survived
-M52   wkl_mbist_collar.sv:484   datapath  index + 1                 unit_collar                   killed
+M51   wkl_mbist_collar.sv:258   datapath  replace 1'b0 with 1'b1    unit_collar_icarus            killed
+M52   wkl_mbist_collar.sv:516   datapath  index + 1                 unit_collar                   killed
 ====  ========================  ========  ========================  ============================  ===============
 
 M51 sets the reset value of the collar's registered spare match, which selects the
-spare word for the functional read data one cycle after a read. The mutant differs
-from the design only in the cycles after a reset in which no read was made in the
-cycle before, where the read data has no specified value. We think it is equivalent at
-the ports, but no equivalence checker has been run on it and the two waivers are
-taken, so it stands as a survivor and ``mutants_unit_collar`` is a listed known issue.
+spare word for the functional read data one cycle after a read. It survived
+``unit_collar``, the test it was drawn with, because that test only reads data in the
+cycle after a read. ``unit_collar_icarus`` starts the collar from unknown values and
+checks that every output is known after reset, and it catches M51 (the read data is
+unknown in the third cycle), so the row names that test.
 Rows M49 to M52 were run with ``scripts/run_mutants.py M49 M50 M51 M52``.
 
 The results of the in-system rows come from these runs on the committed table::
