@@ -47,10 +47,14 @@ collar          ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr              
                 1R1W, two spares
 collar_bank     ``wkl_mbist_collar``, DEPTH 3, WIDTH 2,    abc pdr               PASS     72 s
                 single port, WORDS_PER_ROW 2, two spares
+collar_three_   ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr               PASS     208 s
+spares          1R1W, three spares
 ==============  =========================================  ====================  =======  ======
 
-The two collar proofs were added after that run. Their times are from ``make
-formal-collar`` and ``make formal-collar_bank`` on the same kind of loaded machine.
+The three collar proofs were added after that run. Their times are from ``make
+formal-collar``, ``make formal-collar_bank`` and ``make test-formal`` on the same kind of
+loaded machine. The three-spare proof took 517 s in one run at a load of 15 on eight
+cores, close to its 600 s time-out.
 
 The 64-deep, 45-bit FIFO is the fail FIFO exactly as the comparator instantiates it,
 and DEPTH 5 covers a pointer wrap that is not a power of two.
@@ -383,10 +387,10 @@ What is left out
   recovery is modelled the same way.
 * The TAP controller is not in the crossing proof, and the crossing's status snapshot
   for the STATUS register is not proved.
-* The collar is proved at two small sizes. Its addresses, spare count and widths grow
-  only the comparisons, and the allocation and commit logic is the same at every size,
-  but that is an argument, not a proof. With two spares, a new spare can never share
-  its address with an older spare that a chain update left there, which needs three.
+* The collar is proved at three small sizes, with two and three spares. Its addresses,
+  spare count and widths grow only the comparisons, and the allocation and commit logic
+  is the same at every size, but that is an argument, not a proof. Four spares are
+  covered by the unit tests only.
 * Test reads of a spare word never written are assumed away. A reset ends the session
   in the harness, so operations that go on after a power-on reset alone are covered
   only by the unit tests.
