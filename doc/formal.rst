@@ -29,27 +29,27 @@ each other (``abc scorr``), which shortens their PDR runs. The times are from th
 ``formal`` test of one ``.ci/run`` on two cores of a loaded machine, which ended with
 ``8 passed, 0 failed``.
 
-==============  =========================================  ====================  =======  ======
-proof           unit and size                              engine                result   time
-==============  =========================================  ====================  =======  ======
-fifo4           ``wkl_fifo``, DEPTH 4, WIDTH 4             abc pdr               PASS     1 s
-fifo5           ``wkl_fifo``, DEPTH 5, WIDTH 3             smtbmc yices, k = 2   PASS     under 1 s
-fifo64          ``wkl_fifo``, DEPTH 64, WIDTH 45           smtbmc yices, k = 2   PASS     1 s
-quiesce         ``wkl_quiesce``, one wrapper bit each way  abc pdr               PASS     1 s
-occ             ``wkl_occ``, settle 1 to 3, L up to 3,     abc scorr, pdr        PASS     57 s
-                LBIST and compressed sessions
-cmp_push        ``wkl_cmp`` without the interval vote      abc pdr               PASS     15 s
-tap_cdc_access  ``wkl_tap_cdc``, free TCK and core clock,  abc pdr               PASS     22 s
-                free ``trst_n`` and ``rst_core_n``
-tap_cdc_status  the same harness with the status           abc scorr, pdr        PASS     285 s
-                properties
-collar          ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr               PASS     61 s
-                1R1W, two spares
-collar_bank     ``wkl_mbist_collar``, DEPTH 3, WIDTH 2,    abc pdr               PASS     72 s
-                single port, WORDS_PER_ROW 2, two spares
-collar_three_   ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr               PASS     208 s
-spares          1R1W, three spares
-==============  =========================================  ====================  =======  ======
+=====================  =========================================  ====================  =======  ======
+proof                  unit and size                              engine                result   time
+=====================  =========================================  ====================  =======  ======
+fifo4                  ``wkl_fifo``, DEPTH 4, WIDTH 4             abc pdr               PASS     1 s
+fifo5                  ``wkl_fifo``, DEPTH 5, WIDTH 3             smtbmc yices, k = 2   PASS     under 1 s
+fifo64                 ``wkl_fifo``, DEPTH 64, WIDTH 45           smtbmc yices, k = 2   PASS     1 s
+quiesce                ``wkl_quiesce``, one wrapper bit each way  abc pdr               PASS     1 s
+occ                    ``wkl_occ``, settle 1 to 3, L up to 3,     abc scorr, pdr        PASS     57 s
+                       LBIST and compressed sessions
+cmp_push               ``wkl_cmp`` without the interval vote      abc pdr               PASS     15 s
+tap_cdc_access         ``wkl_tap_cdc``, free TCK and core clock,  abc pdr               PASS     22 s
+                       free ``trst_n`` and ``rst_core_n``
+tap_cdc_status         the same harness with the status           abc scorr, pdr        PASS     285 s
+                       properties
+collar                 ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr               PASS     61 s
+                       1R1W, two spares
+collar_bank            ``wkl_mbist_collar``, DEPTH 3, WIDTH 2,    abc pdr               PASS     72 s
+                       single port, WORDS_PER_ROW 2, two spares
+collar_three_spares    ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr               PASS     208 s
+                       1R1W, three spares
+=====================  =========================================  ====================  =======  ======
 
 The three collar proofs were added after that run. Their times are from ``make
 formal-collar``, ``make formal-collar_bank`` and ``make test-formal`` on the same kind of
