@@ -553,9 +553,10 @@ because the stream length in the specification counts it.
 
 A walk that has sent its last slot drops ``march_running``. When both walks have dropped
 it, the schedule waits 2K + 6 cycles and then sends PASS2, if the fail map has any bit,
-or query 0. The decision reads a registered OR of the fail map that includes every fail
-of the pass, since the last one enters the input register on X + 2K + 5, the map on the
-next edge and the OR one edge later.
+or query 0. The decision reads a flag that is set with the first fail-map bit of the
+session, so it stands for an OR of the whole map without the 544-input gate. It holds
+every fail of the pass by X + 2K + 6, since the last one enters the input register on
+X + 2K + 5 and the map on the next edge, and the decision is taken two edges later.
 
 Fail logger
 ~~~~~~~~~~~
@@ -570,7 +571,7 @@ stage       what happens
 ==========  ==============================================================================
 S           ``mem_lbist_fail`` registered, the tags at the end of the lines
 S + 1       fail-map bits set, per partition the lowest failing position and the count of
-            its fails (or of its query answers), the UNREPAIRABLE and KEPT answers stored
+            its fails (or of its query answers), the UNREPAIRABLE answers stored
 S + 2       the lowest failing partition with its entry, and the sum of the 17 counts
 S + 3       the entry pushed, the drop increment (fails minus the accepted push) or the
             repair or transient total updated
@@ -579,18 +580,28 @@ S + 4       drop count saturating at 0xFFFF
 
 The count of a KEPT query leaves out collars whose UNREPAIRABLE answer was 1. Query 0
 comes first, so its answers are stored one edge before the first KEPT answer needs
-them. The 17 counts are added in a tree four adders deep, and the lowest position is
-found in groups of four, so no stage holds more than one short add or priority chain.
+them. The outcome needs only whether a partition had any UNREPAIRABLE or any KEPT
+answer, so beside the 544 UNREPAIRABLE bits that the counts need we keep one bit per
+partition of each, and the KEPT answers are not stored per collar at all. The FIFO
+entry takes the shared tag line only when no cluster failed, so stage S + 2 holds one
+tag rather than one per class. The 17 counts are added in a tree four adders deep, and
+the lowest position is found in groups of four, so no stage holds more than one short
+add or priority chain.
 The fail map, the FIFO, the drop count and the totals clear on edge M together with
-``MBIST_STATUS.PASS2``.
+``MBIST_STATUS.PASS2``. The FIFO head reaches the register file masked by a flop that
+is low exactly when the FIFO is empty, computed from the same push, pop and count as the
+FIFO's own count, so the read path starts at flops rather than at a compare of the
+count.
 
 The outcome and the two counts are registered in every cycle of COMMIT, and done is a
 flop set on the edge where the commit wait reaches 0, so everything posted with done
 leaves flops. The outcome fields hold the last session's values between sessions, and
 only done and the count's valid bit say when to take them. A completed session fails a
 partition that holds an unrepairable collar, or a collar that kept a spare while
-``MBIST_CFG.REPAIR`` is clear. An aborted session takes the fail map instead. The last
-query answer is counted by F + 2K + 8, well before done at F + 3K + 13.
+``MBIST_CFG.REPAIR`` is clear. An aborted session takes the fail map instead, through
+one flag per partition that is set with the partition's first map bit, so the outcome
+never ORs the 544 map bits. The last query answer is counted by F + 2K + 8, well
+before done at F + 3K + 13.
 
 Repair chain
 ~~~~~~~~~~~~
@@ -616,7 +627,14 @@ the rest of the session, the active level falling on A + 2K + 7 and done with re
 aborted in the cycle that ends on A + 3K + 16. It also checks that every sample with a
 READ fail pushes the lowest failing partition and position two edges later, that
 nothing else is pushed, and that the aborted flag is set exactly when a discard of the
-current session was sent.
+current session was sent. A session command never meets a march operation of either
+class, since the output mux would drop the operation. COMMIT leaves only after query 8,
+with repair on and no discard, and only when pass 2 ran or the fail map is empty, which
+is the controller's half of the rule that no collar commits without a clean second
+pass. After COMMIT or DISCARD the active level stays up for exactly 2K + 5 edges, and
+the read and query flags at the end of each tag line match the commands that left a
+round trip earlier. The flop that masks the FIFO head is checked against the FIFO's own
+empty flag in every cycle.
 
 Unit tests
 ~~~~~~~~~~

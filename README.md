@@ -123,7 +123,7 @@ on `PATH`.
 | `make pnr` | lays out the ten layout units of the hybrid build and the collar on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
 | `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller, comparator push rules, the TAP crossing and the collar's repair rules (also run by `make test`) |
 | `make coverage` | line and branch coverage of the RTL of both builds over their top-level and unit tests (`make test` runs the same runs as its own tests, then only the report) |
-| `make gls` | synthesizes both builds, then runs `compare_one_fault` and `mbist_stuck_at` of the harness on each netlist in Verilator and a reset check from unknown values on each netlist in Icarus (outside CI: synthesis takes 7 to 15 minutes a build, the Verilator build of each netlist 2 to 4 minutes on two cores). In Verilator the netlist sits in the harness top with RTL collars and behavioural macros, as the RTL does in `make test`, and its flops and clock gates use functional models of the three ASAP7 sequential cells in `dv/gls/`, because Verilator turns the library's flop tables into blocking updates in no fixed order. The Icarus check ties the collar inputs idle, since Icarus can't read the collar's RTL |
+| `make gls` | synthesizes both builds, then runs `compare_one_fault` and `mbist_stuck_at` of the harness on each netlist in Verilator and a reset check from unknown values on each netlist in Icarus (outside CI: synthesis takes 7 to 15 minutes a build, the Verilator build of each netlist 2 to 4 minutes on two cores). In Verilator the netlist sits in the harness top with RTL collars and behavioural macros, as the RTL does in `make test`, and its flops and clock gates use functional models of the three ASAP7 sequential cells in `dv/gls/`, because Verilator turns the library's flop tables into blocking updates in no fixed order. The Icarus check ties the collar inputs idle |
 | `make fault-coverage` | stuck-at and launch-on-capture coverage of the reference cluster netlist with kyupy, outside CI |
 | `make attribution` | forces 2,000 of the detected stuck-at faults, one at a time, on the reference cluster netlist in a random cluster slot and checks the cluster and interval that the block names (outside CI, about 40 minutes with the default two shards, or 16 with `ATTRIB_SHARDS=6` on eight cores) |
 
@@ -145,8 +145,8 @@ measured it.
 | replicated stimulus and MBIST command output registers kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.9% of branches (the memory BIST files 100% of both) | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
-| formal proofs (unbounded, at small sizes) | | 10 of 10 proved | `make formal` |
-| mutants killed | every one, at most two waived | 47 of 50 live rows killed, M22 and M40 waived as equivalent by written arguments, M51 survives (see Known issues) | `make test` (`mutants_NAME`), `make mutants` |
+| formal proofs (unbounded, at small sizes) | | 11 of 11 proved | `make formal` |
+| mutants killed | every one, at most two waived | 48 of 50 live rows killed, M22 and M40 waived as equivalent by written arguments | `make test` (`mutants_NAME`), `make mutants` |
 | ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, no linear dependency of four or fewer outputs within 32 shift cycles, 124 distinct weight-3 compactor columns, and within each partition no column times x^t equal to another in the MISR for t from 1 to 16,384 (so no shifted copies) | | all hold | `make test` (`check_gf2`) |
 | stuck-at coverage, 4,096 patterns on the reference cluster | at least 90% | 93.72% of 127,500 pin faults | `make fault-coverage` |
 | launch-on-capture transition coverage, the same patterns | at least 75% | 82.67% of 127,500 pin faults | `make fault-coverage` |
@@ -157,7 +157,7 @@ measured it.
 | synthesized netlist in the harness top with RTL collars passes `compare_one_fault` and a memory BIST session with repairs (`mbist_stuck_at`) | pass | both pass on both builds, and so did the other 8 tests of `compare_tests.cpp` and 15 of `mbist_tests.cpp`, run by hand on the same binaries | `make gls` |
 | March C- over 4,096 words, one background and one pass | 40,960 core cycles | 40,960, checked cycle by cycle | `make test` (`unit_mbist`) |
 | MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
-| collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,861 cells, 680.2 um2, setup +594.8 ps | `make synth-collar` |
+| collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,753 cells, 670.5 um2, setup +610.9 ps | `make synth-collar` |
 
 `.ci/run` on a clean clone of this version with an empty HOME (lint, elab and the 202
 tests of `make test`), with one test per core on an eight-core machine that ran nothing
@@ -223,22 +223,17 @@ reports them without failing. Missing features, unmet targets and known weakness
   unrepairable and kept answers) and the 64-entry memory fail FIFO in flops.
 - The netlist simulations of `make gls` place RTL collars beside the block's netlist,
   because `make synth-collar` synthesizes the largest collar only and the harness needs
-  five sizes. The collar's RTL is not read by Icarus (it indexes packed struct arrays in
-  loops), so no reset check from unknown values has run on a collar, and the Icarus check
-  of each build ties the collar inputs idle.
-- Mutant M51 (the reset value of the collar's registered spare match) survives. It
-  changes the functional read data only in cycles with no read in the cycle before,
-  where the data has no specified value, so it is argued equivalent, but no equivalence
-  checker has been run and the two waivers are taken. `mutants_unit_collar` is listed in
-  `dv/known_issues.txt`, which also hides the kills of M49, M50 and M52 from CI.
+  five sizes. The Icarus reset check of each netlist ties the collar inputs idle, so a
+  collar starts from unknown flops only alone, in `unit_collar_icarus`.
 - The harness's only fault in a collar's spare words is a stuck-at on one bit of each
   word (a bit that moves with the partition and the spare), forced on the collar's spare
   storage by the harness top, which names that storage inside the collar. There is no
   transition or coupling fault in a spare word.
-- The collar proofs run at depths of 2 and 3 with two spares. A new spare at the address
-  of an older one needs three spares, so that case is covered by `unit_collar_shared_address`
-  only. In the proofs a reset ends the session, so a collar that goes on after its own
-  power-on reset alone is covered by the unit tests only.
+- The collar proofs run at depths of 2 and 3 with two spares, and at depth 2 with three
+  spares (`collar_three_spares`), the smallest size at which a new spare can share its
+  address with an older one. Four spares are covered by the unit tests only. In the
+  proofs a reset ends the session, so a collar that goes on after its own power-on reset
+  alone is covered by the unit tests only.
 - The top-level memory BIST tests in `make test` run at two register stages, except
   `mbist_stages_round_trip` and `mbist_stages_abort_phases`, which run at 0 and 8 only
   (`mbist_stages_k0` and `mbist_stages_k8`, on in-system harnesses of their own without
