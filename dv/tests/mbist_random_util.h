@@ -248,11 +248,13 @@ inline void check_aborted_prediction(TestContext& test, const Access& access, co
   test.check_eq(access.read(kRegMemFailEntry), 0u, what + ": MEM_FAIL_ENTRY with the FIFO empty");
 }
 
-// One completed session started through the given master, checked in full against the
-// model: command schedule, registers, counters, alarms, IRQ_STATUS.DONE and every macro
-// word. With clear_status false, ERROR and FENCE keep the bits of earlier sessions.
+// One completed session programmed and started through the given master and read back
+// through readback (the same master when null), checked in full against the model:
+// command schedule, registers, counters, alarms, IRQ_STATUS.DONE and every macro word.
+// With clear_status false, ERROR and FENCE keep the bits of earlier sessions.
 inline mbist::Session run_checked(TestContext& test, Harness& harness, mbist::Model& model, CommandMonitor& monitor,
-                                  const Access& access, const mbist::Config& config, bool clear_status);
+                                  const Access& access, const mbist::Config& config, bool clear_status,
+                                  const Access* readback = nullptr);
 
 // Registers of a completed session against the model, when ERROR and FENCE were not
 // cleared before it: both are sticky, so they hold the earlier bits as well
@@ -267,7 +269,9 @@ inline void check_mbist_sticky(TestContext& test, const Access& access, const mb
 }
 
 inline mbist::Session run_checked(TestContext& test, Harness& harness, mbist::Model& model, CommandMonitor& monitor,
-                                  const Access& access, const mbist::Config& config, bool clear_status) {
+                                  const Access& access, const mbist::Config& config, bool clear_status,
+                                  const Access* readback) {
+  const Access& check = readback != nullptr ? *readback : access;
   if (clear_status) {
     access.write(WKL_REG_ERROR, kErrorAll);
     access.write(WKL_REG_FENCE, 0xFFFF);
@@ -286,11 +290,11 @@ inline mbist::Session run_checked(TestContext& test, Harness& harness, mbist::Mo
   harness.step(2);
 
   check_schedule(test, monitor, config, expected, harness_stages(harness));
-  check_mbist_sticky(test, access, expected, before, errors_before, fence_before);
-  const uint32_t errors = access.read(WKL_REG_ERROR) & kErrorAll;
+  check_mbist_sticky(test, check, expected, before, errors_before, fence_before);
+  const uint32_t errors = check.read(WKL_REG_ERROR) & kErrorAll;
   test.check_eq(harness.ports().alarm, errors, "lbist_soc_alarm against ERROR");
-  test.check_eq(harness.ports().fence, access.read(WKL_REG_FENCE), "lbist_soc_fence against FENCE");
-  test.check(access.read(WKL_REG_IRQ_STATUS) & WKL_IRQ_STATUS_DONE_MASK, "IRQ_STATUS.DONE after the session");
+  test.check_eq(harness.ports().fence, check.read(WKL_REG_FENCE), "lbist_soc_fence against FENCE");
+  test.check(check.read(WKL_REG_IRQ_STATUS) & WKL_IRQ_STATUS_DONE_MASK, "IRQ_STATUS.DONE after the session");
   check_macros(test, model);
   check_accelerator(test, harness);
   return expected;
