@@ -112,6 +112,42 @@ void check_untouched(TestContext& test, Bench& bench, const Leftover& leftover, 
   test.check(!bench.drain.active_seen && bench.drain.end_command == 0, what + ": a collar saw an active level");
 }
 
+enum class Outcome { kBeforeMarch, kInMarch, kCompleted };
+
+// An MBIST session cut by an abort that the sequencer took on edge taken, against the
+// session that would have completed: before MARCH nothing changes, once COMMIT has left
+// by taken + 1 the session completes, and otherwise the fails of the operations that
+// left by taken + 1 are the outcome and the drain follows the DISCARD. The bench's model
+// takes the collars' state, and a RELEASE off its edge is added to late.
+Outcome check_abort_outcome(TestContext& test, Bench& bench, const mbist::Model& completed,
+                            const mbist::Session& full, const mbist::Config& config, uint64_t march, uint64_t taken,
+                            uint32_t extra, const Counters& before, Leftover& leftover, std::string& late,
+                            const std::string& what) {
+  const DrainMonitor& drain = bench.drain;
+  if (drain.start == 0) {
+    check_untouched(test, bench, leftover, before, kErrorAbort | extra, what);
+    return Outcome::kBeforeMarch;
+  }
+  test.check_eq(drain.start, march, what + ": edge M");
+  if (drain.start + full.commit_offset(bench.stages) <= taken + 1) {
+    bench.model = completed;
+    MbistCheck options;
+    options.extra_errors = extra;
+    check_mbist(test, bench.access, full, before, options);
+    leftover = leftover_of(full);
+    return Outcome::kCompleted;
+  }
+  const std::string drain_late = check_drain(test, drain, taken, bench.stages, what);
+  if (!drain_late.empty() && late.empty()) late = drain_late;
+  const StreamClock clock(config, full.stream, bench.stages);
+  const AbortedPrediction prediction = predict_aborted(full, clock, taken + 1 - march);
+  check_aborted_prediction(test, bench.access, prediction, before, extra, what);
+  abort_collar_status(bench.model, completed, config, prediction);
+  forget_spare_words(bench.model);
+  leftover = {prediction.fail_map, 0, prediction.pass2};
+  return Outcome::kInMarch;
+}
+
 // Repair-chain image of one partition as software tracks it: shifts move it one place per
 // bit away from the input, and the bit at the far end comes out
 struct ChainImage {
@@ -224,7 +260,6 @@ WKL_TEST(mbist_random_aborts) {
       full = completed.run(config);
     }
     test.check(!full.unknown_read, "the model read a spare word that it does not know");
-    const StreamClock clock(config, full.stream, bench.stages);
 
     // Every source meets several phases
     const int source = round % 5;
@@ -239,6 +274,7 @@ WKL_TEST(mbist_random_aborts) {
       never.ack_never = true;
       bench.harness.accel().configure(never);
     }
+    bench.access.write(WKL_REG_IRQ_STATUS, WKL_IRQ_STATUS_DONE_MASK);
     const Counters before = read_counters(bench.access);
     bench.drain.clear();
     const uint64_t start = start_mbist(test, bench.harness);
@@ -250,7 +286,7 @@ WKL_TEST(mbist_random_aborts) {
       case 0: offset = -int64_t(random() % std::max<uint64_t>(to_march - 3, 1)) - 1; break;
       case 1: offset = int64_t(random() % (full.stream + 2 * k + 8)); break;
       case 2:
-        offset = int64_t(full.pass2 ? clock.pass2_offset() + random() % (full.stream + 2 * k + 8)
+        offset = int64_t(full.pass2 ? full.stream + 2 * k + 8 + random() % (full.stream + 2 * k + 8)
                                     : random() % (full.stream + 2 * k + 8));
         break;
       case 3: offset = int64_t(full.collect_offset(bench.stages)) - 1 + int64_t(random() % 11); break;
@@ -305,32 +341,15 @@ WKL_TEST(mbist_random_aborts) {
     bench.harness.step(8);
 
     const DrainMonitor& drain = bench.drain;
-    test.note(what + (drain.start == 0 ? ": before MARCH" : ": M at " + std::to_string(int64_t(drain.start - march))));
     if (source == 4) {
       before_march++;
       check_untouched(test, bench, leftover, before, kErrorWatchdog | kErrorAbort, what);
-    } else if (drain.start == 0) {
-      before_march++;
-      check_untouched(test, bench, leftover, before, kErrorAbort | extra, what);
-    } else if (bench.drain.start + full.commit_offset(bench.stages) <= taken + 1) {
-      // COMMIT had left by A + 1: the session completes
-      completed_count++;
-      test.check_eq(bench.drain.start, march, what + ": edge M");
-      bench.model = completed;
-      MbistCheck options;
-      options.extra_errors = extra;
-      check_mbist(test, bench.access, full, before, options);
-      leftover = leftover_of(full);
     } else {
-      in_march++;
-      test.check_eq(bench.drain.start, march, what + ": edge M");
-      const std::string late = check_drain(test, drain, taken, bench.stages, what);
-      if (!late.empty() && first_late.empty()) first_late = late;
-      const AbortedPrediction prediction = predict_aborted(full, clock, taken + 1 - march);
-      check_aborted_prediction(test, bench.access, prediction, before, extra, what);
-      abort_collar_status(bench.model, completed, config, prediction);
-      forget_spare_words(bench.model);
-      leftover = {prediction.fail_map, 0, prediction.pass2};
+      const Outcome outcome =
+          check_abort_outcome(test, bench, completed, full, config, march, taken, extra, before, leftover, first_late, what);
+      before_march += outcome == Outcome::kBeforeMarch;
+      in_march += outcome == Outcome::kInMarch;
+      completed_count += outcome == Outcome::kCompleted;
     }
     if (source != 4) {
       test.check(bench.harness.accel().functional_safe(), what + ": not functional-safe after the session");
@@ -339,6 +358,10 @@ WKL_TEST(mbist_random_aborts) {
                  what + ": functional-safe " + std::to_string(int64_t(safe - edge)) + " edges after the abort");
     }
     test.check(!drain.scan_enable_seen, what + ": a scan enable rose");
+    test.check(bench.access.read(WKL_REG_IRQ_STATUS) & WKL_IRQ_STATUS_DONE_MASK, what + ": IRQ_STATUS.DONE");
+    test.check_eq(bench.harness.ports().alarm, bench.access.read(WKL_REG_ERROR) & kErrorAll,
+                  what + ": lbist_soc_alarm against ERROR");
+    test.check_eq(bench.harness.ports().fence, bench.access.read(WKL_REG_FENCE), what + ": lbist_soc_fence");
     check_chains(test, bench.access, bench.model);
     check_accelerator(test, bench.harness);
 
@@ -1006,4 +1029,427 @@ WKL_TEST(mbist_register_fields) {
     if (cleared != kRegCountRepair)
       test.check_eq(after.repair, before.repair, "COUNT_REPAIR after COUNTER_CLEAR " + hex(bit));
   }
+}
+
+// CTRL.ABORT at every edge from before M to after COMMIT of a four-word session with two
+// passes, a repair, a transient and an unrepairable collar, with the whole outcome
+// predicted from the completed session: fail map, FIFO, PASS2 at its boundary, counters,
+// the drain, and the status and repair that every collar shows in its chain
+WKL_TEST(mbist_abort_sweep_predicted) {
+  Bench bench(test, 6);
+  std::mt19937_64 random(test.seed() * 149 + 41);
+  const int cluster = int(random() % mbist::kClusters);
+  const int other = (cluster + 1 + int(random() % 15)) % mbist::kClusters;
+  // The stuck cell and the transient sit at different addresses, so that no two fails
+  // meet in one cycle
+  const int stuck = int(random() % 4);
+  const int corrupted = (stuck + 1 + int(random() % 3)) % 4;
+  const int stuck_bit = int(random() % 16);
+  const uint64_t mask = 1ull << (random() % 64);
+  auto install = [&] {
+    clear_all_faults();
+    add_macro_fault(cluster, 0, stuck_at(stuck, stuck_bit, 1));
+    for (int address : {0, 1, 2}) add_macro_fault(other, 0, stuck_at(address, 2, 0));
+    macro::Fault transient;
+    transient.kind = macro::FaultKind::kTransient;
+    transient.address = corrupted;
+    transient.mask = mask;
+    add_macro_fault(mbist::kShared, 3, transient);
+  };
+  mbist::Config config;
+  config.depth_cluster = 4;
+  config.depth_shared = 4;
+  program_mbist(bench.access, config);
+  const uint64_t first = start_mbist(test, bench.harness);
+  wait_idle(test, bench.harness, 20000);
+  const uint64_t to_march = bench.drain.start - first;
+  Leftover leftover;
+  std::string late;
+  std::array<int, 3> outcomes{};
+  uint64_t span = 0;
+  for (int64_t offset = -4; span == 0 || offset < int64_t(span); ++offset) {
+    install();
+    bench.collar_power_on_reset((1u << mbist::kPartitions) - 1);
+    mbist::Model completed = bench.model;
+    completed.load_macros(macro::all());
+    const mbist::Session full = completed.run(config);
+    test.check(full.pass2 && full.dropped == 0 && full.result == mbist::kResultFail,
+               "model: the faults do not give the case, dropped " + std::to_string(full.dropped) + ", result " +
+                   std::to_string(full.result));
+    span = full.commit_offset(bench.stages) + 4;
+
+    const std::string what = "abort at M " + std::string(offset < 0 ? "- " : "+ ") + std::to_string(std::abs(offset));
+    bench.access.write(WKL_REG_ERROR, kErrorAll);
+    bench.access.write(WKL_REG_FENCE, 0xFFFF);
+    const Counters before = read_counters(bench.access);
+    bench.drain.clear();
+    const uint64_t start = start_mbist(test, bench.harness);
+    const uint64_t march = start + to_march;
+    ApbHandle abort = bench.harness.queue_write(WKL_REG_CTRL, WKL_CTRL_ABORT_MASK, 0xF,
+                                                std::max(bench.harness.cycle() + 1, uint64_t(int64_t(march) + offset - 1)));
+    bench.harness.wait(abort);
+    wait_idle(test, bench.harness, 20000);
+    bench.harness.step(2);
+    const Outcome outcome = check_abort_outcome(test, bench, completed, full, config, march, abort->serve_edge, 0,
+                                                before, leftover, late, what);
+    outcomes[int(outcome)]++;
+    for (int partition : {cluster, other, mbist::kShared}) {
+      const std::vector<bool> seen = read_chain(test, bench.access, partition, bench.model.layout().chain_bits(partition));
+      test.check(seen == bench.model.chain(partition),
+                 what + ": chain of partition " + std::to_string(partition) + ": expected" +
+                     describe_segment(bench.model.layout(), partition, bench.model.chain(partition)) + ", seen" +
+                     describe_segment(bench.model.layout(), partition, seen));
+    }
+  }
+  test.note(std::to_string(outcomes[0]) + " before MARCH, " + std::to_string(outcomes[1]) + " in MARCH or COLLECT, " +
+            std::to_string(outcomes[2]) + " completed");
+  test.check(late.empty(), late);
+}
+
+// A core reset alone at every edge of a chain update and of a chain shift. The stage
+// bits clear and the segments keep what they hold: an update changes the committed
+// repair only when it reached the collars, on W_a + K + 2, and a shift leaves the
+// segments moved by the shifts done by then, on W_a + K + 2 + j, which a shift after the
+// reset brings out.
+WKL_TEST(mbist_core_reset_during_chain_operation) {
+  Bench bench(test);
+  std::mt19937_64 random(test.seed() * 151 + 43);
+  const mbist::Layout& layout = bench.model.layout();
+  const uint64_t k = uint64_t(bench.stages);
+  auto core_reset = [&] {
+    bench.harness.set_reset(true);
+    bench.harness.step(3);
+    bench.harness.set_reset(false);
+    bench.harness.step(3);
+    clear_collar_status(bench.model);
+  };
+  auto random_image = [&](int partition) {
+    std::vector<bool> bits(size_t(layout.chain_bits(partition)));
+    for (size_t bit = 0; bit < bits.size(); ++bit) bits[bit] = random() & 1;
+    return bits;
+  };
+  std::vector<std::string> misses;
+
+  for (uint64_t delay = 0; delay <= k + 4; ++delay) {
+    const int partition = int(random() % mbist::kPartitions);
+    const std::string what = "core reset " + std::to_string(delay) + " edges after an update";
+    const std::vector<bool> restored = random_image(partition);
+    write_chain(test, bench.access, partition, restored);
+    bench.model.update(partition, restored);
+    const std::vector<bool> next = random_image(partition);
+
+    // Shift the next image in and update, with the reset racing the update
+    const int words = (int(next.size()) + 31) / 32;
+    const int pad = 32 * words - int(next.size());
+    for (int word = 0; word < words; ++word) {
+      uint32_t data = 0;
+      for (int bit = 0; bit < 32; ++bit) {
+        const int shifted = 32 * word + bit;
+        if (shifted >= pad && next[size_t(32 * words - 1 - shifted)]) data |= 1u << bit;
+      }
+      wait_chain_idle(test, bench.access);
+      bench.access.write(kRegChainData, data);
+    }
+    wait_chain_idle(test, bench.access);
+    ApbHandle update = bench.harness.queue_write(kRegChainCtrl, kChainUpdate);
+    bench.harness.wait(update);
+    const uint64_t written = update->serve_edge;
+    if (bench.harness.cycle() < written + delay) bench.harness.step(written + delay - bench.harness.cycle());
+    const bool reached = written + k + 2 <= bench.harness.cycle();
+    core_reset();
+    if (reached) bench.model.update(partition, next);
+    const std::vector<bool> seen = read_chain(test, bench.access, partition, layout.chain_bits(partition));
+    if (seen != bench.model.chain(partition))
+      misses.push_back(what + ": expected the update " + (reached ? "" : "not ") + "to have taken effect, seen" +
+                       describe_segment(layout, partition, seen));
+  }
+
+  for (uint64_t delay = 0; delay <= 2 * k + 36; delay += 1 + random() % 3) {
+    const int partition = int(random() % mbist::kPartitions);
+    const std::string what = "core reset " + std::to_string(delay) + " edges after a shift";
+    const std::vector<bool> restored = random_image(partition);
+    write_chain(test, bench.access, partition, restored);
+    bench.model.update(partition, restored);
+    write_ok(test, bench.harness, kRegChainSelect, uint32_t(partition));
+    chain_control(test, bench, kChainCapture, what);
+    ChainImage image{bench.model.chain(partition), 0};
+    const uint32_t data = uint32_t(random());
+    ApbHandle shift = bench.harness.queue_write(kRegChainData, data);
+    bench.harness.wait(shift);
+    const uint64_t written = shift->serve_edge;
+    if (bench.harness.cycle() < written + delay) bench.harness.step(written + delay - bench.harness.cycle());
+    const uint64_t now = bench.harness.cycle();
+    const uint64_t done = now < written + k + 2 ? 0 : std::min<uint64_t>(now - (written + k + 2) + 1, 32);
+    core_reset();
+    for (uint64_t bit = 0; bit < done; ++bit) {
+      image.bits.pop_back();
+      image.bits.insert(image.bits.begin(), (data >> bit) & 1);
+    }
+    test.check_eq(read_ok(test, bench.harness, kRegChainData), 0u, what + ": CHAIN_DATA after the reset");
+    write_ok(test, bench.harness, kRegChainSelect, uint32_t(partition));
+    std::vector<bool> out;
+    for (int word = 0; word < (int(image.bits.size()) + 31) / 32; ++word) {
+      wait_chain_idle(test, bench.access);
+      bench.access.write(kRegChainData, 0);
+      wait_chain_idle(test, bench.access);
+      const uint32_t word_out = bench.access.read(kRegChainData);
+      for (int bit = 0; bit < 32; ++bit) out.push_back((word_out >> bit) & 1);
+    }
+    std::vector<bool> expected(image.bits.rbegin(), image.bits.rend());
+    out.resize(expected.size());
+    if (out != expected)
+      misses.push_back(what + ": the segments do not hold the chain moved by " + std::to_string(done) + " shifts");
+    test.check(read_chain(test, bench.access, partition, layout.chain_bits(partition)) == bench.model.chain(partition),
+               what + ": committed repair changed");
+  }
+  if (!misses.empty())
+    test.fail(std::to_string(misses.size()) + " resets against the chain timing, first: " + misses.front());
+}
+
+// A power-on reset of one cluster's collars in the retention pause of a running session,
+// with no operation in flight. The collars lose their restored repair and go on with an
+// empty one, so the macro words that the spares had served are read from here on, and
+// the session passes on fault-free memories. The cluster commits nothing, and another
+// cluster keeps its repair.
+WKL_TEST(mbist_collar_power_on_reset_in_session) {
+  Bench bench(test, 6);
+  std::mt19937_64 random(test.seed() * 157 + 47);
+  const mbist::Layout& layout = bench.model.layout();
+  const int cluster = int(random() % mbist::kClusters);
+  const int other = (cluster + 1 + int(random() % 15)) % mbist::kClusters;
+  for (int partition : {cluster, other}) {
+    for (int position : {0, 2}) {
+      mbist::Repair& committed = bench.model.collar(partition, position).committed;
+      for (int spare = 0; spare < layout.at(partition, position).spares; ++spare)
+        committed[spare] = {true, false, int(random() % 24)};
+    }
+    const std::vector<bool> bits = bench.model.chain(partition);
+    write_chain(test, bench.access, partition, bits);
+  }
+
+  // Up w0, up (r0, w1) with a pause after it, down (r1, w0), up r0
+  mbist::Config config = small_mbist_config();
+  config.march_length = 4;
+  config.march = {0x00000101, 0x00000C12, 0x0000060A, 0x00000001, 0x1, 0x1, 0x1, 0x1};
+  config.pause_length = 60;
+  mbist::Model predicted = bench.model;
+  for (int position : collar_positions(layout, cluster)) predicted.power_on_reset(cluster, position);
+  predicted.load_macros(macro::all());
+  program_mbist(bench.access, config);
+  const Counters before = read_counters(bench.access);
+  const mbist::Session expected = predicted.run(config);
+  test.check_eq(expected.result, int(mbist::kResultPass), "model result");
+
+  bench.drain.clear();
+  start_mbist(test, bench.harness);
+  test.check(bench.harness.step_until([&](const Harness&) { return bench.drain.start != 0; }, 4000), "no MARCH");
+  const uint64_t pause = bench.drain.start + 1 + 2 * uint64_t(config.depth_shared);
+  bench.harness.step(pause + 2 * uint64_t(bench.stages) + 12 + random() % 20 - bench.harness.cycle());
+  bench.harness.set_collar_por(1u << cluster);
+  bench.harness.step(2);
+  bench.harness.set_collar_por(0);
+  wait_idle(test, bench.harness, 20000);
+  bench.model = predicted;
+  check_mbist(test, bench.access, expected, before);
+  check_macros(test, bench.model);
+  check_chains(test, bench.access, bench.model);
+}
+
+// A scheduler attempt and an APB MBIST start or a chain shift in nearby cycles. An APB
+// start in the attempt's own cycle starts the session once and the attempt counts as
+// skipped. A chain write in that cycle is refused and the scheduler's session starts,
+// while a chain write one cycle earlier makes the attempt a counted skip.
+WKL_TEST(mbist_scheduler_same_cycle) {
+  Bench bench(test, 6);
+  Config lbist = small_config(test.seed(), 4, 8);
+  predict_passing(test, lbist, bench.harness.setup());
+  program(test, bench.harness, lbist);
+  mbist::Config config;
+  config.depth_cluster = 4;
+  config.depth_shared = 4;
+  program_mbist(bench.access, config);
+  const uint32_t period = 4000;
+
+  // Edges from an APB start's serve edge, and from the serve edge of the SCHED_PERIOD
+  // write that arms an attempt, to the first busy cycle
+  uint64_t first_busy = 0;
+  bench.harness.add_callback([&](Harness& h) {
+    if (h.ports().busy && first_busy == 0) first_busy = h.ports().cycle;
+  });
+  ApbHandle alone = bench.harness.queue_write(WKL_REG_CTRL, kCtrlMbistStart);
+  bench.harness.wait(alone);
+  wait_idle(test, bench.harness, 20000);
+  const uint64_t apb_to_busy = first_busy - alone->serve_edge;
+  first_busy = 0;
+  ApbHandle arm = bench.harness.queue_write(WKL_REG_SCHED_PERIOD, period);
+  bench.harness.wait(arm);
+  test.check(bench.harness.step_until([&](const Harness&) { return first_busy != 0; }, period + 10), "no attempt");
+  const uint64_t sched_to_busy = first_busy - arm->serve_edge;
+  write_ok(test, bench.harness, WKL_REG_SCHED_PERIOD, 0);
+  wait_idle(test, bench.harness, 20000);
+
+  std::vector<std::string> misses;
+  for (int kind = 0; kind < 2; ++kind) {
+    for (int64_t delta = -3; delta <= 3; ++delta) {
+      const std::string what = std::string(kind == 0 ? "APB start" : "chain shift") + " served " +
+                               std::to_string(delta) + " cycles from the attempt";
+      bench.access.write(WKL_REG_ERROR, kErrorAll);
+      const uint32_t skips = read_ok(test, bench.harness, WKL_REG_COUNT_SKIP);
+      const Counters before = read_counters(bench.access);
+      bench.drain.clear();
+      ApbHandle armed = bench.harness.queue_write(WKL_REG_SCHED_PERIOD, period);
+      bench.harness.wait(armed);
+      // The cycle in which an APB start would give the same first busy cycle
+      const uint64_t attempt = armed->serve_edge + sched_to_busy - apb_to_busy;
+      const uint64_t target = uint64_t(int64_t(attempt) + delta);
+      // Served two edges after the setup cycle
+      ApbHandle other = kind == 0 ? bench.harness.queue_write(WKL_REG_CTRL, kCtrlMbistStart, 0xF, target - 2)
+                                  : bench.harness.queue_write(kRegChainData, 0x1234, 0xF, target - 2);
+      bench.harness.wait(other);
+      ApbHandle stop =
+          bench.harness.queue_write(WKL_REG_SCHED_PERIOD, 0, 0xF, std::max(bench.harness.cycle() + 1, attempt + 4));
+      bench.harness.wait(stop);
+      wait_idle(test, bench.harness, 20000);
+      wait_chain_idle(test, bench.access);
+      const int64_t seen = int64_t(other->serve_edge) - int64_t(attempt);
+      const uint32_t skipped = read_ok(test, bench.harness, WKL_REG_COUNT_SKIP) - skips;
+      const uint32_t runs = read_counters(bench.access).run - before.run;
+      const bool mbist_session = bench.drain.start != 0;
+      std::string expected;
+      if (kind == 0) {
+        // APB first or in the same cycle: its MBIST session, the attempt skipped
+        if (seen <= 0 && !(!other->error && skipped == 1 && runs == 1 && mbist_session))
+          expected = "the APB start accepted, an MBIST session and the attempt skipped";
+        if (seen > 0 && !(other->error && skipped == 0 && runs == 1 && !mbist_session))
+          expected = "the APB start refused and the scheduler's LBIST session";
+      } else {
+        if (seen < 0 && !(!other->error && skipped == 1 && runs == 0))
+          expected = "the shift accepted and the attempt skipped";
+        if (seen >= 0 && !(other->error && skipped == 0 && runs == 1))
+          expected = "the shift refused and the scheduler's session";
+      }
+      if (!expected.empty())
+        misses.push_back(what + " (served " + std::to_string(seen) + "): expected " + expected + ", seen pslverr " +
+                         std::to_string(other->error) + ", " + std::to_string(skipped) + " skipped, " +
+                         std::to_string(runs) + " started" + (mbist_session ? " (MBIST)" : ""));
+    }
+  }
+  if (!misses.empty()) test.fail(std::to_string(misses.size()) + " cases, first: " + misses.front());
+}
+
+// Class depths at the reset value of 4,096 with a short table, up w0 and down (r0, w1, r1):
+// the address counter runs the whole 12-bit range in both orders, every collar takes only
+// the addresses below its own depth, and a stuck cell in the last word of the deepest
+// shared bank and in the first word of a cluster file are found and repaired
+WKL_TEST(mbist_full_depth) {
+  Bench bench(test);
+  add_macro_fault(mbist::kShared, 0, stuck_at(63, 63, 1));
+  add_macro_fault(3, 1, stuck_at(0, 15, 0));
+  add_macro_fault(9, 2, stuck_at(23, 0, 1));
+  mbist::Config config;
+  config.march_length = 2;
+  config.march = {0x00000101, 0x00002C0B, 0x1, 0x1, 0x1, 0x1, 0x1, 0x1};
+  const mbist::Session expected = bench.run(test, config);
+  test.check_eq(expected.stream, uint64_t(4 * 4096), "model stream length");
+  test.check_eq(expected.result, int(mbist::kResultFail), "model result, with a fail in the file without spares");
+  check_chains(test, bench.access, bench.model);
+}
+
+// Two spares on one address after a chain update, with different words: a functional read
+// returns the lower-numbered spare and a write goes to both. In a session whose first
+// read finds the lower spare bad, a free spare takes the address and the bad one is
+// retired, while the higher one stays in service and serves the address in pass 2.
+WKL_TEST(mbist_duplicate_spares) {
+  Bench bench(test);
+  std::mt19937_64 random(test.seed() * 163 + 53);
+  const int cluster = int(random() % mbist::kClusters);
+  const int position = 2;
+  const int address = 3 + int(random() % 20);
+  const int partner = (address + 1) % 24;
+  auto restore = [&](const std::vector<mbist::Spare>& spares) {
+    for (size_t spare = 0; spare < spares.size(); ++spare)
+      bench.model.collar(cluster, position).committed[spare] = spares[spare];
+    const std::vector<bool> bits = bench.model.chain(cluster);
+    write_chain(test, bench.access, cluster, bits);
+  };
+  auto write_word = [&](int at, uint64_t data) {
+    func_write(bench.harness, cluster, position, at, data);
+    bench.model.functional_write(cluster, position, at, data);
+  };
+  auto read_word = [&](int at, const std::string& what) {
+    const uint64_t seen = func_read(bench.harness, cluster, position, at);
+    test.check_eq(seen, bench.model.functional_read(cluster, position, at), what);
+    return seen;
+  };
+
+  // Spare 0 holds 0xFFFFFFFF and spare 1 holds 0x12345678, then both move onto one address
+  restore({{true, false, address}, {true, false, partner}});
+  write_word(address, 0xFFFFFFFF);
+  write_word(partner, 0x12345678);
+  restore({{true, false, address}, {true, false, address}});
+  test.check_eq(read_word(address, "read of the doubled address"), 0xFFFFFFFFull, "read served by spare 0");
+  write_word(address, 0x0BADCAFE);
+  restore({{true, false, partner}, {true, false, address}});
+  test.check_eq(read_word(address, "spare 1 after the write to both"), 0x0BADCAFEull, "spare 1 took the write");
+  test.check_eq(read_word(partner, "spare 0 after the write to both"), 0x0BADCAFEull, "spare 0 took the write");
+
+  // Spare 0 bad for the first read of the session, which reads before it writes, so every
+  // macro word starts at 0
+  for (const auto& entry : macro::all())
+    for (int at = 0; at < entry.second.depth(); ++at) macro::get(entry.first).poke(at, 0);
+  restore({{true, false, address}, {true, false, partner}});
+  write_word(address, 0xFFFFFFFF);
+  write_word(partner, 0);
+  restore({{true, false, address}, {true, false, address}});
+  mbist::Config config = small_mbist_config();
+  config.march_length = 7;
+  config.march = {0x00000001, 0x00000101, 0x00000C02, 0x00000602, 0x00000C0A, 0x0000060A, 0x00000001, 0x00000001};
+  const mbist::Session expected = bench.run(test, config);
+  const mbist::Repair& committed = bench.model.collar(cluster, position).committed;
+  test.check(committed[0].retired && !committed[0].valid, "model did not retire spare 0");
+  test.check(committed[1].valid && committed[1].addr == address, "model dropped spare 1");
+  test.note("model result " + std::to_string(expected.result) + ", transients " + std::to_string(expected.transients));
+  check_chains(test, bench.access, bench.model);
+}
+
+// An abort in MARCH followed by a release timeout: the session keeps its abort class and
+// adds the watchdog class, counts one abort, fences by the fail map and commits nothing
+WKL_TEST(mbist_abort_then_release_timeout) {
+  Bench bench(test, 6);
+  std::mt19937_64 random(test.seed() * 167 + 59);
+  const int cluster = int(random() % mbist::kClusters);
+  add_macro_fault(cluster, 0, stuck_at(int(random() % 4), 5, 1));
+  mbist::Config config = small_mbist_config();
+  config.depth_cluster = 4;
+  config.depth_shared = 4;
+  program_mbist(bench.access, config);
+  write_ok(test, bench.harness, WKL_REG_QUIESCE_TIMEOUT, 24);
+  AccelConfig stuck = bench.harness.accel().config();
+  stuck.ack_stuck = true;
+  bench.harness.accel().configure(stuck);
+
+  const Counters before = read_counters(bench.access);
+  bench.drain.clear();
+  start_mbist(test, bench.harness);
+  test.check(bench.harness.step_until([&](const Harness&) { return bench.drain.pass2 != 0; }, 4000), "no pass 2");
+  bench.harness.step(5);
+  write_ok(test, bench.harness, WKL_REG_CTRL, WKL_CTRL_ABORT_MASK);
+  wait_idle(test, bench.harness, 20000);
+  stuck.ack_stuck = false;
+  bench.harness.accel().configure(stuck);
+  bench.harness.step(20);
+
+  std::array<uint32_t, mbist::kPartitions> fail_map{};
+  for (int partition = 0; partition < mbist::kPartitions; ++partition)
+    fail_map[partition] = read_ok(test, bench.harness, kRegMbistFailMap + 4 * uint32_t(partition));
+  test.check_eq(fail_map[cluster], 1u, "MBIST_FAIL_MAP of the faulty cluster");
+  test.check_eq(read_ok(test, bench.harness, WKL_REG_ERROR) & kErrorAll, kErrorAbort | kErrorWatchdog | kErrorMemory,
+                "ERROR");
+  test.check_eq(read_ok(test, bench.harness, WKL_REG_FENCE), mbist::aborted_fence(fail_map), "FENCE");
+  test.check_eq(read_ok(test, bench.harness, kRegMbistStatus) & 7, uint32_t(mbist::kResultAborted), "MBIST_STATUS.RESULT");
+  const Counters after = read_counters(bench.access);
+  test.check_eq(after.abort - before.abort, 1u, "COUNT_ABORT increment");
+  test.check_eq(after.fail - before.fail, 0u, "COUNT_FAIL increment");
+  test.check_eq(after.repair - before.repair, 0u, "COUNT_REPAIR increment");
+  check_committed(test, bench.access, bench.model, cluster, "after the aborted session");
 }
