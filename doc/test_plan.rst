@@ -850,6 +850,116 @@ functional traffic, commands with the active level low and each reset alone. It 
 at five sizes: 1R1W and single-port, zero, one, two and four spares, one to sixteen
 words per row, and depths of 10, 16, 20, 24 and 300.
 
+Memory BIST random and directed tests
+-------------------------------------
+
+These tests draw march tables, backgrounds, depths, position masks and faults from a
+fixed seed. A drawn table begins with a write and every read expects the data last
+written, so fault-free memories pass and each fail comes from a fault. Faults of all
+six hook types are placed in random collars, and sessions follow each other on one
+bench so that committed repairs carry over. An aborted session is predicted from the
+session that would have completed: the fails of the operations that left by A + 1 form
+the fail map and the FIFO, so the faults are drawn again when that session would drop a
+fail. Pass 2 has no setting of its own. It runs whenever pass 1 saw a fail, and the
+drawn faults give sessions with and without it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it shows
+     - specification section
+   * - mbist_random_sessions
+     - Ten random sessions in a row, repair on and off, fresh analysis now and then,
+       ERROR and FENCE left set before some (a fenced cluster is tested again), collar
+       power-on resets and functional traffic between sessions. Each is checked against
+       the model in full, with every chain.
+     - March table, Backgrounds, Command schedule, Compare and allocation, Commit
+   * - mbist_random_aborts
+     - CTRL.ABORT, the pin, a lost lock, a parity error and a quiesce timeout in every
+       phase, each followed by a completed session. The fail map, FIFO, PASS2,
+       counters, chains with the collars' status, drain edges and the 192-cycle bound
+       are checked against the prediction.
+     - Memory BIST: Abort, Session outcome
+   * - mbist_abort_sweep_predicted
+     - CTRL.ABORT at every edge of a short two-pass session, with the same prediction,
+       across the PASS2 and COMMIT boundaries.
+     - Memory BIST: Abort, Command schedule
+   * - mbist_lbist_mixed
+     - APB-started LBIST and MBIST sessions in random order, then the scheduler with
+       MBIST_SCHED.EVERY at 2 or 3. LBIST sessions leave every MBIST register, chain
+       and macro alone, and the counters add up the model's results.
+     - Starting an MBIST session, Counters
+   * - mbist_random_chain
+     - Random chain images, saves and restores around collar power-on resets, sessions,
+       a core reset between chain accesses, selects above 16, byte strobes and CHAIN_DATA
+       during a shift, and APB starts racing each chain operation: refused exactly while
+       CHAIN_BUSY is high, with the operation on the port from W_a + 1.
+     - Repair chain
+   * - mbist_core_reset_during_chain_operation
+     - A core reset at every edge of a chain update and of a chain shift: the update
+       counts only once it reached the collars, and the segments keep the shifts done.
+     - Repair chain, Memory BIST: Abort
+   * - mbist_collar_power_on_reset_in_session
+     - A collar power-on reset in a retention pause: the cluster goes on with an empty
+       repair, passes and commits nothing, and another cluster keeps its repair.
+     - Repair state, Memory BIST: Abort
+   * - mbist_scheduler_same_cycle
+     - A scheduler attempt meeting an APB MBIST start or a chain shift within three
+       cycles either way, the same cycle included.
+     - Starting an MBIST session, Repair chain
+   * - mbist_repair_disabled
+     - REPAIR clear: DISCARD, a kept spare fails its collar, only transients are counted,
+       and the DONE and MEMORY interrupts follow their enables.
+     - Session outcome, Errors, interrupt and alarms
+   * - mbist_locking
+     - Every L register refuses writes in MBIST and LBIST sessions, chain writes and
+       starts fail, MBIST_SCHED, CHAIN_SELECT and IRQ_ENABLE take writes, and
+       MBIST_START with ABORT aborts and fails.
+     - Locking, Starting a session
+   * - mbist_start_refusals
+     - MBIST_START refused with the pin high, the lock lost, a parity error and the
+       acknowledge high after a release timeout, and a skipped scheduler attempt that
+       does not advance the session-type count.
+     - Starting an MBIST session
+   * - mbist_fifo_pop_during_session
+     - MEM_FAIL_ENTRY read during a session, below and at a full FIFO: entries in
+       order, and entries read plus drops account for every fail.
+     - Memory fail FIFO
+   * - mbist_drop_count_saturates
+     - Every collar failing nearly every read saturates the drop count at 0xFFFF.
+     - Memory fail FIFO
+   * - mbist_watchdog_small_limit
+     - A session with a long pause, unequal depths and two passes completes at
+       WATCHDOG_LIMIT 4 and 16.
+     - Session outcome (watchdog)
+   * - mbist_register_fields
+     - Field widths of the MBIST registers and COUNTER_CLEAR bits 4 to 6 one at a time.
+     - Register map, Counters
+   * - mbist_full_depth
+     - Class depths of 4,096: the whole address range in both orders, each collar
+       taking only its own depth.
+     - Positions and classes, Command schedule
+   * - mbist_duplicate_spares
+     - Two spares on one address: the lower serves reads, both take writes, and a bad
+       lower spare is retired while the higher stays in service.
+     - Functional access, Compare and allocation
+   * - mbist_abort_then_release_timeout
+     - An abort in MARCH followed by a release timeout keeps the abort class, adds the
+       watchdog class and counts one abort.
+     - Session outcome, Phases
+   * - mbist_hybrid_random_sessions (hybrid)
+     - Random sessions programmed, started and read back through the TAP, through
+       both masters access by access, and through APB with a TAP start, with
+       COMP_CFG.COMPRESSED set for some, and chains saved through one master and
+       restored through the other.
+     - Register access from the TAP, Repair chain
+   * - mbist_hybrid_random_aborts (hybrid)
+     - TAP writes of CTRL.ABORT at random edges, each followed by a completed session,
+       with the outcome predicted as in mbist_random_aborts and A taken from the DISCARD.
+     - Memory BIST: Abort
+
 Synthesized netlist
 -------------------
 
