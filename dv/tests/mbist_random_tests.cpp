@@ -1243,8 +1243,10 @@ WKL_TEST(mbist_collar_power_on_reset_in_session) {
   bench.drain.clear();
   start_mbist(test, bench.harness);
   test.check(bench.harness.step_until([&](const Harness&) { return bench.drain.start != 0; }, 4000), "no MARCH");
-  const uint64_t pause = bench.drain.start + 1 + 2 * uint64_t(config.depth_shared);
-  bench.harness.step(pause + 2 * uint64_t(bench.stages) + 12 + random() % 20 - bench.harness.cycle());
+  // The cluster class pauses after its first three operations per address, and the last
+  // of them has reached the collars K + 4 edges after it left
+  const uint64_t pause = bench.drain.start + 1 + 3 * uint64_t(config.depth_cluster);
+  bench.harness.step(pause + uint64_t(bench.stages) + 8 + random() % 30 - bench.harness.cycle());
   bench.harness.set_collar_por(1u << cluster);
   bench.harness.step(2);
   bench.harness.set_collar_por(0);
