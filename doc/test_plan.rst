@@ -945,6 +945,10 @@ drawn faults give sessions with and without it.
      - Two spares on one address: the lower serves reads, both take writes, and a bad
        lower spare is retired while the higher stays in service.
      - Functional access, Compare and allocation
+   * - mbist_register_edges
+     - STATUS.PHASE, MBIST_STATUS.PASS2 and the fail map read on every edge around M,
+       PASS2, the first query, DISCARD and RELEASE.
+     - Phases of an MBIST session, Command schedule
    * - mbist_abort_then_release_timeout
      - An abort in MARCH followed by a release timeout keeps the abort class, adds the
        watchdog class and counts one abort.

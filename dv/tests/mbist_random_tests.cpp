@@ -2,8 +2,8 @@
 // accesses, MBIST sessions mixed with LBIST sessions and the scheduler, and directed
 // cases for register fields, refusals and the memory fail FIFO
 
+#include <functional>
 #include <random>
-#include <set>
 
 #include "mbist_random_util.h"
 
@@ -1454,4 +1454,82 @@ WKL_TEST(mbist_abort_then_release_timeout) {
   test.check_eq(after.fail - before.fail, 0u, "COUNT_FAIL increment");
   test.check_eq(after.repair - before.repair, 0u, "COUNT_REPAIR increment");
   check_committed(test, bench.access, bench.model, cluster, "after the aborted session");
+}
+
+// The edges on which MBIST registers change, read by an APB access served on each edge
+// around them. A read served on edge S returns the cycle that begins on S - 1, so a value
+// that changes on edge B is seen from S = B + 1. STATUS.PHASE moves to MARCH on M, to
+// COLLECT on the first query, to COMMIT on the DISCARD and to RELEASE on the edge the PE
+// clock force falls. MBIST_STATUS.PASS2 rises on the PASS2 edge, and the fail map word of
+// the last session clears on M. Repair is off, so every session repeats the same fails.
+WKL_TEST(mbist_register_edges) {
+  Bench bench(test, 6);
+  std::mt19937_64 random(test.seed() * 173 + 61);
+  const int cluster = int(random() % mbist::kClusters);
+  add_macro_fault(cluster, 0, stuck_at(int(random() % 4), int(random() % 16), 1));
+  mbist::Config config;
+  config.repair = false;
+  config.depth_cluster = 4;
+  config.depth_shared = 4;
+  program_mbist(bench.access, config);
+
+  // Reference session: the edges after the end of the start write
+  struct Edges {
+    uint64_t march, pass2, query, end, release;
+  };
+  auto session_edges = [&](uint64_t start) {
+    const DrainMonitor& drain = bench.drain;
+    return Edges{drain.start - start, drain.pass2 - start, drain.first_query - start, drain.end_command - start,
+                 drain.release - start};
+  };
+  bench.drain.clear();
+  const uint64_t first = start_mbist(test, bench.harness);
+  wait_idle(test, bench.harness, 20000);
+  const Edges reference = session_edges(first);
+  test.check(bench.drain.pass2 != 0, "the reference session ran no pass 2");
+
+  struct Probe {
+    std::string name;
+    uint32_t addr;
+    uint64_t Edges::*edge;
+    std::function<uint32_t(uint32_t)> field;
+    uint32_t before, after;
+    // HOLD's length is not specified, so QUIESCE may still show before M
+    uint32_t also_before = ~0u;
+  };
+  auto phase = [](uint32_t value) { return status_phase(value); };
+  const std::vector<Probe> probes = {
+      {"STATUS.PHASE at M", WKL_REG_STATUS, &Edges::march, phase, WKL_PHASE_HOLD, WKL_PHASE_MARCH, WKL_PHASE_QUIESCE},
+      {"STATUS.PHASE at the first query", WKL_REG_STATUS, &Edges::query, phase, WKL_PHASE_MARCH, WKL_PHASE_COLLECT},
+      {"STATUS.PHASE at DISCARD", WKL_REG_STATUS, &Edges::end, phase, WKL_PHASE_COLLECT, WKL_PHASE_COMMIT},
+      {"STATUS.PHASE at RELEASE", WKL_REG_STATUS, &Edges::release, phase, WKL_PHASE_COMMIT, WKL_PHASE_RELEASE},
+      {"MBIST_STATUS.PASS2 at PASS2", kRegMbistStatus, &Edges::pass2, [](uint32_t value) { return (value >> 3) & 1; },
+       0, 1},
+      {"MBIST_FAIL_MAP at M", kRegMbistFailMap + 4 * uint32_t(cluster), &Edges::march,
+       [](uint32_t value) { return value; }, 1, 0}};
+
+  std::vector<std::string> misses;
+  for (const Probe& probe : probes) {
+    int64_t earliest = 1000, latest = -1000;
+    for (int64_t delta = -2; delta <= 2; ++delta) {
+      bench.drain.clear();
+      const uint64_t start = start_mbist(test, bench.harness);
+      const uint64_t edge = start + reference.*(probe.edge);
+      ApbHandle read = bench.harness.queue_read(probe.addr, uint64_t(int64_t(edge) + delta - 1));
+      bench.harness.wait(read);
+      wait_idle(test, bench.harness, 20000);
+      const Edges seen = session_edges(start);
+      test.check(seen.march == reference.march && seen.release == reference.release, probe.name + ": the session moved");
+      const int64_t served = int64_t(read->serve_edge) - int64_t(edge);
+      earliest = std::min(earliest, served);
+      latest = std::max(latest, served);
+      const uint32_t expected = served >= 1 ? probe.after : probe.before;
+      const uint32_t value = probe.field(read->rdata);
+      if (value != expected && !(served < 1 && value == probe.also_before))
+        misses.push_back(probe.name + ": read served " + std::to_string(served) + " edges after it: expected " +
+                         std::to_string(expected) + ", seen " + std::to_string(value));
+    }
+    test.check(earliest <= 0 && latest >= 2, probe.name + ": the reads did not straddle the edge");
+  }
+  if (!misses.empty()) test.fail(std::to_string(misses.size()) + " reads off the edges, first: " + misses.front());
 }
