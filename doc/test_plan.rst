@@ -943,8 +943,13 @@ drawn faults give sessions with and without it.
      - Positions and classes, Command schedule
    * - mbist_duplicate_spares
      - Two spares on one address: the lower serves reads, both take writes, and a bad
-       lower spare is retired while the higher stays in service.
+       lower spare is retired while the higher stays in service. The new spare is kept
+       only when the macro word behind the serving spare fails in pass 2.
      - Functional access, Compare and allocation
+   * - mbist_chain_select_switch
+     - A capture of one partition followed by a shift and update of another: each
+       control reaches only the selected chain.
+     - Repair chain
    * - mbist_register_edges
      - STATUS.PHASE, MBIST_STATUS.PASS2 and the fail map read on every edge around M,
        PASS2, the first query, DISCARD and RELEASE.

@@ -100,7 +100,9 @@ void check_untouched(TestContext& test, Bench& bench, const Leftover& leftover, 
   test.check_eq(access.read(kRegMemFailStatus), leftover.dropped << 16, what + ": MEM_FAIL_STATUS");
   test.check_eq(access.read(kRegMbistStatus), uint32_t(mbist::kResultAborted) | uint32_t(leftover.pass2) << 3,
                 what + ": MBIST_STATUS");
-  test.check_eq(status_result(access.read(WKL_REG_STATUS)), uint32_t(WKL_RESULT_ABORTED), what + ": STATUS.RESULT");
+  const uint32_t status = access.read(WKL_REG_STATUS);
+  test.check_eq(status_result(status), uint32_t(WKL_RESULT_ABORTED), what + ": STATUS.RESULT");
+  test.check(status & kStatusMbist, what + ": STATUS.MBIST");
   test.check_eq(access.read(WKL_REG_ERROR) & kErrorAll, errors, what + ": ERROR");
   test.check_eq(access.read(WKL_REG_FENCE), 0u, what + ": FENCE");
   const Counters after = read_counters(access);
@@ -967,6 +969,11 @@ WKL_TEST(mbist_drop_count_saturates) {
   const mbist::Session expected = bench.run(test, config);
   test.check_eq(expected.dropped, mbist::kDropLimit, "model drop count");
   test.check_eq(expected.result, int(mbist::kResultFail), "model result");
+
+  // The next session clears the count on M
+  clear_all_faults();
+  const mbist::Session clean = bench.run(test, small_mbist_config());
+  test.check_eq(clean.dropped, 0u, "model drop count of the next session");
 }
 
 // Small watchdog limits: the watchdog restarts on every operation, pause cycle and wait
@@ -1360,7 +1367,8 @@ WKL_TEST(mbist_full_depth) {
 // Two spares on one address after a chain update, with different words: a functional read
 // returns the lower-numbered spare and a write goes to both. In a session whose first
 // read finds the lower spare bad, a free spare takes the address and the bad one is
-// retired, while the higher one stays in service and serves the address in pass 2.
+// retired, while the higher one stays in service and serves the address in pass 2, and
+// the new spare is kept only when the macro word behind them fails again.
 WKL_TEST(mbist_duplicate_spares) {
   Bench bench(test);
   std::mt19937_64 random(test.seed() * 163 + 53);
@@ -1396,22 +1404,30 @@ WKL_TEST(mbist_duplicate_spares) {
   test.check_eq(read_word(partner, "spare 0 after the write to both"), 0x0BADCAFEull, "spare 0 took the write");
 
   // Spare 0 bad for the first read of the session, which reads before it writes, so every
-  // macro word starts at 0
-  for (const auto& entry : macro::all())
-    for (int at = 0; at < entry.second.depth(); ++at) macro::get(entry.first).poke(at, 0);
-  restore({{true, false, address}, {true, false, partner}});
-  write_word(address, 0xFFFFFFFF);
-  write_word(partner, 0);
-  restore({{true, false, address}, {true, false, address}});
+  // macro word starts at 0. With the macro word behind the address good, the free spare
+  // that took the address is released in pass 2. With it stuck, the pass-2 compare behind
+  // spare 1, which serves the read, confirms the new spare and it is kept.
   mbist::Config config = small_mbist_config();
   config.march_length = 7;
   config.march = {0x00000001, 0x00000101, 0x00000C02, 0x00000602, 0x00000C0A, 0x0000060A, 0x00000001, 0x00000001};
-  const mbist::Session expected = bench.run(test, config);
-  const mbist::Repair& committed = bench.model.collar(cluster, position).committed;
-  test.check(committed[0].retired && !committed[0].valid, "model did not retire spare 0");
-  test.check(committed[1].valid && committed[1].addr == address, "model dropped spare 1");
-  test.note("model result " + std::to_string(expected.result) + ", transients " + std::to_string(expected.transients));
-  check_chains(test, bench.access, bench.model);
+  for (const bool stuck : {false, true}) {
+    const std::string what = stuck ? "with the macro word stuck" : "with the macro word good";
+    bench.collar_power_on_reset(1u << cluster);
+    for (const auto& entry : macro::all())
+      for (int at = 0; at < entry.second.depth(); ++at) macro::get(entry.first).poke(at, 0);
+    restore({{true, false, address}, {true, false, partner}});
+    write_word(address, 0xFFFFFFFF);
+    write_word(partner, 0);
+    restore({{true, false, address}, {true, false, address}});
+    if (stuck) add_macro_fault(cluster, position, stuck_at(address, int(random() % 32), 1));
+    const mbist::Session expected = bench.run(test, config);
+    const mbist::Repair& committed = bench.model.collar(cluster, position).committed;
+    test.check(committed[0].retired && !committed[0].valid, what + ": model did not retire spare 0");
+    test.check(committed[1].valid && committed[1].addr == address, what + ": model dropped spare 1");
+    test.check_eq(expected.result, int(stuck ? mbist::kResultRepaired : mbist::kResultPass), what + ": model result");
+    test.check_eq(committed[2].valid, stuck, what + ": model spare 2");
+    check_chains(test, bench.access, bench.model);
+  }
 }
 
 // An abort in MARCH followed by a release timeout: the session keeps its abort class and
@@ -1532,4 +1548,37 @@ WKL_TEST(mbist_register_edges) {
     test.check(earliest <= 0 && latest >= 2, probe.name + ": the reads did not straddle the edge");
   }
   if (!misses.empty()) test.fail(std::to_string(misses.size()) + " reads off the edges, first: " + misses.front());
+}
+
+// Chain controls reach only the selected partition: a capture of one partition, then a
+// shift and an update of another, move and commit what the other partition's segments
+// held from before, and the first partition's capture is still there to shift out
+WKL_TEST(mbist_chain_select_switch) {
+  Bench bench(test);
+  std::mt19937_64 random(test.seed() * 179 + 67);
+  const mbist::Layout& layout = bench.model.layout();
+  add_macro_fault(int(random() % mbist::kClusters), 2, stuck_at(int(random() % 24), 3, 1));
+  bench.run(test, small_mbist_config());
+  for (int round = 0; round < 4; ++round) {
+    const int first = int(random() % mbist::kPartitions);
+    const int second = (first + 1 + int(random() % (mbist::kPartitions - 1))) % mbist::kPartitions;
+    const std::string what = "capture of " + std::to_string(first) + ", shift and update of " + std::to_string(second);
+
+    // A read of the second chain leaves zeros in its segments
+    read_chain(test, bench.access, second, layout.chain_bits(second));
+    write_ok(test, bench.harness, kRegChainSelect, uint32_t(first));
+    chain_control(test, bench, kChainCapture, what);
+    write_ok(test, bench.harness, kRegChainSelect, uint32_t(second));
+    ChainImage held{std::vector<bool>(size_t(layout.chain_bits(second)), false),
+                    read_ok(test, bench.harness, kRegChainData)};
+    shift_checked(test, bench, held, uint32_t(random()), 0xF, false, what);
+    chain_control(test, bench, kChainUpdate, what);
+    bench.model.update(second, held.bits);
+
+    // The first chain still holds its capture
+    write_ok(test, bench.harness, kRegChainSelect, uint32_t(first));
+    ChainImage captured{bench.model.chain(first), held.last_out};
+    shift_checked(test, bench, captured, 0, 0xF, false, what + ", first chain");
+    check_chains(test, bench.access, bench.model);
+  }
 }
