@@ -100,7 +100,10 @@ package wkl_pkg;
     PHASE_CHECK   = 4'd7,
     PHASE_RESTORE = 4'd8,
     PHASE_RELEASE = 4'd9,
-    PHASE_SYNC    = 4'd10
+    PHASE_SYNC    = 4'd10,
+    PHASE_MARCH   = 4'd11,
+    PHASE_COLLECT = 4'd12,
+    PHASE_COMMIT  = 4'd13
   } phase_e;
 
   typedef enum logic [1:0] {
@@ -299,9 +302,16 @@ package wkl_pkg;
     logic    busy;
   } tap_core_status_t;
 
+  // Memory BIST status for the STATUS TDR, snapshot beside the core status
+  typedef struct packed {
+    logic chain_busy;
+    logic memory;
+  } tap_mbist_status_t;
+
   // STATUS TDR as captured
   typedef struct packed {
-    logic [TAP_STATUS_WIDTH-15:0] zero;
+    logic [TAP_STATUS_WIDTH-17:0] zero;
+    tap_mbist_status_t            mbist;
     logic                         access_pending;
     logic                         core_reset;
     tap_core_status_t             core;
