@@ -952,7 +952,8 @@ drawn faults give sessions with and without it.
      - Repair chain
    * - mbist_register_edges
      - STATUS.PHASE, MBIST_STATUS.PASS2 and the fail map read on every edge around M,
-       PASS2, the first query, DISCARD and RELEASE.
+       PASS2, the first query, DISCARD and RELEASE, and CHAIN_DATA and CHAIN_BUSY around
+       the end of a shift and of a capture.
      - Phases of an MBIST session, Command schedule
    * - mbist_abort_then_release_timeout
      - An abort in MARCH followed by a release timeout keeps the abort class, adds the

@@ -1478,6 +1478,8 @@ WKL_TEST(mbist_abort_then_release_timeout) {
 // COLLECT on the first query, to COMMIT on the DISCARD and to RELEASE on the edge the PE
 // clock force falls. MBIST_STATUS.PASS2 rises on the PASS2 edge, and the fail map word of
 // the last session clears on M. Repair is off, so every session repeats the same fails.
+// CHAIN_DATA and CHAIN_BUSY are read in the same way around the ends of a shift and a
+// capture.
 WKL_TEST(mbist_register_edges) {
   Bench bench(test, 6);
   std::mt19937_64 random(test.seed() * 173 + 61);
@@ -1546,6 +1548,47 @@ WKL_TEST(mbist_register_edges) {
                          std::to_string(expected) + ", seen " + std::to_string(value));
     }
     test.check(earliest <= 0 && latest >= 2, probe.name + ": the reads did not straddle the edge");
+  }
+
+  // CHAIN_DATA takes the bits out on W_a + 2K + 34, and CHAIN_BUSY falls then for a shift
+  // and on W_a + K + 3 for a capture
+  // Another partition than the one with the fault, whose collar status the model did not
+  // follow through these sessions
+  const uint64_t k = uint64_t(bench.stages);
+  const int partition = (cluster + 1 + int(random() % (mbist::kPartitions - 1))) % mbist::kPartitions;
+  write_ok(test, bench.harness, kRegChainSelect, uint32_t(partition));
+  ChainImage image{bench.model.chain(partition), read_ok(test, bench.harness, kRegChainData)};
+  chain_control(test, bench, kChainCapture, "chain edges");
+  for (int64_t delta = -2; delta <= 2; ++delta) {
+    for (const bool busy_bit : {false, true}) {
+      const uint32_t data = uint32_t(random());
+      ApbHandle shift = bench.harness.queue_write(kRegChainData, data);
+      bench.harness.wait(shift);
+      const uint64_t edge = shift->serve_edge + 2 * k + 34;
+      ApbHandle read = bench.harness.queue_read(busy_bit ? WKL_REG_STATUS : kRegChainData,
+                                                uint64_t(int64_t(edge) + delta - 1));
+      bench.harness.wait(read);
+      const uint32_t previous = image.last_out;
+      image.last_out = image.shift(data, 0xF);
+      const int64_t served = int64_t(read->serve_edge) - int64_t(edge);
+      const uint32_t expected = busy_bit ? (served >= 1 ? 0u : 1u) : (served >= 1 ? image.last_out : previous);
+      const uint32_t value = busy_bit ? (read->rdata & kStatusChainBusy) >> 16 : read->rdata;
+      if (value != expected)
+        misses.push_back(std::string(busy_bit ? "CHAIN_BUSY" : "CHAIN_DATA") + " read served " +
+                         std::to_string(served) + " edges after W_a + 2K + 34: expected " + hex(expected) + ", seen " +
+                         hex(value));
+      wait_chain_idle(test, bench.access);
+    }
+    ApbHandle capture = bench.harness.queue_write(kRegChainCtrl, kChainCapture);
+    bench.harness.wait(capture);
+    const uint64_t edge = capture->serve_edge + k + 3;
+    ApbHandle read = bench.harness.queue_read(WKL_REG_STATUS, uint64_t(int64_t(edge) + delta - 1));
+    bench.harness.wait(read);
+    const int64_t served = int64_t(read->serve_edge) - int64_t(edge);
+    if (((read->rdata & kStatusChainBusy) != 0) != (served < 1))
+      misses.push_back("CHAIN_BUSY read served " + std::to_string(served) + " edges after W_a + K + 3 of a capture");
+    wait_chain_idle(test, bench.access);
+    image = ChainImage{bench.model.chain(partition), image.last_out};
   }
   if (!misses.empty()) test.fail(std::to_string(misses.size()) + " reads off the edges, first: " + misses.front());
 }
