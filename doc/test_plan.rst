@@ -952,8 +952,8 @@ drawn faults give sessions with and without it.
      - Repair chain
    * - mbist_register_edges
      - STATUS.PHASE, MBIST_STATUS.PASS2 and the fail map read on every edge around M,
-       PASS2, the first query, DISCARD and RELEASE, and CHAIN_DATA and CHAIN_BUSY around
-       the end of a shift and of a capture.
+       PASS2, the first query, DISCARD and RELEASE, and CHAIN_DATA, CHAIN_BUSY and
+       START_ALLOWED around the end of a shift and of a capture.
      - Phases of an MBIST session, Command schedule
    * - mbist_abort_then_release_timeout
      - An abort in MARCH followed by a release timeout keeps the abort class, adds the
@@ -965,6 +965,11 @@ drawn faults give sessions with and without it.
        COMP_CFG.COMPRESSED set for some, and chains saved through one master and
        restored through the other.
      - Register access from the TAP, Repair chain
+   * - mbist_hybrid_fifo_two_masters (hybrid)
+     - MEM_FAIL_ENTRY popped by APB and the TAP at once over three sessions of nearly
+       one fail per cycle: no entry read twice or out of order, and entries read plus
+       drops account for every fail.
+     - Memory fail FIFO, Register access from the TAP
    * - mbist_hybrid_random_aborts (hybrid)
      - TAP writes of CTRL.ABORT at random edges, each followed by a completed session,
        with the outcome predicted as in mbist_random_aborts and A taken from the DISCARD.

@@ -2,6 +2,7 @@
 // for part of the runs: random sessions, repair chains saved and restored, and TAP aborts
 // at random edges
 
+#include <map>
 #include <random>
 
 #include "mbist_random_util.h"
@@ -231,4 +232,65 @@ WKL_HYBRID_TEST(mbist_hybrid_random_aborts) {
             " in MARCH or COLLECT, " + std::to_string(completed_count) + " after COMMIT");
   test.check(before_march > 0 && in_march > 0, "the TAP aborts missed QUIESCE or MARCH");
   test.check(first_late.empty(), first_late);
+}
+
+// MEM_FAIL_ENTRY popped by APB and the TAP at once, three sessions long, while a stuck
+// column in a collar without spares fails in nearly every cycle. Every entry read by
+// either master is one of those fails, none is read twice, each master sees its entries
+// in fail order, and the entries read plus the drops account for every fail.
+WKL_HYBRID_TEST(mbist_hybrid_fifo_two_masters) {
+  Bench bench(test);
+  std::mt19937_64 random(test.seed() * 181 + 71);
+  const int cluster = int(random() % mbist::kClusters);
+  for (int word = 0; word < 12; ++word) add_macro_fault(cluster, 1, stuck_at(word, 3, 1));
+  mbist::Config config;
+  config.depth_cluster = 12;
+  config.depth_shared = 12;
+  config.backgrounds = 0xF;
+  config.march_length = 8;
+  config.march = {0x00000106, 0x00000006, 0x0000000E, 0x00000006, 0x0000000E, 0x00000006, 0x0000000E, 0x00000006};
+  program_mbist(bench.apb, config);
+  std::map<uint32_t, size_t> order;
+  for (uint32_t entry : stuck_column_fails(config, 12, cluster, 1, 16, 1, 3)) order[entry] = order.size();
+
+  size_t tap_total = 0;
+  for (int session = 0; session < 3; ++session) {
+    const std::string what = "session " + std::to_string(session);
+    bench.apb.write(WKL_REG_CTRL, kCtrlMbistStart);
+    std::vector<ApbHandle> apb_reads;
+    for (int read = 0; read < 3000; ++read) apb_reads.push_back(bench.harness.queue_read(kRegMemFailEntry));
+    std::vector<uint32_t> tap_seen;
+    while (bench.harness.ports().busy || !bench.harness.apb_idle()) {
+      const TapOutcome outcome = bench.tap.read(kRegMemFailEntry);
+      test.check(outcome.status == kTapOk, what + ": TAP read of MEM_FAIL_ENTRY did not complete OK");
+      if (outcome.rdata >> 31) tap_seen.push_back(outcome.rdata);
+    }
+    std::vector<uint32_t> apb_seen;
+    for (const ApbHandle& read : apb_reads)
+      if (read->rdata >> 31) apb_seen.push_back(read->rdata);
+    for (uint32_t entry = bench.apb.read(kRegMemFailEntry); entry >> 31; entry = bench.apb.read(kRegMemFailEntry))
+      apb_seen.push_back(entry);
+
+    std::map<uint32_t, int> times;
+    for (const std::vector<uint32_t>* seen : {&apb_seen, &tap_seen}) {
+      const std::string master = what + ": " + (seen == &apb_seen ? "APB" : "TAP");
+      size_t last = 0;
+      bool first = true;
+      for (uint32_t entry : *seen) {
+        const auto found = order.find(entry);
+        test.check(found != order.end(), master + " read " + hex(entry) + ", which never failed");
+        test.check(first || found->second > last, master + " read " + hex(entry) + " out of fail order");
+        last = found->second;
+        first = false;
+        times[entry]++;
+      }
+    }
+    for (const auto& [entry, count] : times) test.check(count == 1, what + ": entry " + hex(entry) + " read twice");
+    const uint32_t dropped = bench.apb.read(kRegMemFailStatus) >> 16;
+    test.check_eq(apb_seen.size() + tap_seen.size() + dropped, order.size(),
+                  what + ": entries read and dropped against the fails");
+    tap_total += tap_seen.size();
+  }
+  test.note(std::to_string(tap_total) + " entries read by the TAP");
+  test.check(tap_total >= 3, "the TAP read fewer than three entries");
 }

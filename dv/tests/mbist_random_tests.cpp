@@ -449,14 +449,9 @@ WKL_TEST(mbist_lbist_mixed) {
     mbist_length = std::max(mbist_length, session.release_offset(bench.stages) + 200);
   const uint32_t period = uint32_t(std::max(lbist_length, mbist_length) + 300);
 
-  std::vector<bool> types;
-  bool in_session = false, active_seen = false;
-  const int watch = bench.harness.add_callback([&](Harness& h) {
-    if (h.ports().busy && CommandMonitor::any_active(h)) active_seen = true;
-    if (in_session && !h.ports().busy) types.push_back(active_seen);
-    if (!in_session && h.ports().busy) active_seen = false;
-    in_session = h.ports().busy;
-  });
+  SessionTypes watch;
+  const std::vector<bool>& types = watch.mbist;
+  watch.attach(bench.harness);
   const Counters before = read_counters(bench.access);
   const uint32_t skips = read_ok(test, bench.harness, WKL_REG_COUNT_SKIP);
   write_ok(test, bench.harness, kRegMbistSched, every);
@@ -465,7 +460,7 @@ WKL_TEST(mbist_lbist_mixed) {
     test.fail("the scheduler ran " + std::to_string(types.size()) + " sessions");
   write_ok(test, bench.harness, WKL_REG_SCHED_PERIOD, 0);
   wait_idle(test, bench.harness, 20000);
-  bench.harness.remove_callback(watch);
+  watch.detach(bench.harness);
 
   const std::string what = "EVERY " + std::to_string(every);
   for (size_t index = 0; index < types.size(); ++index)
@@ -657,11 +652,7 @@ WKL_TEST(mbist_repair_disabled) {
   std::mt19937_64 random(test.seed() * 113 + 19);
   const int cluster = int(random() % mbist::kClusters);
   add_macro_fault(cluster, 2, stuck_at(int(random() % 24), int(random() % 32), 1));
-  macro::Fault transient;
-  transient.kind = macro::FaultKind::kTransient;
-  transient.address = int(random() % 48);
-  transient.mask = 1ull << (random() % 64);
-  add_macro_fault(mbist::kShared, 3, transient);
+  add_macro_fault(mbist::kShared, 3, transient_at(int(random() % 48), 1ull << (random() % 64)));
 
   write_ok(test, bench.harness, WKL_REG_IRQ_ENABLE, WKL_IRQ_ENABLE_DONE_MASK);
   mbist::Config config = small_mbist_config();
@@ -834,14 +825,9 @@ WKL_TEST(mbist_start_refusals) {
 
   // Scheduler with EVERY 2: attempt 1 starts LBIST, attempt 2 meets the pin and is
   // skipped, attempt 3 is start number 2 and so an MBIST session
-  std::vector<bool> types;
-  bool in_session = false, active_seen = false;
-  const int watch = bench.harness.add_callback([&](Harness& h) {
-    if (h.ports().busy && CommandMonitor::any_active(h)) active_seen = true;
-    if (in_session && !h.ports().busy) types.push_back(active_seen);
-    if (!in_session && h.ports().busy) active_seen = false;
-    in_session = h.ports().busy;
-  });
+  SessionTypes watch;
+  const std::vector<bool>& types = watch.mbist;
+  watch.attach(bench.harness);
   const uint32_t period = 3000;
   const uint32_t skips = read_ok(test, bench.harness, WKL_REG_COUNT_SKIP);
   write_ok(test, bench.harness, kRegMbistSched, 2);
@@ -855,7 +841,7 @@ WKL_TEST(mbist_start_refusals) {
              "no second scheduled session");
   write_ok(test, bench.harness, WKL_REG_SCHED_PERIOD, 0);
   wait_idle(test, bench.harness, 20000);
-  bench.harness.remove_callback(watch);
+  watch.detach(bench.harness);
   test.check_eq(read_ok(test, bench.harness, WKL_REG_COUNT_SKIP) - skips, 1u, "COUNT_SKIP with the pin high");
   test.check(!types[0] && types[1], std::string("scheduled session types around a skipped attempt: expected LBIST then ") +
                                         "MBIST, seen " + (types[0] ? "MBIST" : "LBIST") + " then " +
@@ -910,20 +896,7 @@ WKL_TEST(mbist_fifo_pop_during_session) {
   config.depth_cluster = 12;
   config.depth_shared = 12;
   program_mbist(bench.access, config);
-  std::vector<uint32_t> fails;
-  for (int pass = 0; pass < 2; ++pass)
-    for (const mbist::Operation& op : mbist::class_stream(config, 12)) {
-      if (op.pause || op.write || op.invert) continue;
-      mbist::FifoEntry entry;
-      entry.partition = cluster;
-      entry.position = 1;
-      entry.address = op.address;
-      entry.operation = op.operation;
-      entry.element = op.element;
-      entry.background = op.background;
-      entry.pass2 = pass == 1;
-      fails.push_back(entry.reg());
-    }
+  const std::vector<uint32_t> fails = stuck_column_fails(config, 12, cluster, 1, 16, 1, 3);
   bench.model.load_macros(macro::all());
   const mbist::Session full = bench.model.run(config);
   test.check_eq(full.fifo.size() + full.dropped, fails.size(), "model fails of the stuck column");
@@ -1016,11 +989,7 @@ WKL_TEST(mbist_register_fields) {
 
   // One repair and one transient
   add_macro_fault(7, 0, stuck_at(5, 9, 1));
-  macro::Fault transient;
-  transient.kind = macro::FaultKind::kTransient;
-  transient.address = 9;
-  transient.mask = 0x4;
-  add_macro_fault(mbist::kShared, 0, transient);
+  add_macro_fault(mbist::kShared, 0, transient_at(9, 0x4));
   const mbist::Session expected = bench.run(test, small_mbist_config());
   test.check(expected.repairs == 1 && expected.transients == 1, "model counts");
   const std::vector<std::pair<uint32_t, uint32_t>> clears = {{WKL_COUNTER_CLEAR_TRANSIENT_MASK, kRegCountTransient},
@@ -1057,11 +1026,7 @@ WKL_TEST(mbist_abort_sweep_predicted) {
     clear_all_faults();
     add_macro_fault(cluster, 0, stuck_at(stuck, stuck_bit, 1));
     for (int address : {0, 1, 2}) add_macro_fault(other, 0, stuck_at(address, 2, 0));
-    macro::Fault transient;
-    transient.kind = macro::FaultKind::kTransient;
-    transient.address = corrupted;
-    transient.mask = mask;
-    add_macro_fault(mbist::kShared, 3, transient);
+    add_macro_fault(mbist::kShared, 3, transient_at(corrupted, mask));
   };
   mbist::Config config;
   config.depth_cluster = 4;
@@ -1478,8 +1443,8 @@ WKL_TEST(mbist_abort_then_release_timeout) {
 // COLLECT on the first query, to COMMIT on the DISCARD and to RELEASE on the edge the PE
 // clock force falls. MBIST_STATUS.PASS2 rises on the PASS2 edge, and the fail map word of
 // the last session clears on M. Repair is off, so every session repeats the same fails.
-// CHAIN_DATA and CHAIN_BUSY are read in the same way around the ends of a shift and a
-// capture.
+// CHAIN_DATA, CHAIN_BUSY and START_ALLOWED are read in the same way around the ends of a
+// shift and a capture.
 WKL_TEST(mbist_register_edges) {
   Bench bench(test, 6);
   std::mt19937_64 random(test.seed() * 173 + 61);
@@ -1573,6 +1538,9 @@ WKL_TEST(mbist_register_edges) {
       const int64_t served = int64_t(read->serve_edge) - int64_t(edge);
       const uint32_t expected = busy_bit ? (served >= 1 ? 0u : 1u) : (served >= 1 ? image.last_out : previous);
       const uint32_t value = busy_bit ? (read->rdata & kStatusChainBusy) >> 16 : read->rdata;
+      if (busy_bit && ((read->rdata & WKL_STATUS_START_ALLOWED_MASK) != 0) == (expected != 0))
+        misses.push_back("START_ALLOWED read served " + std::to_string(served) + " edges after W_a + 2K + 34 " +
+                         "is not the inverse of CHAIN_BUSY");
       if (value != expected)
         misses.push_back(std::string(busy_bit ? "CHAIN_BUSY" : "CHAIN_DATA") + " read served " +
                          std::to_string(served) + " edges after W_a + 2K + 34: expected " + hex(expected) + ", seen " +

@@ -104,11 +104,6 @@ inline macro::Fault random_fault(std::mt19937_64& random, const mbist::CollarPar
   return fault;
 }
 
-inline const char* fault_name(macro::FaultKind kind) {
-  static const char* names[] = {"stuck-at", "transition", "coupling", "decoder alias", "decoder none", "transient"};
-  return names[int(kind)];
-}
-
 // A collar drawn at random, as (partition, position)
 inline std::pair<int, int> random_collar(std::mt19937_64& random, const mbist::Layout& layout) {
   const int partition = int(random() % mbist::kPartitions);
@@ -213,29 +208,11 @@ inline void abort_collar_status(mbist::Model& model, const mbist::Model& complet
 // Registers after an aborted MBIST session whose MARCH had begun, against the prediction
 inline void check_aborted_prediction(TestContext& test, const Access& access, const AbortedPrediction& prediction,
                                      const Counters& before, uint32_t extra_errors, const std::string& what) {
-  bool any = false;
-  for (int partition = 0; partition < mbist::kPartitions; ++partition) {
+  for (int partition = 0; partition < mbist::kPartitions; ++partition)
     test.check_eq(access.read(kRegMbistFailMap + 4 * uint32_t(partition)), prediction.fail_map[partition],
                   what + ": MBIST_FAIL_MAP" + std::to_string(partition));
-    any = any || prediction.fail_map[partition] != 0;
-  }
-  const uint32_t status = access.read(WKL_REG_STATUS);
-  test.check(!(status & WKL_STATUS_BUSY_MASK), what + ": STATUS.BUSY after the session");
-  test.check_eq(status_result(status), uint32_t(WKL_RESULT_ABORTED), what + ": STATUS.RESULT");
-  const uint32_t mbist_status = access.read(kRegMbistStatus);
-  test.check_eq(mbist_status & 7, uint32_t(mbist::kResultAborted), what + ": MBIST_STATUS.RESULT");
-  test.check_eq((mbist_status >> 3) & 1, uint32_t(prediction.pass2), what + ": MBIST_STATUS.PASS2");
-  test.check_eq(access.read(WKL_REG_ERROR) & kErrorAll, kErrorAbort | extra_errors | (any ? kErrorMemory : 0),
-                what + ": ERROR");
-  test.check_eq(access.read(WKL_REG_FENCE), mbist::aborted_fence(prediction.fail_map), what + ": FENCE");
-
-  const Counters after = read_counters(access);
-  test.check_eq(after.run - before.run, 1u, what + ": COUNT_RUN increment");
-  test.check_eq(after.mbist - before.mbist, 1u, what + ": COUNT_MBIST increment");
-  test.check_eq(after.abort - before.abort, 1u, what + ": COUNT_ABORT increment");
-  test.check_eq(after.fail - before.fail, 0u, what + ": COUNT_FAIL increment");
-  test.check_eq(after.repair - before.repair, 0u, what + ": COUNT_REPAIR increment");
-  test.check_eq(after.transient - before.transient, 0u, what + ": COUNT_TRANSIENT increment");
+  check_aborted_mbist(test, access, before, extra_errors, what);
+  test.check_eq((access.read(kRegMbistStatus) >> 3) & 1, uint32_t(prediction.pass2), what + ": MBIST_STATUS.PASS2");
 
   const uint32_t fail_status = access.read(kRegMemFailStatus);
   test.check_eq(fail_status & 0x7F, uint32_t(prediction.fifo.size()), what + ": MEM_FAIL_STATUS entries");
@@ -247,6 +224,57 @@ inline void check_aborted_prediction(TestContext& test, const Access& access, co
   }
   test.check_eq(access.read(kRegMemFailEntry), 0u, what + ": MEM_FAIL_ENTRY with the FIFO empty");
 }
+
+// A one-read corruption of one address
+inline macro::Fault transient_at(int address, uint64_t mask) {
+  macro::Fault fault;
+  fault.kind = macro::FaultKind::kTransient;
+  fault.address = address;
+  fault.mask = mask;
+  return fault;
+}
+
+// MEM_FAIL_ENTRY images, in fail order over both passes, of a stuck-at-1 column at bit
+// of every word of a collar without spares, at the given width and words per row: every
+// read whose expected bit is 0 fails
+inline std::vector<uint32_t> stuck_column_fails(const mbist::Config& config, uint32_t depth, int partition,
+                                                int position, int width, int words_per_row, int bit) {
+  std::vector<uint32_t> fails;
+  for (int pass = 0; pass < 2; ++pass) {
+    for (const mbist::Operation& op : mbist::class_stream(config, depth)) {
+      if (op.pause || op.write) continue;
+      if ((mbist::background_word(op.background, op.address, width, words_per_row, op.invert) >> bit) & 1) continue;
+      mbist::FifoEntry entry;
+      entry.partition = partition;
+      entry.position = position;
+      entry.address = op.address;
+      entry.operation = op.operation;
+      entry.element = op.element;
+      entry.background = op.background;
+      entry.pass2 = pass == 1;
+      fails.push_back(entry.reg());
+    }
+  }
+  return fails;
+}
+
+// Session types in the order the sessions end, told apart by the MBIST-active levels
+struct SessionTypes {
+  std::vector<bool> mbist;
+  bool in_session = false;
+  bool active_seen = false;
+  int callback = -1;
+
+  void attach(Harness& harness) {
+    callback = harness.add_callback([this](Harness& h) {
+      if (h.ports().busy && CommandMonitor::any_active(h)) active_seen = true;
+      if (in_session && !h.ports().busy) mbist.push_back(active_seen);
+      if (!in_session && h.ports().busy) active_seen = false;
+      in_session = h.ports().busy;
+    });
+  }
+  void detach(Harness& harness) { harness.remove_callback(callback); }
+};
 
 // One completed session programmed and started through the given master and read back
 // through readback (the same master when null), checked in full against the model:
