@@ -901,6 +901,11 @@ drawn faults give sessions with and without it.
      - A core reset at every edge of a chain update and of a chain shift: the update
        counts only once it reached the collars, and the segments keep the shifts done.
      - Repair chain, Memory BIST: Abort
+   * - mbist_core_reset_around_commit
+     - A core reset on every edge around COMMIT: each collar keeps either its old or its
+       new committed repair whole, switching once, K + 1 or K + 2 edges after COMMIT
+       leaves (the specification does not give the commit's own edge).
+     - Memory BIST: Abort, Commit
    * - mbist_collar_power_on_reset_in_session
      - A collar power-on reset in a retention pause: the cluster goes on with an empty
        repair, passes and commits nothing, and another cluster keeps its repair.

@@ -1593,3 +1593,57 @@ WKL_TEST(mbist_chain_select_switch) {
     check_chains(test, bench.access, bench.model);
   }
 }
+
+// A core reset alone on every edge around COMMIT of a session with one repair. Every
+// collar keeps a whole committed repair: the one from before the session while COMMIT
+// has not reached it, and the new one once it has, never a mix of the two. The
+// specification has COMMIT registered by the collar K + 1 edges after it leaves but does
+// not give the edge of the commit itself, so the change may come K + 1 or K + 2 edges
+// after COMMIT leaves, and must not come back.
+WKL_TEST(mbist_core_reset_around_commit) {
+  Bench bench(test, 6);
+  std::mt19937_64 random(test.seed() * 191 + 73);
+  const int cluster = int(random() % mbist::kClusters);
+  const uint64_t k = uint64_t(bench.stages);
+  mbist::Config config;
+  config.depth_cluster = 4;
+  config.depth_shared = 4;
+  program_mbist(bench.access, config);
+
+  // Reference session: the edges from the end of the start write to COMMIT
+  add_macro_fault(cluster, 0, stuck_at(int(random() % 4), int(random() % 16), 1));
+  bench.drain.clear();
+  const uint64_t first = start_mbist(test, bench.harness);
+  wait_idle(test, bench.harness, 20000);
+  const uint64_t to_commit = bench.drain.end_command - first;
+  test.check_eq(bench.drain.end_op, 6u, "the reference session sent no COMMIT");
+
+  std::vector<std::string> misses;
+  int64_t first_new = -1;
+  for (uint64_t offset = 0; offset <= k + 4; ++offset) {
+    bench.collar_power_on_reset((1u << mbist::kPartitions) - 1);
+    bench.model.load_macros(macro::all());
+    mbist::Model completed = bench.model;
+    completed.run(config);
+    clear_collar_status(completed);
+    clear_collar_status(bench.model);
+    program_mbist(bench.access, config);
+    const uint64_t start = start_mbist(test, bench.harness);
+    bench.harness.step(start + to_commit + offset - bench.harness.cycle());
+    bench.harness.set_reset(true);
+    bench.harness.step(3);
+    bench.harness.set_reset(false);
+    bench.harness.step(3);
+    const std::vector<bool> seen = read_chain(test, bench.access, cluster, bench.model.layout().chain_bits(cluster));
+    const std::string what = "reset " + std::to_string(offset) + " edges after COMMIT left";
+    if (seen == completed.chain(cluster)) {
+      if (first_new < 0) first_new = int64_t(offset);
+    } else if (seen != bench.model.chain(cluster) || first_new >= 0) {
+      misses.push_back(what + ": seen" + describe_segment(bench.model.layout(), cluster, seen));
+    }
+  }
+  if (!misses.empty()) test.fail(std::to_string(misses.size()) + " resets, first: " + misses.front());
+  test.note("the new repair stands from a reset " + std::to_string(first_new) + " edges after COMMIT left");
+  test.check(first_new == int64_t(k + 1) || first_new == int64_t(k + 2),
+             "the commit came " + std::to_string(first_new) + " edges after COMMIT left");
+}
