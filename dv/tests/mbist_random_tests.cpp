@@ -282,7 +282,7 @@ WKL_TEST(mbist_random_aborts) {
     const uint64_t start = start_mbist(test, bench.harness);
     const uint64_t march = start + to_march;
 
-    // A target edge in a phase drawn at random, as an offset from M
+    // A target edge in the round's phase, as an offset from M
     int64_t offset = 0;
     switch (phase) {
       case 0: offset = -int64_t(random() % std::max<uint64_t>(to_march - 3, 1)) - 1; break;
@@ -1531,7 +1531,7 @@ WKL_TEST(mbist_register_edges) {
       bench.harness.wait(shift);
       const uint64_t edge = shift->serve_edge + 2 * k + 34;
       ApbHandle read = bench.harness.queue_read(busy_bit ? WKL_REG_STATUS : kRegChainData,
-                                                uint64_t(int64_t(edge) + delta - 1));
+                                                std::max(bench.harness.cycle() + 1, uint64_t(int64_t(edge) + delta - 1)));
       bench.harness.wait(read);
       const uint32_t previous = image.last_out;
       image.last_out = image.shift(data, 0xF);
@@ -1550,7 +1550,8 @@ WKL_TEST(mbist_register_edges) {
     ApbHandle capture = bench.harness.queue_write(kRegChainCtrl, kChainCapture);
     bench.harness.wait(capture);
     const uint64_t edge = capture->serve_edge + k + 3;
-    ApbHandle read = bench.harness.queue_read(WKL_REG_STATUS, uint64_t(int64_t(edge) + delta - 1));
+    ApbHandle read = bench.harness.queue_read(WKL_REG_STATUS,
+                                              std::max(bench.harness.cycle() + 1, uint64_t(int64_t(edge) + delta - 1)));
     bench.harness.wait(read);
     const int64_t served = int64_t(read->serve_edge) - int64_t(edge);
     if (((read->rdata & kStatusChainBusy) != 0) != (served < 1))
