@@ -29,28 +29,32 @@ each other (``abc scorr``), which shortens their PDR runs. The times are from th
 ``formal`` test of one ``.ci/run`` on two cores of a loaded machine, which ended with
 ``8 passed, 0 failed``.
 
-==============  =========================================  ====================  =======  ======
-proof           unit and size                              engine                result   time
-==============  =========================================  ====================  =======  ======
-fifo4           ``wkl_fifo``, DEPTH 4, WIDTH 4             abc pdr               PASS     1 s
-fifo5           ``wkl_fifo``, DEPTH 5, WIDTH 3             smtbmc yices, k = 2   PASS     under 1 s
-fifo64          ``wkl_fifo``, DEPTH 64, WIDTH 45           smtbmc yices, k = 2   PASS     1 s
-quiesce         ``wkl_quiesce``, one wrapper bit each way  abc pdr               PASS     1 s
-occ             ``wkl_occ``, settle 1 to 3, L up to 3,     abc scorr, pdr        PASS     57 s
-                LBIST and compressed sessions
-cmp_push        ``wkl_cmp`` without the interval vote      abc pdr               PASS     15 s
-tap_cdc_access  ``wkl_tap_cdc``, free TCK and core clock,  abc pdr               PASS     22 s
-                free ``trst_n`` and ``rst_core_n``
-tap_cdc_status  the same harness with the status           abc scorr, pdr        PASS     285 s
-                properties
-collar          ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr               PASS     61 s
-                1R1W, two spares
-collar_bank     ``wkl_mbist_collar``, DEPTH 3, WIDTH 2,    abc pdr               PASS     72 s
-                single port, WORDS_PER_ROW 2, two spares
-==============  =========================================  ====================  =======  ======
+=====================  =========================================  ====================  =======  ======
+proof                  unit and size                              engine                result   time
+=====================  =========================================  ====================  =======  ======
+fifo4                  ``wkl_fifo``, DEPTH 4, WIDTH 4             abc pdr               PASS     1 s
+fifo5                  ``wkl_fifo``, DEPTH 5, WIDTH 3             smtbmc yices, k = 2   PASS     under 1 s
+fifo64                 ``wkl_fifo``, DEPTH 64, WIDTH 45           smtbmc yices, k = 2   PASS     1 s
+quiesce                ``wkl_quiesce``, one wrapper bit each way  abc pdr               PASS     1 s
+occ                    ``wkl_occ``, settle 1 to 3, L up to 3,     abc scorr, pdr        PASS     57 s
+                       LBIST and compressed sessions
+cmp_push               ``wkl_cmp`` without the interval vote      abc pdr               PASS     15 s
+tap_cdc_access         ``wkl_tap_cdc``, free TCK and core clock,  abc pdr               PASS     22 s
+                       free ``trst_n`` and ``rst_core_n``
+tap_cdc_status         the same harness with the status           abc scorr, pdr        PASS     285 s
+                       properties
+collar                 ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr               PASS     61 s
+                       1R1W, two spares
+collar_bank            ``wkl_mbist_collar``, DEPTH 3, WIDTH 2,    abc pdr               PASS     72 s
+                       single port, WORDS_PER_ROW 2, two spares
+collar_three_spares    ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr               PASS     208 s
+                       1R1W, three spares
+=====================  =========================================  ====================  =======  ======
 
-The two collar proofs were added after that run. Their times are from ``make
-formal-collar`` and ``make formal-collar_bank`` on the same kind of loaded machine.
+The three collar proofs were added after that run. Their times are from ``make
+formal-collar``, ``make formal-collar_bank`` and ``make test-formal`` on the same kind of
+loaded machine. The three-spare proof took 517 s in one run at a load of 15 on eight
+cores, close to its 600 s time-out.
 
 The 64-deep, 45-bit FIFO is the fail FIFO exactly as the comparator instantiates it,
 and DEPTH 5 covers a pointer wrap that is not a power of two.
@@ -383,10 +387,10 @@ What is left out
   recovery is modelled the same way.
 * The TAP controller is not in the crossing proof, and the crossing's status snapshot
   for the STATUS register is not proved.
-* The collar is proved at two small sizes. Its addresses, spare count and widths grow
-  only the comparisons, and the allocation and commit logic is the same at every size,
-  but that is an argument, not a proof. With two spares, a new spare can never share
-  its address with an older spare that a chain update left there, which needs three.
+* The collar is proved at three small sizes, with two and three spares. Its addresses,
+  spare count and widths grow only the comparisons, and the allocation and commit logic
+  is the same at every size, but that is an argument, not a proof. Four spares are
+  covered by the unit tests only.
 * Test reads of a spare word never written are assumed away. A reset ends the session
   in the harness, so operations that go on after a power-on reset alone are covered
   only by the unit tests.

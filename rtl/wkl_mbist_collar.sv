@@ -293,41 +293,51 @@ module wkl_mbist_collar
   end
 
   // Test pipeline
-  // Stage 2 waits for the macro data, stage 3 holds it for the compare.
+  // Stage 2 waits for the macro data, stage 3 holds it for the compare. Only the read
+  // and answer bits are reset.
   typedef struct packed {
-    logic        read;
-    logic        answer;
     logic        pass2;
-    logic        served;
     mem_addr_t   addr;
     background_e background;
     logic        invert;
   } test_tag_t;
 
+  logic read_2_q;
+  logic read_3_q;
+  logic answer_2_q;
+  logic answer_3_q;
   test_tag_t tag_2_q;
   test_tag_t tag_3_q;
+  logic served_3_q;
   logic [SlotWidth-1:0] slot_3_q;
   word_t macro_data_3_q;
   word_t spare_data_3_q;
 
   always_ff @(posedge clk or negedge session_rst_n) begin
     if (!session_rst_n) begin
-      tag_2_q <= '0;
-      tag_3_q <= '0;
+      read_2_q   <= 1'b0;
+      read_3_q   <= 1'b0;
+      answer_2_q <= 1'b0;
+      answer_3_q <= 1'b0;
     end else begin
-      tag_2_q.read <= test_read;
-      tag_2_q.answer <= query_command && query_answer;
-      tag_2_q.pass2 <= command_q.pass2;
-      tag_2_q.served <= read_hit;
-      tag_2_q.addr <= command_q.addr;
-      tag_2_q.background <= command_q.background;
-      tag_2_q.invert <= command_q.invert;
-      tag_3_q <= tag_2_q;
+      read_2_q   <= test_read;
+      read_3_q   <= read_2_q;
+      answer_2_q <= query_command && query_answer;
+      answer_3_q <= answer_2_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tag_2_q.read) begin
+    tag_2_q.pass2 <= command_q.pass2;
+    tag_2_q.addr <= command_q.addr;
+    tag_2_q.background <= command_q.background;
+    tag_2_q.invert <= command_q.invert;
+    tag_3_q <= tag_2_q;
+    served_3_q <= read_hit_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_2_q) begin
       slot_3_q <= read_slot_q;
       macro_data_3_q <= macro_mem_rd_data;
       spare_data_3_q <= spare_read_q;
@@ -342,9 +352,9 @@ module wkl_mbist_collar
   logic  macro_mismatch;
 
   assign expected = background_word(tag_3_q.background, tag_3_q.addr, tag_3_q.invert);
-  assign returned = tag_3_q.served ? spare_data_3_q : macro_data_3_q;
+  assign returned = served_3_q ? spare_data_3_q : macro_data_3_q;
   assign difference = returned ^ expected;
-  assign mismatch = tag_3_q.read && (difference != '0);
+  assign mismatch = read_3_q && (difference != '0);
   assign macro_mismatch = (macro_data_3_q ^ expected) != '0;
 
   // Allocation and confirmation
@@ -373,12 +383,11 @@ module wkl_mbist_collar
   end
 
   assign free_slot = lowest_slot(free_slots);
-  assign retire_case = tag_3_q.served && pending_q[slot_3_q].valid;
+  assign retire_case = served_3_q && pending_q[slot_3_q].valid;
   assign allocate = mismatch && !tag_3_q.pass2 && (free_slots != '0)
       && (retire_case || held_slots == '0);
   assign retire = allocate && retire_case;
-  assign confirm_slots = (tag_3_q.read && tag_3_q.pass2 && macro_mismatch) ?
-      held_slots & new_q : '0;
+  assign confirm_slots = (read_3_q && tag_3_q.pass2 && macro_mismatch) ? held_slots & new_q : '0;
 
   // Fail bit
   logic fail_q;
@@ -387,7 +396,7 @@ module wkl_mbist_collar
     if (!session_rst_n) begin
       fail_q <= 1'b0;
     end else begin
-      fail_q <= mismatch || tag_3_q.answer;
+      fail_q <= mismatch || answer_3_q;
     end
   end
 
@@ -397,34 +406,51 @@ module wkl_mbist_collar
   // START loads the pending repair from the committed one (without valid spares for
   // a fresh analysis) and clears the session state. The controller never sends it
   // while a compare is in flight.
+  spare_entry_t [Slots-1:0] pending_next;
+
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      spare_entry_t entry;
+      entry = pending_q[slot];
+      if (start_command) begin
+        entry = committed_q[slot];
+        entry.valid = committed_q[slot].valid && command_q.op == MEM_OP_START;
+      end else begin
+        if (allocate && free_slot == SlotWidth'(slot)) begin
+          entry.addr  = fail_addr;
+          entry.valid = 1'b1;
+        end
+        if (retire && slot_3_q == SlotWidth'(slot)) begin
+          entry.valid   = 1'b0;
+          entry.retired = 1'b1;
+        end
+      end
+      pending_next[slot] = entry;
+    end
+  end
+
   always_ff @(posedge clk or negedge session_rst_n) begin
     if (!session_rst_n) begin
       pending_q <= '0;
       start_valid_q <= '0;
       new_q <= '0;
       confirmed_q <= '0;
-    end else if (start_command) begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        pending_q[slot].addr <= committed_q[slot].addr;
-        pending_q[slot].retired <= committed_q[slot].retired;
-        pending_q[slot].valid <= committed_q[slot].valid && command_q.op == MEM_OP_START;
-        start_valid_q[slot] <= committed_q[slot].valid && command_q.op == MEM_OP_START;
-      end
-      new_q <= '0;
-      confirmed_q <= '0;
     end else begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        if (allocate && free_slot == SlotWidth'(slot)) begin
-          pending_q[slot].addr <= fail_addr;
-          pending_q[slot].valid <= 1'b1;
-          new_q[slot] <= 1'b1;
+      pending_q <= pending_next;
+      if (start_command) begin
+        for (int slot = 0; slot < Slots; slot++) begin
+          start_valid_q[slot] <= committed_q[slot].valid && command_q.op == MEM_OP_START;
         end
-        if (retire && slot_3_q == SlotWidth'(slot)) begin
-          pending_q[slot].valid   <= 1'b0;
-          pending_q[slot].retired <= 1'b1;
-        end
-        if (confirm_slots[slot]) begin
-          confirmed_q[slot] <= 1'b1;
+        new_q <= '0;
+        confirmed_q <= '0;
+      end else begin
+        for (int slot = 0; slot < Slots; slot++) begin
+          if (allocate && free_slot == SlotWidth'(slot)) begin
+            new_q[slot] <= 1'b1;
+          end
+          if (confirm_slots[slot]) begin
+            confirmed_q[slot] <= 1'b1;
+          end
         end
       end
     end
@@ -460,6 +486,7 @@ module wkl_mbist_collar
   // COMMIT keeps a new spare only when pass 2 confirmed it. A chain update replaces
   // the whole repair and is never sent during a session.
   spare_entry_t [Slots-1:0] chain_entries;
+  spare_entry_t [Slots-1:0] commit_entries;
   logic [SegmentLength-1:0] capture_word;
 
   if (SPARES > 0) begin : g_spare_fields
@@ -470,15 +497,20 @@ module wkl_mbist_collar
     assign capture_word  = {first_bits_q, unrepairable_q, fail_seen_q};
   end
 
+  always_comb begin
+    for (int slot = 0; slot < Slots; slot++) begin
+      spare_entry_t entry;
+      entry = pending_q[slot];
+      entry.valid = pending_q[slot].valid && !(new_q[slot] && !kept[slot]);
+      commit_entries[slot] = entry;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_por_n) begin
     if (!rst_por_n) begin
       committed_q <= '0;
     end else if (commit_command && !unrepairable_q) begin
-      for (int slot = 0; slot < Slots; slot++) begin
-        committed_q[slot].addr <= pending_q[slot].addr;
-        committed_q[slot].retired <= pending_q[slot].retired;
-        committed_q[slot].valid <= pending_q[slot].valid && !(new_q[slot] && !kept[slot]);
-      end
+      committed_q <= commit_entries;
     end else if (lbist_mem_chain.update) begin
       for (int slot = 0; slot < Slots; slot++) begin
         committed_q[slot] <= chain_entries[slot];

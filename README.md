@@ -145,8 +145,8 @@ measured it.
 | replicated stimulus and MBIST command output registers kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.9% of branches (the memory BIST files 100% of both) | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
-| formal proofs (unbounded, at small sizes) | | 10 of 10 proved | `make formal` |
-| mutants killed | every one, at most two waived | 47 of 50 live rows killed, M22 and M40 waived as equivalent by written arguments, M51 survives (see Known issues) | `make test` (`mutants_NAME`), `make mutants` |
+| formal proofs (unbounded, at small sizes) | | 11 of 11 proved | `make formal` |
+| mutants killed | every one, at most two waived | 48 of 50 live rows killed, M22 and M40 waived as equivalent by written arguments | `make test` (`mutants_NAME`), `make mutants` |
 | ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, no linear dependency of four or fewer outputs within 32 shift cycles, 124 distinct weight-3 compactor columns, and within each partition no column times x^t equal to another in the MISR for t from 1 to 16,384 (so no shifted copies) | | all hold | `make test` (`check_gf2`) |
 | stuck-at coverage, 4,096 patterns on the reference cluster | at least 90% | 93.72% of 127,500 pin faults | `make fault-coverage` |
 | launch-on-capture transition coverage, the same patterns | at least 75% | 82.67% of 127,500 pin faults | `make fault-coverage` |
@@ -156,8 +156,8 @@ measured it.
 | synthesized netlists started from unknown values in Icarus, every output known after reset, then one APB read | every output | all known and at their reset values, and the read of `ID` completes in three cycles, both builds, release 1.0.1 | `make gls` |
 | synthesized netlist passes one top-level test (`compare_one_fault`) | pass | pass on both builds, release 1.0.1 | `make gls` |
 | March C- over 4,096 words, one background and one pass | 40,960 core cycles | 40,960, checked cycle by cycle | `make test` (`unit_mbist`) |
-| MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`) |
-| collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,861 cells, 680.2 um2, setup +594.8 ps | `make synth-collar` |
+| MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
+| collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,753 cells, 670.5 um2, setup +610.9 ps | `make synth-collar` |
 
 `.ci/run` on a clean clone of this version with an empty HOME (lint, elab and the 202
 tests of `make test`), with one test per core on an eight-core machine that ran nothing
@@ -221,25 +221,25 @@ reports them without failing. Missing features, unmet targets and known weakness
   more than a unit of the present layout config takes in one session. Most of it is the
   per-collar state of 17 partitions of 32 positions (active levels, fail input, fail map,
   unrepairable and kept answers) and the 64-entry memory fail FIFO in flops.
-- `make gls` has not been run on the memory BIST RTL. The collar's RTL is not read by
-  Icarus (it indexes packed struct arrays in loops), so its four-state checks can only
-  run on a netlist, and none has been run on a netlist with collars.
-- Mutant M51 (the reset value of the collar's registered spare match) survives. It
-  changes the functional read data only in cycles with no read in the cycle before,
-  where the data has no specified value, so it is argued equivalent, but no equivalence
-  checker has been run and the two waivers are taken. `mutants_unit_collar` is listed in
-  `dv/known_issues.txt`, which also hides the kills of M49, M50 and M52 from CI.
-- The harness has no fault hook in a collar's spare words. `mbist_failing_spare` makes a
-  spare fail by loading it with wrong data, so a spare that still fails in pass 2 is not
-  tested at the top level.
-- The collar proofs run at depths of 2 and 3 with two spares. A new spare at the address
-  of an older one needs three spares, so that case is covered by `unit_collar_shared_address`
-  only. In the proofs a reset ends the session, so a collar that goes on after its own
-  power-on reset alone is covered by the unit tests only.
-- The top-level memory BIST tests in `make test` run at two register stages. Stage
-  counts 0 and 8 are checked by `unit_mbist_k0`, `unit_mbist_k8`, `unit_memories_k0` and
-  `unit_memories_k8`, and the top-level abort, chain and reset tests were run at 0 and 8
-  by hand only.
+- `make gls` has not been run on the memory BIST RTL. The collar's RTL is started from
+  unknown flops in Icarus by `unit_collar_icarus`, but no netlist with collars has been
+  run.
+- The harness's only fault in a collar's spare words is a stuck-at on one bit of each
+  word (a bit that moves with the partition and the spare), forced on the collar's spare
+  storage by the harness top, which names that storage inside the collar. There is no
+  transition or coupling fault in a spare word.
+- The collar proofs run at depths of 2 and 3 with two spares, and at depth 2 with three
+  spares (`collar_three_spares`), the smallest size at which a new spare can share its
+  address with an older one. Four spares are covered by the unit tests only. In the
+  proofs a reset ends the session, so a collar that goes on after its own power-on reset
+  alone is covered by the unit tests only.
+- The top-level memory BIST tests in `make test` run at two register stages, except
+  `mbist_stages_round_trip` and `mbist_stages_abort_phases`, which run at 0 and 8 only
+  (`mbist_stages_k0` and `mbist_stages_k8`, on in-system harnesses of their own without
+  coverage counters). Stage counts 0 and 8 are also checked by `unit_mbist_k0`,
+  `unit_mbist_k8`, `unit_memories_k0` and `unit_memories_k8`, and the other top-level
+  abort, chain and reset tests were run at 0 and 8 by hand only. No hybrid harness is
+  built at 0 or 8 in `make test`.
 - `.ci/run` has not been measured on an idle two-core machine. It took 20 minutes on
   eight idle cores and 30 minutes four tests at a time beside layout runs (see Building
   and testing), so on two cores it is expected well over the half hour aimed at, and the
