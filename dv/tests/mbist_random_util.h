@@ -16,7 +16,7 @@ namespace wkl::tests {
 // Random march table, backgrounds, depths and position masks. Element 0 begins with a
 // write, so every word and every spare in service is written before it is read, and every
 // read expects the data last written, so that fault-free memories pass. A pass is kept
-// below max_stream cycles by shrinking the depths.
+// within max_stream cycles, at least 48, by shrinking the depths.
 inline mbist::Config random_mbist_config(std::mt19937_64& random, uint64_t max_stream = 1500) {
   mbist::Config config;
   config.repair = random() % 4 != 0;
@@ -45,12 +45,19 @@ inline mbist::Config random_mbist_config(std::mt19937_64& random, uint64_t max_s
     config.march[index] = (element.reg() & ~7u) | ops;
   }
 
+  // Depths first, then the pause and the backgrounds, which are what remains at depth 1
   while (true) {
     const uint64_t cluster = mbist::class_stream(config, config.depth_cluster).size();
     const uint64_t shared = mbist::class_stream(config, config.depth_shared).size();
     if (std::max(cluster, shared) <= max_stream) break;
-    config.depth_cluster = std::max(1u, config.depth_cluster * 2 / 3);
-    config.depth_shared = std::max(1u, config.depth_shared * 2 / 3);
+    if (config.depth_cluster > 1 || config.depth_shared > 1) {
+      config.depth_cluster = std::max(1u, config.depth_cluster * 2 / 3);
+      config.depth_shared = std::max(1u, config.depth_shared * 2 / 3);
+    } else if (config.pause_length > 0) {
+      config.pause_length /= 2;
+    } else {
+      config.backgrounds = 1;
+    }
   }
   return config;
 }
