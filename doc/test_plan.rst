@@ -949,9 +949,10 @@ drawn faults give sessions with and without it.
        repair, passes and commits nothing, and another cluster keeps its repair.
      - Repair state, Memory BIST: Abort
    * - mbist_scheduler_same_cycle
-     - A scheduler attempt meeting an APB MBIST start or a chain shift within three
-       cycles either way, the same cycle included.
-     - Starting an MBIST session, Repair chain
+     - A scheduler attempt meeting an APB MBIST start, a chain shift or an MBIST_DEPTH
+       write within three cycles either way, the same cycle included, where the write
+       is refused and the session runs over the old depth.
+     - Starting an MBIST session, Repair chain, Locking
    * - mbist_repair_disabled
      - REPAIR clear: DISCARD, a kept spare fails its collar, only transients are counted,
        and the DONE and MEMORY interrupts follow their enables.

@@ -1229,10 +1229,11 @@ WKL_TEST(mbist_collar_power_on_reset_in_session) {
   check_chains(test, bench.access, bench.model);
 }
 
-// A scheduler attempt and an APB MBIST start or a chain shift in nearby cycles. An APB
-// start in the attempt's own cycle starts the session once and the attempt counts as
-// skipped. A chain write in that cycle is refused and the scheduler's session starts,
-// while a chain write one cycle earlier makes the attempt a counted skip.
+// A scheduler attempt and an APB MBIST start, a chain shift or an MBIST_DEPTH write in
+// nearby cycles. An APB start in the attempt's own cycle starts the session once and the
+// attempt counts as skipped. A chain write in that cycle is refused and the scheduler's
+// session starts, while a chain write one cycle earlier makes the attempt a counted skip.
+// A depth write in that cycle is refused and the session runs over the old depth.
 WKL_TEST(mbist_scheduler_same_cycle) {
   Bench bench(test, 6);
   Config lbist = small_config(test.seed(), 4, 8);
@@ -1263,10 +1264,14 @@ WKL_TEST(mbist_scheduler_same_cycle) {
   wait_idle(test, bench.harness, 20000);
 
   std::vector<std::string> misses;
-  for (int kind = 0; kind < 2; ++kind) {
+  const char* kinds[] = {"APB start", "chain shift", "MBIST_DEPTH write"};
+  for (int kind = 0; kind < 3; ++kind) {
+    // The scheduler starts MBIST sessions for the depth write, to show the depth used
+    write_ok(test, bench.harness, kRegMbistSched, kind == 2 ? 1 : 0);
     for (int64_t delta = -3; delta <= 3; ++delta) {
-      const std::string what = std::string(kind == 0 ? "APB start" : "chain shift") + " served " +
-                               std::to_string(delta) + " cycles from the attempt";
+      write_ok(test, bench.harness, kRegMbistDepth, config.depth_reg());
+      const std::string what = std::string(kinds[kind]) + " served " + std::to_string(delta) +
+                               " cycles from the attempt";
       bench.access.write(WKL_REG_ERROR, kErrorAll);
       const uint32_t skips = read_ok(test, bench.harness, WKL_REG_COUNT_SKIP);
       const Counters before = read_counters(bench.access);
@@ -1277,8 +1282,9 @@ WKL_TEST(mbist_scheduler_same_cycle) {
       const uint64_t attempt = armed->serve_edge + sched_to_busy - apb_to_busy;
       const uint64_t target = uint64_t(int64_t(attempt) + delta);
       // Served two edges after the setup cycle
-      ApbHandle other = kind == 0 ? bench.harness.queue_write(WKL_REG_CTRL, kCtrlMbistStart, 0xF, target - 2)
-                                  : bench.harness.queue_write(kRegChainData, 0x1234, 0xF, target - 2);
+      const uint32_t addr = kind == 0 ? WKL_REG_CTRL : kind == 1 ? kRegChainData : kRegMbistDepth;
+      const uint32_t data = kind == 0 ? kCtrlMbistStart : kind == 1 ? 0x1234 : 0x00070007;
+      ApbHandle other = bench.harness.queue_write(addr, data, 0xF, target - 2);
       bench.harness.wait(other);
       ApbHandle stop =
           bench.harness.queue_write(WKL_REG_SCHED_PERIOD, 0, 0xF, std::max(bench.harness.cycle() + 1, attempt + 4));
@@ -1296,11 +1302,21 @@ WKL_TEST(mbist_scheduler_same_cycle) {
           expected = "the APB start accepted, an MBIST session and the attempt skipped";
         if (seen > 0 && !(other->error && skipped == 0 && runs == 1 && !mbist_session))
           expected = "the APB start refused and the scheduler's LBIST session";
-      } else {
+      } else if (kind == 1) {
         if (seen < 0 && !(!other->error && skipped == 1 && runs == 0))
           expected = "the shift accepted and the attempt skipped";
         if (seen >= 0 && !(other->error && skipped == 0 && runs == 1))
           expected = "the shift refused and the scheduler's session";
+      } else {
+        // March C- over 4 or 8 words in one pass: the first query leaves N + 2K + 8 edges
+        // after M, with N = 10 D
+        const uint64_t query = bench.drain.first_query - bench.drain.start;
+        const uint64_t depth = (query - 2 * uint64_t(bench.stages) - 8) / 10;
+        if (seen < 0 && !(!other->error && runs == 1 && depth == 8))
+          expected = "the write accepted and a session over 8 words";
+        if (seen >= 0 && !(other->error && runs == 1 && depth == 4))
+          expected = "the write refused and a session over the old 4 words";
+        if (!expected.empty()) expected += ", the session ran over " + std::to_string(depth);
       }
       if (!expected.empty())
         misses.push_back(what + " (served " + std::to_string(seen) + "): expected " + expected + ", seen pslverr " +
