@@ -894,8 +894,9 @@ Memory BIST random and directed tests
 These tests draw march tables, backgrounds, depths, position masks and faults from a
 fixed seed. A drawn table begins with a write and every read expects the data last
 written, so fault-free memories pass and each fail comes from a fault. Faults of all
-six hook types are placed in random collars, and sessions follow each other on one
-bench so that committed repairs carry over. An aborted session is predicted from the
+six macro hook types, and in the in-system tests stuck bits in spare words, are placed
+in random collars, and sessions follow each other on one bench so that committed
+repairs carry over. An aborted session is predicted from the
 session that would have completed: the fails of the operations that left by A + 1 form
 the fail map and the FIFO, so the faults are drawn again when that session would drop a
 fail. Pass 2 has no setting of its own. It runs whenever pass 1 saw a fail, and the

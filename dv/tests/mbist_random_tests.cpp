@@ -12,7 +12,7 @@ using namespace wkl::tests;
 
 namespace {
 
-constexpr int kFaultKinds = 6;
+constexpr int kFaultKinds = 7;
 
 struct Bench {
   Harness harness;
@@ -67,17 +67,27 @@ struct Bench {
         for (int position : collar_positions(model.layout(), partition)) model.power_on_reset(partition, position);
   }
 
+  // Macro faults of the six hook types, and as a seventh a stuck bit in a spare word
   void add_random_faults(std::mt19937_64& random, int count, int first_kind = -1) {
     for (int index = 0; index < count; ++index) {
       const auto [partition, position] = random_collar(random, model.layout());
-      add_macro_fault(partition, position,
-                      random_fault(random, model.layout().at(partition, position), index == 0 ? first_kind : -1));
+      const mbist::CollarParams& params = model.layout().at(partition, position);
+      const int kind = index == 0 && first_kind >= 0 ? first_kind : int(random() % kFaultKinds);
+      const int spare = params.spares > 0 ? int(random() % uint64_t(params.spares)) : 0;
+      const int id = macro::macro_id(partition, position);
+      if (kind == kFaultKinds - 1 && params.spares > 0 && macro::spare_hook_bit(id, spare) >= 0)
+        macro::set_spare_stuck(id, spare, int(random() & 1));
+      else
+        add_macro_fault(partition, position, random_fault(random, params, kind % (kFaultKinds - 1)));
     }
   }
 };
 
 void clear_all_faults() {
-  for (const auto& entry : macro::all()) macro::get(entry.first).clear_faults();
+  for (const auto& entry : macro::all()) {
+    macro::get(entry.first).clear_faults();
+    macro::clear_spare_faults(entry.first);
+  }
 }
 
 // What the last MBIST session left in the fail map, the FIFO's drop count and PASS2
@@ -194,10 +204,11 @@ void chain_control(TestContext& test, Bench& bench, uint32_t control, const std:
 
 // Ten sessions in a row on one bench: random march tables, backgrounds, depths and
 // position masks, repair on and off, fresh analysis now and then, and random faults of
-// every hook type in random collars, so that committed repairs carry from session to
-// session. Every session is checked against the model in full, every chain after it, and
-// functional traffic runs through the repairs between sessions. ERROR and FENCE are left
-// uncleared before some sessions, so a fenced cluster is tested again.
+// every macro hook type and stuck bits in spare words, in random collars, so that
+// committed repairs carry from session to session. Every session is checked against the
+// model in full, every chain after it, and functional traffic runs through the repairs
+// between sessions. ERROR and FENCE are left uncleared before some sessions, so a fenced
+// cluster is tested again.
 WKL_TEST(mbist_random_sessions) {
   Bench bench(test);
   std::mt19937_64 random(test.seed() * 101 + 7);
