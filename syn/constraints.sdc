@@ -220,6 +220,11 @@ dict set unit_arrival seq_prpg_load 1000
 dict set unit_arrival seq_prpg_seed 700
 dict set unit_arrival seq_session_clear 600
 
+# The MBIST start and discard pulses follow the abort decode of the same cycle,
+# because an abort taken on the edge MARCH would begin keeps the session out of
+# MARCH. The controller takes them into flops after a few gates.
+dict set unit_arrival seq_mbist 1450
+
 # Comparator busy is decoded from the push pipeline. Its status leaves flops,
 # the fail FIFO head included.
 dict set unit_arrival cmp_seq_busy 700
