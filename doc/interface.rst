@@ -1401,7 +1401,9 @@ On COMMIT a collar with UNREPAIRABLE clear copies its pending repair into the co
 repair, with VALID cleared on every spare that is *new* and not *kept*. A collar with
 UNREPAIRABLE set changes nothing, whatever the other collars do. DISCARD, and an active
 level that falls without a COMMIT, leave the committed repair unchanged. The committed
-repair changes only on COMMIT and on a repair-chain update.
+repair changes only on COMMIT and on a repair-chain update. A COMMIT on
+``lbist_mem_cmd`` from edge F changes it on edge F + K + 2, the edge after the collar
+registers the command.
 
 Status queries
 ~~~~~~~~~~~~~~
@@ -1525,13 +1527,15 @@ width 32, depth 256 and two spares has a segment of 54 bits.
 
 The chain is driven through ``lbist_mem_chain[p]`` (``mem_chain_t``: [3] capture,
 [2] update, [1] shift, [0] data) for the partition in ``CHAIN_SELECT`` (a value above
-16 selects none). A write to ``CHAIN_SELECT`` fails while ``STATUS.CHAIN_BUSY`` is high.
+16 selects none). A write to ``CHAIN_SELECT`` fails while ``STATUS.CHAIN_BUSY`` is high, and it is taken
+while a session runs.
 On capture every segment loads its committed repair and its status.
 On update every segment copies its spare fields into the committed repair, and the
 status bits are ignored. A chain that is part way through a shift never changes a live
 repair. Chain controls act whatever the active level.
 
-Let a ``CHAIN_CTRL`` or ``CHAIN_DATA`` write end its access on edge W_a.
+Let W_a be the edge that serves a ``CHAIN_CTRL`` or ``CHAIN_DATA`` write, at the end of
+its wait cycle (one edge before the transfer completes).
 
 * ``CHAIN_CTRL.CAPTURE`` or ``UPDATE`` puts its pulse on ``lbist_mem_chain`` from edge
   W_a + 1 for one cycle, and every collar acts on edge W_a + K + 2. A write with both
