@@ -167,4 +167,47 @@ inline std::string check_drain(TestContext& test, const DrainMonitor& monitor, u
   return "";
 }
 
+// Bench of the in-system abort tests, with back-to-back APB accesses and a fixed
+// acknowledge so that every abort lands on a known edge
+struct AbortBench {
+  Harness harness;
+  mbist::Model model;
+  Access access;
+  DrainMonitor drain;
+  int stages = 0;
+
+  explicit AbortBench(TestContext& test)
+      : harness(test, env::uniform_setup(8)), model(harness_layout()), access(apb_access(test, harness)) {
+    harness.set_apb_max_gap(0);
+    AccelConfig fixed;
+    fixed.ack_delay_min = 6;
+    fixed.ack_delay_max = 6;
+    fixed.ack_hold_min = 2;
+    fixed.ack_hold_max = 2;
+    harness.accel().configure(fixed);
+    harness.reset();
+    model.load_macros(macro::all());
+    stages = harness_stages(harness);
+    harness.add_callback([this](Harness& h) { drain.observe(h); });
+  }
+
+  AbortBench(const AbortBench&) = delete;
+  AbortBench& operator=(const AbortBench&) = delete;
+
+  void clear_status() {
+    access.write(WKL_REG_ERROR, kErrorAll);
+    access.write(WKL_REG_FENCE, 0xFFFF);
+    access.write(WKL_REG_IRQ_STATUS, WKL_IRQ_STATUS_DONE_MASK);
+  }
+
+  // Power-on reset of every collar, in the harness and the model
+  void collar_power_on_reset() {
+    harness.set_collar_por((1u << mbist::kPartitions) - 1);
+    harness.step(2);
+    harness.set_collar_por(0);
+    harness.step(1);
+    power_on_reset_all(model);
+  }
+};
+
 }  // namespace wkl::tests
