@@ -120,7 +120,7 @@ on `PATH`.
 | `make encode` | encodes 1,000 random cubes of 1,500 specified bits through the decompressor with galois, checks every cube against the packed elimination, and fails below the target or on a disagreement (outside CI, `ENCODE_JOBS` workers, about 23 CPU minutes) |
 | `make mutants` | runs every row of the mutant table (deliberate test bugs, each applied to a copy) against its test |
 | `make synth` | synthesizes both builds for ASAP7 and times them at 480 MHz before placement (outside CI); `make synth-collar` does the same for the collar alone at its largest parameters |
-| `make pnr` | lays out the ten layout units of the hybrid build and the collar on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
+| `make pnr` | lays out the eleven layout units of the hybrid build and the collar on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
 | `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller, comparator push rules, the TAP crossing and the collar's repair rules (also run by `make test`) |
 | `make coverage` | line and branch coverage of the RTL of both builds over their top-level and unit tests (`make test` runs the same runs as its own tests, then only the report) |
 | `make gls` | synthesizes both builds, then runs `compare_one_fault` and `mbist_stuck_at` of the harness on each netlist in Verilator and a reset check from unknown values on each netlist in Icarus (outside CI: synthesis takes 7 to 15 minutes a build, the Verilator build of each netlist 2 to 4 minutes on two cores). In Verilator the netlist sits in the harness top with RTL collars and behavioural macros, as the RTL does in `make test`, and its flops and clock gates use functional models of the three ASAP7 sequential cells in `dv/gls/`, because Verilator turns the library's flop tables into blocking updates in no fixed order. The Icarus check ties the collar inputs idle |
@@ -139,11 +139,11 @@ measured it.
 | --- | --- | --- | --- |
 | 4,096 patterns at L = 256 with quiesce and restore, settle 8 | at most 4,400,000 core cycles | 4,256,938 | `make test` (`session_full_settle8`) |
 | the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
-| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +706.6 ps in-system, +730.2 ps hybrid | `make synth` |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +722.1 ps in-system, +730.2 ps hybrid | `make synth` |
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` |
-| cells and area after synthesis | | 98,129 cells, 14,406.3 um2 in-system; 101,832 cells, 15,054.2 um2 hybrid (63,156 and 67,589 cells in release 1.0.1 without memory BIST) | `make synth` |
+| cells and area after synthesis | | 96,107 cells, 14,084.6 um2 in-system; 100,417 cells, 14,778.5 um2 hybrid (63,156 and 67,589 cells in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
 | replicated stimulus and MBIST command output registers kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` |
-| RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.9% of branches (the memory BIST files 100% of both) | `make test` (`coverage`) |
+| RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.8% of branches (the memory BIST files 100% of both) | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
 | formal proofs (unbounded, at small sizes) | | 11 of 11 proved | `make formal` |
 | mutants killed | every one, at most two waived | 48 of 50 live rows killed, M22 and M40 waived as equivalent by written arguments | `make test` (`mutants_NAME`), `make mutants` |
@@ -159,15 +159,14 @@ measured it.
 | MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
 | collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,753 cells, 670.5 um2, setup +610.9 ps | `make synth-collar` |
 
-`.ci/run` on a clean clone of this version with an empty HOME (lint, elab and the 202
-tests of `make test`), with one test per core on an eight-core machine that ran nothing
-else, took 1,228 s (20 minutes): 201 passed and `mutants_unit_collar` failed as a listed
-known issue. An earlier run of the same tests, four at a time beside two layout runs,
-took 1,770 s. Its longest tests were `attrib_sample` (412 s), `formal` (391 s), the two full-size
-sessions (about 300 s each), `ref_cluster_netlist` (149 s) and `check_gf2` (134 s).
-Release 1.0.1 without memory BIST ran its 152 tests three at a time in 1,584 s on the
-same loaded machine. 151 passed there, and `formal` ran out of its 600 s time-out in the
-`tap_cdc_status` proof under that load and proved 8 of 8 when run again.
+`.ci/run` on a clean clone of this version with an empty HOME (lint, elab and the 233
+tests of `make test`), two tests at a time (`TEST_JOBS=2`) on an eight-core machine
+beside two layout runs, took 3,611 s (60 minutes): 233 passed, 0 failed. Its longest
+tests were `formal` (807 s, under its 900 s time-out), `attrib_sample` (456 s), the two
+full-size sessions (406 s each) and `ref_cluster_netlist` (160 s). The project's CI
+itself ran the previous version of `.ci/run` on its two cores in 992 s, and every test
+passed there but `unit_regs_reset_icarus`, which failed to compile a construct that this
+version has replaced. That run had 31 fewer tests than this version.
 
 Synthesis runs the stock OpenROAD flow's Yosys step on ASAP7 and times the netlist with
 OpenROAD at the slow and fast corners with ideal clocks.
@@ -181,46 +180,75 @@ units are the clock controller with its clock gates (`occ`), the TAP with its cr
 the 16 clusters), the shared partition's with its 64-chain compactor (`slice_shared`),
 the sequencer with the history macro (`seq`), the register file with APB and
 the core synchronizers (`regs`), the comparator (`cmp`), PRPG, phase shifter and
-decompressor (`stimulus`), quiesce with reporting (`quiesce`) and the tester outputs
-(`tester_io`), and the memory collar alone at its largest parameters (`collar`, 4,096
-words of 64 bits with four spares). The slices take only the configuration fields that X-control reads, so
+decompressor (`stimulus`), quiesce with reporting (`quiesce`), the tester outputs
+(`tester_io`), the memory BIST controller (`mbist`, at two register stages), and the
+memory collar alone at its largest parameters (`collar`, 4,096 words of 64 bits with
+four spares). The slices take only the configuration fields that X-control reads, so
 that their die edges hold no pin for the rest, and they space their pins three tracks
 apart under a placement density cap of 0.40, so that the logic behind the pins does not
-pack into a band along each edge. The runs below were made on a loaded machine, two to
-four cores each. `tap`, `occ`, `quiesce`, `tester_io` and `stimulus` ran for release
-1.0.0 on RTL and SDC in which nothing that those units contain or face has changed
-since, and `seq` and `cmp` on the RTL and configuration of release 1.0.0, which release
-1.0.1 leaves as they were for them. `slice`, `slice_shared` and `regs` ran on release
-1.0.1, and `collar` on the memory BIST RTL. The memory BIST integration changed `seq`,
-`regs`, `quiesce` and `occ` after their runs, and the controller (`wkl_mbist`) has no
-layout unit yet (see Known issues).
+pack into a band along each edge. The controller's pins are spaced and its density
+capped in the same way. Every one of its 561 collar fail and chain inputs goes straight
+into a flop and is timed at the ideal clock, as every block port is, so its hold repair
+needs about 150 ps on each and is allowed buffers up to half the unit's instances
+(`syn/pnr/hold_buffers.tcl`).
+
+The runs below were made on a loaded machine, one to three cores each. `tester_io`,
+`stimulus` and `cmp` ran for release 1.0.0 and `slice` and `slice_shared` for release
+1.0.1, on RTL and constraints in which nothing that those units contain or face has
+changed since. The units that the memory BIST work changed ran on the RTL of this
+version: `seq` and `mbist` with the constraints of this version, `tap` before the one
+constraint line that budgets `seq_mbist` (a port it does not have), `collar` before that
+line too, and `quiesce` and `occ` before the later package changes, which add names to
+the phase type and a TAP status type that neither uses. The run of `regs` on this
+version was still in detailed routing when these figures were collected, so its row gives
+release 1.0.1's figures, on RTL that the memory BIST registers have changed since.
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result (`make pnr-UNIT`) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tap` | 1,616 | 228.8 | 44.2% | +110.1 / +216.4 | +18.5 / +10.9 | 0 | 0 | pass |
-| `occ` | 1,692 | 215.3 | 17.7% | +121.3 / +164.3 | +22.5 / +10.7 | 0 | 0 | pass |
-| `quiesce` | 2,580 | 294.7 | 50.9% | +3.8 / +54.4 | +18.9 / +18.1 | 0 | 0 | pass |
+| `tap` | 1,619 | 231.3 | 43.7% | +109.8 / +216.5 | +29.7 / +17.6 | 0 | 0 | pass |
+| `occ` | 1,706 | 217.8 | 17.8% | +120.3 / +164.1 | +24.1 / +12.4 | 0 | 0 | pass |
+| `quiesce` | 3,651 | 417.3 | 49.7% | +3.3 / +53.9 | +24.5 / +18.2 | 0 | 0 | pass |
 | `tester_io` | 1,436 | 181.4 | 10.0% | +797.8 / +901.1 | +36.4 / +18.2 | 0 | 0 | pass |
 | `stimulus` | 7,931 | 1,046.9 | 20.3% | +15.7 / +112.2 | +29.6 / +17.9 | 0 | 0 | pass |
-| `seq` | 9,228 | 1,384.8 | 23.8% | +10.6 / +122.0 | +12.7 / +6.8 | 0 | 0 | pass |
+| `seq` | 9,494 | 1,417.5 | 24.1% | -852.2 / -788.1 | +30.1 / +8.3 | 0 | 0 | fail (setup) |
 | `regs` | 16,678 | 1,903.5 | 22.3% | +29.9 / +280.2 | +31.0 / +18.6 | 0 | 0 | pass |
 | `cmp` | 27,129 | 3,923.6 | 42.0% | +12.0 / +213.0 | +24.7 / +15.1 | 0 | 0 | pass |
 | `slice` | 6,238 | 716.6 | 29.9% | +206.2 / +315.4 | +37.8 / +18.5 | 0 | 0 | pass |
-| `collar` | 6,099 | 780.6 | 28.9% | +527.3 / +649.9 | +57.9 / +18.9 | 0 | 0 | pass |
+| `collar` | 6,052 | 776.7 | 29.1% | +498.4 / +627.1 | +57.6 / +21.4 | 0 | 0 | pass |
 | `slice_shared` | 6,205 | 714.9 | 29.8% | +199.2 / +311.9 | +32.5 / +13.9 | 0 | 0 | pass |
+| `mbist` | | | | -85.5 at WC after clock-tree synthesis | | | 6 global-route overflows | fail (global route) |
 
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make test`
 reports them without failing. Missing features, unmet targets and known weaknesses:
 
-- The memory BIST controller (`wkl_mbist`) has not been laid out, and `make pnr` has not
-  been run on the units that the memory BIST integration changed (`seq`, `regs`,
-  `quiesce`, `occ`). The controller alone synthesizes to 32,689 cells (4,715 um2) at two
-  register stages, with +74 ps of setup slack at its outputs before placement, which is
-  more than a unit of the present layout config takes in one session. Most of it is the
-  per-collar state of 17 partitions of 32 positions (active levels, fail input, fail map,
-  unrepairable and kept answers) and the 64-entry memory fail FIFO in flops.
+- `make pnr` fails on two units of this version, after the attempts below.
+  - `mbist`, the memory BIST controller (30,826 cells and 4,384.7 um2 after synthesis),
+    was laid out three times. The first run stopped in clock-tree synthesis at the
+    flow's default hold buffer allowance. The second left 192 overflowing global-route
+    edges along one die edge. The third had its pins three tracks apart, a density cap of
+    0.40 and half the instances allowed as hold buffers. It inserted 10,334 of them.
+    Clock-tree synthesis left -85.5 ps of setup slack at WC, from the start pulse
+    `seq_mbist[1]` (budgeted at 1,450 ps) to the march address flops and the fail-map
+    clear, and global routing ended with 6 overflowing edges.
+  - `seq` misses setup by -852.2 ps at WC and -788.1 ps at BC. The memory BIST
+    integration left outputs formed after logic whose inter-unit budgets assume a flop at
+    the port. `seq_report_mbist_start` follows the scheduler start of the same cycle, and
+    `seq_mbist_start_allowed`, `seq_phase`, the phase in `seq_regs_status` and
+    `seq_quiesce_release` arrive 95 to 160 ps late.
+  - Each of these paths needs either a budget in the constraints with the receiving
+    units laid out again, or a flop at the port that keeps the specification's edges.
+- The memory fail FIFO of the controller is 64 entries of 31 bits in flops with a 64-to-1
+  read multiplexer, the largest single item of the controller. The platform's 64 x 64
+  register-file macro behind `wkl_regfile_1r1w` would hold it, but `wkl_fifo` would need a
+  head that reads ahead, and this has not been done.
+- The specification gives no lower limit for `WATCHDOG_LIMIT` in an MBIST session. With
+  a limit of 1 or 2 the watchdog fires in HOLD and the session ends aborted, and with 3
+  or more it completes. No test covers the small limits.
+- The specification does not say what becomes of the operations in flight to a collar
+  whose power-on reset is asserted in mid-session. They can be lost, and
+  `mbist_collar_power_on_reset_in_session` resets a collar only during a retention pause.
 - The netlist simulations of `make gls` place RTL collars beside the block's netlist,
   because `make synth-collar` synthesizes the largest collar only and the harness needs
   five sizes. The Icarus reset check of each netlist ties the collar inputs idle, so a
@@ -241,16 +269,15 @@ reports them without failing. Missing features, unmet targets and known weakness
   `unit_mbist_k8`, `unit_memories_k0` and `unit_memories_k8`, and the other top-level
   abort, chain and reset tests were run at 0 and 8 by hand only. No hybrid harness is
   built at 0 or 8 in `make test`.
-- `.ci/run` has not been measured on an idle two-core machine. It took 20 minutes on
-  eight idle cores and 30 minutes four tests at a time beside layout runs (see Building
-  and testing), so on two cores it is expected well over the half hour aimed at, and the
-  collars in every partition make each harness test slower. Under load
-  the `tap_cdc_status` proof can run out of its time-out.
-- The thinnest setup margins after detailed routing are in `quiesce` (+3.8 ps), `seq`
-  (+10.6 ps, the seed path from the configuration through the seed select) and `cmp`
+- `.ci/run` of this version has not been measured on an idle two-core machine. The CI's
+  two-core run of the previous version took 992 s, and this version adds 31 tests, two
+  of them harness builds of about 1.5 CPU minutes each. Under load the `formal` test
+  (all proofs in sequence) comes near its 900 s time-out, because the three-spare collar
+  proof alone took up to 517 s.
+- The thinnest setup margins after detailed routing are in `quiesce` (+3.3 ps) and `cmp`
   (+12.0 ps, from the fail FIFO's count through its empty decode to the status). The
-  history RAM's write data in `seq` meets hold at the fast corner by 6.8 ps, after
-  detailed routing took about 13 ps of the 20 ps margin that hold repair leaves.
+  history RAM's write data in `seq` meets hold at the fast corner by 8.3 ps, after
+  detailed routing took about 12 ps of the 20 ps margin that hold repair leaves.
 - With some random power-up values (Verilator `+verilator+seed+4` and `+7`, not the seed
   that CI uses) the TAP crossing's bound checker fires at the first TCK edges of a
   hybrid test, before any TAP access. The TCK side's core-reset synchronizer can power
