@@ -190,7 +190,7 @@ M27   wkl_seq.sv:248            datapath  index + 1                 unit_seq    
 M28   wkl_quiesce.sv:85         datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
 M29   wkl_seq_check.sv:113      datapath  replace 1'b1 with 1'b0    unit_seq                      killed
 M30   wkl_compactor.sv:43       datapath  index + 1                 unit_datapath                 killed
-M31   wkl_regs_config.sv:399    datapath  index + 1                 unit_regs                     killed
+M31   wkl_regs_config.sv:395    datapath  index + 1                 unit_regs                     killed
 M32   wkl_decomp.sv:169         control   index + 1                 unit_decomp                   does not build
 M33   wkl_tap_cdc.sv:101        control   replace 1'b1 with 1'b0    unit_tap_cdc                  killed
 M34   wkl_decomp.sv:183         control   swap && and ||            unit_decomp                   killed

@@ -415,6 +415,13 @@ package wkl_pkg;
     vote_fail_t [NUM_CLUSTERS-1:0]  vote_fail;
   } cmp_status_t;
 
+  // Register write with byte strobes, the mask holding the strobes as bytes
+  function automatic logic [REG_DATA_WIDTH-1:0] merge_bytes(
+      input logic [REG_DATA_WIDTH-1:0] old_value, input logic [REG_DATA_WIDTH-1:0] new_value,
+      input logic [REG_DATA_WIDTH-1:0] byte_mask);
+    return (old_value & ~byte_mask) | (new_value & byte_mask);
+  endfunction
+
   // Ones in a 16-bit word, as an adder tree four small adders deep
   function automatic logic [4:0] popcount16(input logic [15:0] bits);
     logic [1:0] pairs [8];

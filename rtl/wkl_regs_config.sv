@@ -126,10 +126,6 @@ module wkl_regs_config
       CompCfgReset[CompCompressedBit]
   );
 
-  function automatic word_t merge_bytes(word_t old_value, word_t new_value, word_t byte_mask);
-    return (old_value & ~byte_mask) | (new_value & byte_mask);
-  endfunction
-
   word_addr_t word_addr;
   word_t write_data;
   word_t write_mask;

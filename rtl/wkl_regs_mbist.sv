@@ -102,10 +102,6 @@ module wkl_regs_mbist
   localparam logic [MARCH_LENGTH_WIDTH-1:0] MarchLengthMax = MARCH_LENGTH_WIDTH'(MARCH_ELEMENTS);
   localparam int unsigned ChainSelectWidth = PARTITION_WIDTH;
 
-  function automatic word_t merge_bytes(word_t old_value, word_t new_value, word_t byte_mask);
-    return (old_value & ~byte_mask) | (new_value & byte_mask);
-  endfunction
-
   word_addr_t word_addr;
   word_t write_data;
   word_t write_mask;
