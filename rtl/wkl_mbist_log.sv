@@ -335,8 +335,10 @@ module wkl_mbist_log
       .count    (log_fifo_count)
   );
 
-  // The FIFO takes a push when full only together with a pop, as wkl_fifo decides it
-  assign push_accept = push_s3 && (!fifo_full || regs_log_fifo_pop) && !ctrl_log_clear;
+  // The FIFO takes a push when full only together with a pop, as wkl_fifo decides it.
+  // The clear is left out, because both users below give it priority and the start
+  // pulse behind it arrives late in the cycle.
+  assign push_accept = push_s3 && (!fifo_full || regs_log_fifo_pop);
 
   // The head is shown through a flop that follows the FIFO's count, so that the status
   // read path starts at flops and not at a compare of the count. It is low exactly when

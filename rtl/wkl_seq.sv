@@ -481,7 +481,9 @@ module wkl_seq
   logic mbist_memory_q;
   logic mbist_enter;
 
-  assign mbist_enter = (phase_q == PHASE_HOLD) && (phase_next == PHASE_MARCH);
+  // The HOLD to MARCH step, written out rather than decoded from phase_next, because the
+  // controller fans the pulse out to every march counter late in the cycle.
+  assign mbist_enter = (phase_q == PHASE_HOLD) && mbist_q && quiesce_seq.held && !abort_request;
 
   always_comb begin
     seq_mbist         = '0;
@@ -624,7 +626,8 @@ module wkl_seq
   // Status
   // The phase register stays in MARCH while the controller runs. COLLECT and COMMIT are
   // shown from the controller's own flags, so that the phase changes on the edges that
-  // the queries and the commit leave.
+  // the queries and the commit leave. The other units get the phase register itself,
+  // because none of them tells the three apart and the flags arrive late in the cycle.
   phase_e phase_shown;
 
   assign phase_shown = !mbist_run ? phase_q : mbist_closing ? PHASE_COMMIT :
@@ -645,7 +648,7 @@ module wkl_seq
     seq_regs_status.hist_data_tap    = history_data_tap;
   end
 
-  assign seq_phase = phase_shown;
+  assign seq_phase = phase_q;
   assign lbist_soc_busy = busy_q;
   assign seq_mbist_session = mbist_q;
   assign seq_quiesce_release = mbist_run && mbist_seq.done;
