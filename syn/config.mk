@@ -129,3 +129,17 @@ ifneq ($(WKL_UNIT_MAX_BUFFER_PERCENT_$(WKL_UNIT)),)
   export PRE_CTS_TCL = $(WKL_ROOT)/syn/pnr/hold_buffers.tcl
   export PRE_GLOBAL_ROUTE_TCL = $(WKL_ROOT)/syn/pnr/hold_buffers.tcl
 endif
+
+# Global routing layer adjustment
+WKL_UNIT_LAYER_ADJUSTMENT_mbist := 0.18
+ifneq ($(WKL_UNIT_LAYER_ADJUSTMENT_$(WKL_UNIT)),)
+  export WKL_LAYER_ADJUSTMENT = $(WKL_UNIT_LAYER_ADJUSTMENT_$(WKL_UNIT))
+  export FASTROUTE_TCL = $(WKL_ROOT)/syn/pnr/fastroute.tcl
+endif
+
+# Setup repair aims past the constraint in the register file, whose decode paths
+# lose a few picoseconds between the global-route estimate and detailed routing.
+WKL_UNIT_SETUP_MARGIN_regs := 20
+ifneq ($(WKL_UNIT_SETUP_MARGIN_$(WKL_UNIT)),)
+  export SETUP_SLACK_MARGIN = $(WKL_UNIT_SETUP_MARGIN_$(WKL_UNIT))
+endif

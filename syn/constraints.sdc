@@ -190,8 +190,10 @@ dict set unit_arrival tap_regs_req 300
 dict set unit_arrival rst_n 1000
 
 # Register decode outputs depend on the APB or TAP request of the same cycle.
-dict set unit_arrival regs_seq_start 1030
-dict set unit_arrival regs_seq_abort 1030
+# The start and abort decodes are held early, because the MBIST start pulse
+# follows the abort and fans out to every march counter of the controller.
+dict set unit_arrival regs_seq_start 900
+dict set unit_arrival regs_seq_abort 900
 dict set unit_arrival regs_seq_parity_error 800
 dict set unit_arrival regs_report_parity_rise 1100
 dict set unit_arrival regs_report_write 1200
@@ -200,6 +202,16 @@ dict set unit_arrival regs_seq_hist_read 950
 dict set unit_arrival regs_seq_hist_master 950
 dict set unit_arrival regs_seq_hist_index 1150
 dict set unit_arrival regs_tap_rsp 1400
+
+# Memory BIST decodes of the register file, from the APB or TAP request of the
+# same cycle. The chain commands and their data pass the byte-strobe merge.
+dict set unit_arrival regs_seq_mbist 850
+dict set unit_arrival regs_mbist 1050
+dict set unit_arrival regs_report_mbist_sched 1050
+dict set unit_arrival regs_report_mbist_sched_write 900
+dict set unit_arrival regs_report_mbist_counter_clear 1000
+dict set unit_arrival regs_report_memory_clear 900
+dict set unit_arrival regs_report_irq_memory 1050
 
 # The scheduler start follows a register start or abort of the same cycle. The
 # attempt that locks the register file follows the start permission only.
@@ -220,10 +232,21 @@ dict set unit_arrival seq_prpg_load 1000
 dict set unit_arrival seq_prpg_seed 700
 dict set unit_arrival seq_session_clear 600
 
+# The MBIST start permission and the release follow flops of the controller and
+# quiesce, the phase in the status shows the controller's COLLECT and COMMIT
+# flags, and the MBIST start count follows the scheduler start.
+dict set unit_arrival seq_mbist_start_allowed 600
+dict set unit_arrival seq_quiesce_release 600
+dict set unit_arrival {seq_regs_status[300]} 650
+dict set unit_arrival {seq_regs_status[301]} 650
+dict set unit_arrival {seq_regs_status[302]} 650
+dict set unit_arrival {seq_regs_status[303]} 650
+dict set unit_arrival seq_report_mbist_start 1350
+
 # The MBIST start and discard pulses follow the abort decode of the same cycle,
 # because an abort taken on the edge MARCH would begin keeps the session out of
 # MARCH. The controller takes them into flops after a few gates.
-dict set unit_arrival seq_mbist 1450
+dict set unit_arrival seq_mbist 1300
 
 # Comparator busy is decoded from the push pipeline. Its status leaves flops,
 # the fail FIFO head included.
