@@ -203,7 +203,7 @@ M40   wkl_decomp.sv:62          control   swap && and ||            unit_decomp 
 M41   wkl_mbist_log.sv:294      control   swap + and -              unit_mbist                    killed
 M42   wkl_mbist_march.sv:178    control   invert if condition       unit_mbist                    killed
 M43   wkl_mbist.sv:148          control   invert if condition       unit_mbist                    killed
-M44   wkl_mbist_log.sv:368      control   replace 1'b0 with 1'b1    unit_mbist                    killed
+M44   wkl_mbist_log.sv:370      control   replace 1'b0 with 1'b1    unit_mbist                    killed
 M45   wkl_mbist.sv:142          datapath  replace 1'b0 with 1'b1    unit_mbist                    killed
 M46   wkl_mbist.sv:356          datapath  swap == and !=            unit_mbist                    killed
 M47   wkl_mbist_march.sv:158    datapath  invert if condition       unit_mbist                    killed
