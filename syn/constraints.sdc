@@ -236,11 +236,12 @@ dict set unit_arrival seq_session_clear 600
 # quiesce, the phase in the status shows the controller's COLLECT and COMMIT
 # flags, and the MBIST start count follows the scheduler start.
 dict set unit_arrival seq_mbist_start_allowed 600
+dict set unit_arrival seq_regs_mbist_allowed 600
 dict set unit_arrival seq_quiesce_release 600
-dict set unit_arrival {seq_regs_status[300]} 650
 dict set unit_arrival {seq_regs_status[301]} 650
 dict set unit_arrival {seq_regs_status[302]} 650
 dict set unit_arrival {seq_regs_status[303]} 650
+dict set unit_arrival {seq_regs_status[304]} 650
 dict set unit_arrival seq_report_mbist_start 1350
 
 # The MBIST start and discard pulses follow the abort decode of the same cycle,
