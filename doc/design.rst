@@ -678,11 +678,214 @@ output                  path                                        reason
                         wrapper (latch and AND)                     from the clock controller's flops
 ======================  ==========================================  =====================================
 
+``lbist_clu_pe_clk_force`` stays within the rule but is worth knowing about. It is the OR
+of the clock controller's second output stage and the quiesce unit's MBIST force flop
+(``quiesce_occ_pe_force``), so in layout its path starts in the unit ``quiesce`` and
+crosses into ``occ`` before it reaches the port. Each of the two flops is low in the
+other session type, so the OR never glitches.
+
+The memory BIST outputs leave flops with no gate behind them. ``lbist_mem_active`` and
+``lbist_mem_cmd`` come from the controller's replicated output registers, and
+``lbist_mem_chain`` from the repair chain's register per partition. In an MBIST session
+the quiesce outputs are the same flops as in an LBIST session (``lbist_acc_quiesce_req``,
+``lbist_part_macro_wblock``, ``lbist_part_iso`` and ``lbist_part_rst_n``), and the
+wrapper outputs show their held values through the muxes above.
+
 The integrator must budget the two wrapper feedthroughs as combinational paths between
 the accelerator and the SoC, and treat ``lbist_part_clk`` as a generated clock. The list
 comes from reading the tops and the units that drive their outputs (``wkl_apb``,
-``wkl_seq``, ``wkl_occ``, ``wkl_phase_shifter``, ``wkl_quiesce``, ``wkl_report``, and in
-the hybrid build ``wkl_tap``, ``wkl_decomp`` and ``wkl_tester_io``).
+``wkl_seq``, ``wkl_occ``, ``wkl_phase_shifter``, ``wkl_quiesce``, ``wkl_report``,
+``wkl_mbist`` with ``wkl_mbist_chain``, and in the hybrid build ``wkl_tap``,
+``wkl_decomp`` and ``wkl_tester_io``).
+
+Collar outputs
+~~~~~~~~~~~~~~
+
+The collar sits between the accelerator and its macro and adds no cycle to a functional
+access, so most of its outputs are combinational. Only ``mem_lbist_fail`` and
+``mem_lbist_chain`` leave flops (``fail_q`` and the last bit of ``chain_q``).
+
+=========================  =========================================  ======================================
+output                     path                                       reason
+=========================  =========================================  ======================================
+``mem_acc_rd_data``        ``macro_mem_rd_data`` through a 2:1 mux,   a repaired read returns the spare
+                           select ``read_hit_q``, the other input     word, and the read path gains only
+                           ``spare_read_q``                           this mux after the macro
+``mem_macro_rd_en``        the accelerator's read enable through      a functional access reaches the macro
+                           the mode mux (select ``active_q``), or in  in its own cycle, and a test operation
+                           an MBIST session the decode of the         in the cycle after the collar has
+                           command register (op, and the address      registered its command
+                           below ``DEPTH``)
+``mem_macro_wr_en``        the same for the write enable              the same
+``mem_macro_rd_addr``      the accelerator's address or the command   the same, and a single-port bank has
+                           address through the mode mux. In a         one address port
+                           single-port bank a second mux picks the
+                           read or write address by the write
+                           enable, so the address then also follows
+                           ``acc_mem_wr_en`` and the command decode
+``mem_macro_wr_addr``      the same for the write address             the same
+``mem_macro_wr_data``      ``acc_mem_wr_data`` through the mode       the collar forms its own write data,
+                           mux, or the background word formed from    so that the command stays narrow
+                           the command's background code, address
+                           and invert bit
+=========================  =========================================  ======================================
+
+The integrator must budget the paths from the accelerator through the collar to the
+macro, and from the macro's read data through the collar to the accelerator, as
+combinational paths beside the macro's own setup and clock-to-output times. When the
+collar is synthesized or laid out alone, ``syn/constraints.sdc`` gives every collar port
+the block's port budget on either side. The list comes from reading
+``wkl_mbist_collar``.
+
+Nets between layout units
+-------------------------
+
+``make pnr`` lays out the hybrid build unit by unit, so every net between two layout
+units is cut at a unit boundary and needs a budget on each side. ``syn/constraints.sdc``
+gives such a net an arrival time A at the boundary, measured from the clock pin of a flop
+of the unit, so that it follows the clock tree once that is built. The driving unit gets
+an output delay of T - A - U and must deliver the net by A. The receiving unit gets an
+input delay of A and has T - U - A for the rest of the path. With T = 2,083 ps and a
+setup uncertainty U of 80 ps, the two sides of a net add up to 2,003 ps, which is
+what a path through both units has in the whole block, and the uncertainty is charged
+once.
+
+A net that leaves a flop gets 400 ps, which covers clock to output and the wire between
+units. A net formed in logic after the flops arrives later, and its figure splits the
+period between the logic on the two sides. For example, ``regs_seq_start`` arrives at
+900 ps, so the register file has 900 ps from its request flops through the CTRL decode
+and the start refusal, and the sequencer keeps 1,103 ps for the start qualification and
+its phase register.
+
+A budget is looked up by port name, first for the port bit and then for the bus, so one
+bit of a status struct can have a figure of its own, and a net that takes another name
+at the receiving unit needs an entry under that name as well. Ports of the block itself
+keep the block's port budgets and are not part of this scheme. Every minimum delay is
+40 ps at an input and -20 ps at an output.
+
+These nets have a figure other than 400 ps. Units are named as in ``make pnr-UNIT``.
+
+====================================  ========  =================  =======  ===========================================
+net                                   from      to                 A (ps)   formed by
+====================================  ========  =================  =======  ===========================================
+``tap_regs_req``                      tap       regs               300      the crossing's core flops (see below)
+``rst_n``                             regs      every other unit   1000     the reset synchronizer's flop (see below)
+``regs_seq_start``                    regs      seq, quiesce       900      the CTRL write decode of the APB or TAP
+                                                                            request served in the cycle, refused by
+                                                                            the start permissions
+``regs_seq_abort``                    regs      seq, quiesce       900      the CTRL write decode
+``regs_seq_mbist``                    regs      seq                850      the MBIST_START bit of the served
+                                                                            request's write data and strobe
+``regs_seq_parity_error``             regs      seq                800      the parity check over the 18 protected
+                                                                            words
+``regs_seq_hist_read``                regs      seq                950      the HIST_INDEX write decode
+``regs_seq_hist_index``               regs      seq                1150     the byte-strobe merge into the served
+                                                                            master's index
+``regs_seq_hist_master``              regs      seq                950      the choice between the APB and the TAP
+                                                                            request
+``regs_cmp_fifo_pop``                 regs      cmp                1150     the FAIL_ENTRY_HI read decode, checked
+                                                                            against the master's holding register
+                                                                            and the FIFO count
+``regs_report_write``                 regs      quiesce            1200     the write decodes of the reporting
+                                                                            registers with their byte-strobe merges
+``regs_report_parity_rise``           regs      quiesce            1100     the parity check compared with its
+                                                                            value one cycle earlier
+``regs_tap_rsp``                      regs      tap                1400     the read mux and error decode of the TAP
+                                                                            request served
+``regs_mbist``                        regs      mbist              1050     the chain commands and the memory FIFO
+                                                                            pop decoded from the request and refused
+                                                                            while a chain operation runs or the
+                                                                            configuration is locked, and the chain
+                                                                            data through the byte-strobe merge
+``regs_report_mbist_sched``           regs      quiesce            1050     the byte-strobe merge of MBIST_SCHED
+``regs_report_mbist_sched_write``     regs      quiesce            900      the MBIST_SCHED write decode
+``regs_report_mbist_counter_clear``   regs      quiesce            1000     the COUNTER_CLEAR write decode with the
+                                                                            written ones
+``regs_report_memory_clear``          regs      quiesce            900      the ERROR write decode with the written
+                                                                            ones
+``regs_report_irq_memory``            regs      quiesce            1050     the written IRQ_ENABLE.MEMORY bit or the
+                                                                            stored one, chosen by the strobe
+``report_regs_sched_allowed``         quiesce   regs               750      the scheduler's attempt qualified by the
+                                                                            start permission of its type
+``report_seq_sched_start``            quiesce   seq                1130     the same, yielding to a register start
+                                                                            or abort of the cycle
+``seq_regs_status[297]``              seq       regs               600      STATUS.START_ALLOWED, a gate over the
+                                                                            phase, the synchronized pins, the
+                                                                            stale-acknowledge flag, the controller's
+                                                                            chain busy and ``regs_seq_config_ok``
+``seq_start_allowed``                 seq       quiesce            600      the same bit, under its name at the
+                                                                            reporting unit
+``seq_mbist_start_allowed``           seq       quiesce            600      the same gate with ``regs_seq_parity_ok``
+``seq_regs_status[303:300]``          seq       regs               650      STATUS.PHASE bits 0 to 2 (bits 301 to
+                                                                            303), which show COLLECT and COMMIT from
+                                                                            the controller's flags. Bit 300 is BUSY,
+                                                                            a flop
+``seq_report_event[23]``              seq       quiesce            1500     the start event, which follows the
+                                                                            register start, the scheduler start and
+                                                                            the permission of the cycle
+``seq_report_mbist_start``            seq       quiesce            1350     the same event for an MBIST session
+``seq_mbist``                         seq       mbist              1300     START, the HOLD to MARCH step, which
+                                                                            yields to an abort request of the cycle,
+                                                                            and DISCARD, an abort accepted in MARCH
+``seq_quiesce_release``               seq       quiesce            600      the MARCH decode of the phase register
+                                                                            with the controller's done
+``seq_resp_tag``                      seq       slice,             800      ``occ_sample`` and the pass counter of
+                                                slice_shared                the same cycle, with the interval end
+                                                                            decoded
+``seq_cmp_snapshot``                  seq       cmp                1050     the valid bit, which waits for
+                                                                            ``cmp_seq_busy`` of the same cycle
+``seq_prpg_load``                     seq       stimulus           1000     the session clear or a reseed due, from
+                                                                            the pass count, the interval and the
+                                                                            reseed countdown
+``seq_prpg_seed``                     seq       stimulus           700      the seed table read by the seed index
+``seq_session_clear``                 seq       stimulus, slice,   600      a flop with a large fan-out (see below)
+                                                slice_shared, cmp
+``cmp_seq_busy``                      cmp       seq                700      the OR of the vote's busy flag, the push
+                                                                            pipeline's valid bits and the entries
+                                                                            left to push
+``occ_prpg_advance``                  occ       stimulus           600      a mux between the clock controller's
+                                                                            advance flop and the decompressor's step,
+                                                                            which comes from stimulus in the same
+                                                                            cycle
+``decomp_synced``                     stimulus  seq, occ           600      the start-word match flop gated by the
+                                                                            SYNC phase
+``decomp_xctl_stream``                stimulus  slice,             600      each entry's valid bit qualified by
+                                                slice_shared                MASK_ENTRIES
+====================================  ========  =================  =======  ===========================================
+
+Three of these nets leave a flop. ``tap_regs_req`` gets less than the default, which
+leaves the register decode behind it more room. ``rst_n`` gets half the period because it
+reaches every flop of the block. ``seq_session_clear`` gets 600 ps because the same flop
+also clears counters and the history inside the sequencer before it reaches the port. A
+figure above what the driver needs costs only the receiving unit.
+
+Gaps in the budgets
+~~~~~~~~~~~~~~~~~~~
+
+A few nets do not follow the rule. These are formed in logic but have no entry, so both
+sides are timed as if they left a flop:
+
+* ``cmp_regs_status.head``, the fail FIFO head, which the comparator masks with the
+  empty decode of the FIFO count. The other status fields leave flops. The memory BIST
+  controller masks its own FIFO head with a flop for this reason (section "Fail
+  logger").
+* ``mbist_seq.marching``, ``collecting``, ``committing`` and ``progress``, which are
+  decodes of the controller's schedule register.
+* ``mbist_regs.chain_busy`` (``mbist_seq_chain_busy`` at the sequencer), a compare of
+  the chain's busy counter with 0.
+* ``report_seq_sched_mbist``, two compares of the scheduler's flops.
+* ``seq_regs_status[304]``, PHASE bit 3, which passes the same mux on the MARCH decode
+  as bits 0 to 2 but is not in their entry.
+
+``seq_occ.last_pass``, ``cmp_seq_failed`` and ``mbist_report_count.valid`` pass one AND
+or OR gate of two flops, which the default covers.
+
+One net changes its name between units. The MBIST start permission leaves the sequencer
+as ``seq_mbist_start_allowed`` at 600 ps and enters the register file as
+``seq_regs_mbist_allowed``, which has no entry. The register file is therefore timed as
+if the net arrived at 400 ps, and the two sides add up to 200 ps more than the period
+less the uncertainty. The register file uses the net in the refusal of an MBIST start,
+on its way to ``regs_seq_start``, the APB response and ``regs_tap_rsp``.
 
 Memory BIST
 -----------
