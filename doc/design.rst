@@ -816,10 +816,10 @@ net                                   from      to                 A (ps)   form
 ``seq_start_allowed``                 seq       quiesce            600      the same bit, under its name at the
                                                                             reporting unit
 ``seq_mbist_start_allowed``           seq       quiesce            600      the same gate with ``regs_seq_parity_ok``
-``seq_regs_status[303:300]``          seq       regs               650      STATUS.PHASE bits 0 to 2 (bits 301 to
-                                                                            303), which show COLLECT and COMMIT from
-                                                                            the controller's flags. Bit 300 is BUSY,
-                                                                            a flop
+``seq_regs_mbist_allowed``            seq       regs               600      the same bit, under its name at the
+                                                                            register file
+``seq_regs_status[304:301]``          seq       regs               650      STATUS.PHASE, which shows COLLECT and
+                                                                            COMMIT from the controller's flags
 ``seq_report_event[23]``              seq       quiesce            1500     the start event, which follows the
                                                                             register start, the scheduler start and
                                                                             the permission of the cycle
@@ -859,33 +859,23 @@ reaches every flop of the block. ``seq_session_clear`` gets 600 ps because the s
 also clears counters and the history inside the sequencer before it reaches the port. A
 figure above what the driver needs costs only the receiving unit.
 
-Gaps in the budgets
-~~~~~~~~~~~~~~~~~~~
+Nets formed in logic within the default
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A few nets do not follow the rule. These are formed in logic but have no entry, so both
-sides are timed as if they left a flop:
+A few nets are formed in logic but arrive well within 400 ps, so they keep the default
+and the driving unit is timed against it like any other:
 
 * ``cmp_regs_status.head``, the fail FIFO head, which the comparator masks with the
-  empty decode of the FIFO count. The other status fields leave flops. The memory BIST
-  controller masks its own FIFO head with a flop for this reason (section "Fail
-  logger").
+  empty decode of the FIFO count. The memory BIST controller masks its own FIFO head
+  with a flop instead (section "Fail logger").
 * ``mbist_seq.marching``, ``collecting``, ``committing`` and ``progress``, which are
   decodes of the controller's schedule register.
 * ``mbist_regs.chain_busy`` (``mbist_seq_chain_busy`` at the sequencer), a compare of
   the chain's busy counter with 0.
 * ``report_seq_sched_mbist``, two compares of the scheduler's flops.
-* ``seq_regs_status[304]``, PHASE bit 3, which passes the same mux on the MARCH decode
-  as bits 0 to 2 but is not in their entry.
 
 ``seq_occ.last_pass``, ``cmp_seq_failed`` and ``mbist_report_count.valid`` pass one AND
-or OR gate of two flops, which the default covers.
-
-One net changes its name between units. The MBIST start permission leaves the sequencer
-as ``seq_mbist_start_allowed`` at 600 ps and enters the register file as
-``seq_regs_mbist_allowed``, which has no entry. The register file is therefore timed as
-if the net arrived at 400 ps, and the two sides add up to 200 ps more than the period
-less the uncertainty. The register file uses the net in the refusal of an MBIST start,
-on its way to ``regs_seq_start``, the APB response and ``regs_tap_rsp``.
+or OR gate of two flops.
 
 Memory BIST
 -----------

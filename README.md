@@ -174,7 +174,8 @@ OpenROAD at the slow and fast corners with ideal clocks.
 Both builds synthesize to well over 40,000 cells, so `make pnr` lays out the hybrid
 build unit by unit. Every unit that holds a flop goes through the stock OpenROAD flow on
 its own, from the one `syn/config.mk` (`WKL_UNIT`) and `syn/constraints.sdc`, whose port
-budgets between units add up to one clock period on every path that crosses them. The
+budgets between units add up to one clock period less the uncertainty on every path
+that crosses them. The
 units are the clock controller with its clock gates (`occ`), the TAP with its crossing
 (`tap`), one cluster partition's X-control, compactor and MISR (`slice`, standing for
 the 16 clusters), the shared partition's with its 64-chain compactor (`slice_shared`),
