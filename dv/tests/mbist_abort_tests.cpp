@@ -95,39 +95,17 @@ WKL_TEST(mbist_abort_every_phase) {
     const uint64_t edge = abort->serve_edge;
     wait_idle(test, bench.harness, 20000);
     bench.harness.step(2);
-    const DrainMonitor& drain = bench.drain;
 
-    if (edge + 1 >= start + commit_offset) {
-      // COMMIT left by A + 1, or the session had ended: nothing changes
-      completed++;
-      bench.model = predicted;
-      check_mbist(test, bench.access, session, before);
-      for (int partition : {cluster, mbist::kShared}) check_committed(test, bench.access, bench.model, partition, what);
-      bench.collar_power_on_reset();
-    } else {
-      aborted++;
-      if (drain.start == 0) {
-        before_march++;
-        test.check(drain.end_command == 0 && !drain.active_seen, what + ": a collar saw a command or an active level");
-        const uint32_t status = bench.access.read(WKL_REG_STATUS);
-        test.check_eq(status_result(status), uint32_t(WKL_RESULT_ABORTED), what + ": STATUS.RESULT");
-        test.check_eq(bench.access.read(WKL_REG_ERROR) & kErrorAll, kErrorAbort, what + ": ERROR");
-      } else {
-        test.check(drain.start <= edge, what + ": START left after the abort");
-        const std::string late = check_drain(test, drain, edge, bench.stages, what);
-        if (!late.empty() && late_release++ == 0) first_late += late;
-        check_aborted_mbist(test, bench.access, before, 0, what);
-      }
-      for (int partition : {cluster, mbist::kShared}) check_committed(test, bench.access, bench.model, partition, what);
-    }
-
-    // A safe run that began before the abort means the block never left the state
-    test.check(bench.harness.accel().functional_safe(), what + ": not functional-safe after the session");
-    const uint64_t safe = bench.harness.accel().safe_since();
-    test.check(safe <= edge + kMbistSafeBound,
-               what + ": functional-safe " + std::to_string(safe - edge) + " edges after the abort");
-    test.check(!drain.scan_enable_seen, what + ": a scan enable rose");
-    check_accelerator(test, bench.harness);
+    // COMMIT left by A + 1, or the session had ended: nothing changes
+    Bench::Outcome outcome = Bench::Outcome::kCompleted;
+    if (edge + 1 < start + commit_offset)
+      outcome = bench.drain.start == 0 ? Bench::Outcome::kBeforeMarch : Bench::Outcome::kDrained;
+    completed += outcome == Bench::Outcome::kCompleted;
+    aborted += outcome != Bench::Outcome::kCompleted;
+    before_march += outcome == Bench::Outcome::kBeforeMarch;
+    const std::string late =
+        bench.check_abort(test, outcome, edge, edge, predicted, session, before, 0, {cluster, mbist::kShared}, what);
+    if (!late.empty() && late_release++ == 0) first_late += late;
   }
   test.note(std::to_string(aborted) + " aborted (" + std::to_string(before_march) + " before MARCH), " +
             std::to_string(completed) + " completed, MBIST_STAGES " + std::to_string(bench.stages));

@@ -208,6 +208,55 @@ struct AbortBench {
     harness.step(1);
     power_on_reset_all(model);
   }
+
+  // Everything a session that met an abort leaves behind, once it has ended. The abort
+  // counts for the bound from edge and the sequencer took it on edge taken. A completed
+  // session is checked against predicted, the model that ran it, which the bench then
+  // takes before the collars are reset. Committed repairs are read through the chains of
+  // partitions. A RELEASE off its edge is returned as text, so that a sweep can go on.
+  enum class Outcome { kBeforeMarch, kDrained, kCompleted };
+
+  std::string check_abort(TestContext& test, Outcome outcome, uint64_t edge, uint64_t taken,
+                          const mbist::Model& predicted, const mbist::Session& session, const Counters& before,
+                          uint32_t extra_errors, const std::vector<int>& partitions, const std::string& what) {
+    std::string late;
+    switch (outcome) {
+      case Outcome::kCompleted: {
+        model = predicted;
+        MbistCheck options;
+        options.extra_errors = extra_errors;
+        check_mbist(test, access, session, before, options);
+        for (int partition : partitions) check_committed(test, access, model, partition, what);
+        collar_power_on_reset();
+        break;
+      }
+      case Outcome::kBeforeMarch: {
+        test.check(drain.start == 0 && drain.end_command == 0 && !drain.active_seen,
+                   what + ": a collar saw a command or an active level");
+        test.check_eq(status_result(access.read(WKL_REG_STATUS)), uint32_t(WKL_RESULT_ABORTED),
+                      what + ": STATUS.RESULT");
+        test.check_eq(access.read(WKL_REG_ERROR) & kErrorAll, kErrorAbort | extra_errors, what + ": ERROR");
+        for (int partition : partitions) check_committed(test, access, model, partition, what);
+        break;
+      }
+      case Outcome::kDrained: {
+        test.check(drain.start != 0 && drain.start < taken, what + ": START not before the abort");
+        late = check_drain(test, drain, taken, stages, what);
+        check_aborted_mbist(test, access, before, extra_errors, what);
+        for (int partition : partitions) check_committed(test, access, model, partition, what);
+        break;
+      }
+    }
+
+    // A safe run that began before the abort means the block never left the state
+    test.check(harness.accel().functional_safe(), what + ": not functional-safe after the session");
+    const uint64_t safe = harness.accel().safe_since();
+    test.check(safe <= edge + kMbistSafeBound,
+               what + ": functional-safe " + std::to_string(int64_t(safe - edge)) + " edges after the abort");
+    test.check(!drain.scan_enable_seen, what + ": a scan enable rose");
+    check_accelerator(test, harness);
+    return late;
+  }
 };
 
 }  // namespace wkl::tests

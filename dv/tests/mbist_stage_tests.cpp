@@ -283,37 +283,18 @@ WKL_TEST(mbist_stages_abort_phases) {
     test.check_eq(edge - started->serve_edge, offset, what + ": edges from the start to the abort");
     wait_idle(test, bench.harness, 20000);
     bench.harness.step(2);
-    const DrainMonitor& drain = bench.drain;
 
-    if (offset + 1 >= commit) {
-      ++completed;
-      bench.model = predicted;
-      check_mbist(test, bench.access, session, before);
-      for (int partition : {cluster, mbist::kShared})
-        check_committed(test, bench.access, bench.model, partition, what);
-      bench.collar_power_on_reset();
-    } else if (offset <= march) {
-      ++before_march;
-      test.check(drain.start == 0 && drain.end_command == 0 && !drain.active_seen,
-                 what + ": a collar saw a command or an active level");
-      test.check_eq(status_result(bench.access.read(WKL_REG_STATUS)), uint32_t(WKL_RESULT_ABORTED),
-                    what + ": STATUS.RESULT");
-      test.check_eq(bench.access.read(WKL_REG_ERROR) & kErrorAll, kErrorAbort, what + ": ERROR");
-    } else {
-      ++drained;
-      const std::string late = check_drain(test, drain, edge, bench.stages, what);
-      test.check(late.empty(), late);
-      check_aborted_mbist(test, bench.access, before, 0, what);
-      for (int partition : {cluster, mbist::kShared})
-        check_committed(test, bench.access, bench.model, partition, what);
-    }
-
-    test.check(bench.harness.accel().functional_safe(), what + ": not functional-safe after the session");
-    const uint64_t safe = bench.harness.accel().safe_since();
-    test.check(safe <= edge + kMbistSafeBound,
-               what + ": functional-safe " + std::to_string(safe - edge) + " edges after the abort");
-    test.check(!drain.scan_enable_seen, what + ": a scan enable rose");
-    check_accelerator(test, bench.harness);
+    Bench::Outcome outcome = Bench::Outcome::kDrained;
+    if (offset + 1 >= commit)
+      outcome = Bench::Outcome::kCompleted;
+    else if (offset <= march)
+      outcome = Bench::Outcome::kBeforeMarch;
+    before_march += outcome == Bench::Outcome::kBeforeMarch;
+    drained += outcome == Bench::Outcome::kDrained;
+    completed += outcome == Bench::Outcome::kCompleted;
+    const std::string late =
+        bench.check_abort(test, outcome, edge, edge, predicted, session, before, 0, {cluster, mbist::kShared}, what);
+    test.check(late.empty(), late);
   }
   test.note(std::to_string(before_march) + " aborts before MARCH, " + std::to_string(drained) + " drained, " +
             std::to_string(completed) + " after COMMIT");
