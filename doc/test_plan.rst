@@ -854,6 +854,50 @@ of its own that holds these two tests alone (``mbist_stages_k0`` and
        while CHAIN_BUSY is high, accepted after it, and the bits shifted out match a
        copy of the chain kept by the test.
      - Repair chain, Starting an MBIST session
+   * - mbist_edge_abort_at_march
+     - CTRL.ABORT, the abort pin, a lost lock and a seed and a golden parity error, each
+       taken by the sequencer from three edges before M to two edges after it. Up to M
+       (an abort on M included) no START leaves and no active level rises, the wrappers,
+       PE clock force and macro write block are released together and the request no
+       earlier, nothing is fenced, and the fail map, PASS2 and the memory fail FIFO stay
+       as the session before left them. After M the stream drains on the edges of the
+       specification and the fail map, cleared on M, holds no READ. Then
+       WATCHDOG_LIMIT 1 to 24: the watchdog ends a session only before MARCH, and every
+       session that reaches MARCH completes.
+     - Memory BIST: Abort, Phases of an MBIST session
+   * - mbist_edge_abort_at_commit
+     - The same sources taken from F - 3 to F + 1, on the edge the active levels fall and
+       on R - 1 and R. Up to F - 2 DISCARD leaves on A + 2 and nothing commits. From
+       F - 1 on the session completes as the model predicts, with COMMIT on F, the
+       active levels falling on F + 2K + 5 and RELEASE on F + 3K + 14, and a parity
+       error adds only its class. Every abort of both tests is functional-safe within
+       192 cycles of its edge A.
+     - Memory BIST: Abort, Command schedule, Session outcome
+   * - mbist_edge_phase_every_cycle
+     - STATUS read on every edge of scheduler-started sessions, with and without repair,
+       from three sessions on a grid of three cycles each. IDLE up to the attempt,
+       QUIESCE at least until the acknowledge is sampled and then HOLD, MARCH from M,
+       COLLECT from the first query, COMMIT from COMMIT or DISCARD and RELEASE from its
+       edge. BUSY, START_ALLOWED and MBIST follow the phase and ``lbist_soc_busy``, and
+       RESULT keeps the previous session's value until BUSY falls.
+     - Phases of an MBIST session, STATUS, Command schedule
+   * - mbist_edge_release_ports
+     - Every port on every edge from COMMIT to the end of a failing session with one
+       repair. The active levels fall together on F + 2K + 5. On F + 3K + 14 the PE
+       clock force, macro write block and quiesce request fall and the wrappers turn
+       transparent, and nothing else moves. BUSY falls after the acknowledge, the fence,
+       alarm and interrupt rise together and never before it, ERROR, FENCE and
+       IRQ_STATUS agree with them on every edge read, and COUNT_REPAIR steps on the
+       RELEASE edge.
+     - Phases of an MBIST session, Session outcome, Errors, interrupt and alarms
+   * - mbist_edge_start_counters
+     - COUNT_RUN, COUNT_MBIST and COUNT_SKIP read on the edges around a scheduler attempt
+       that is taken or refused (a session or a chain shift running, the pin high, the
+       PLL unlocked), APB starts under the same conditions, and an APB start served on
+       the edge of a scheduler attempt of either type: one session of the APB start's
+       type, the attempt skipped, and at MBIST_SCHED.EVERY 2 no advance of the type
+       count.
+     - Starting a session, Starting an MBIST session, Scheduler, Counters
    * - mbist_tap_abort_phases (hybrid)
      - A TAP-started session aborted by a TAP write in QUIESCE, each pass, COLLECT,
        COMMIT and RELEASE, with the drain taken from the DISCARD edge.
