@@ -18,6 +18,7 @@ module wkl_seq_checker
     input logic                             released,
     input logic           [TIMER_WIDTH-1:0] quiesce_timeout,
     input phase_e                           seq_phase,
+    input phase_e                           status_phase,
     input seq_occ_t                         seq_occ,
     input logic                             occ_pass_end,
     input logic                             seq_prpg_load,
@@ -65,21 +66,27 @@ module wkl_seq_checker
     endcase
   endfunction
 
-  // Phase walk
+  // Phase walk, as STATUS.PHASE shows it
   phase_known_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbist_session ? seq_phase inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_HOLD, PHASE_MARCH,
-                                        PHASE_COLLECT, PHASE_COMMIT, PHASE_RELEASE} :
-                      seq_phase inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_HOLD, PHASE_SWITCH,
-                                        PHASE_SEED, PHASE_SYNC, PHASE_SHIFT, PHASE_CAPTURE,
-                                        PHASE_CHECK, PHASE_RESTORE, PHASE_RELEASE});
+      mbist_session ? status_phase inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_HOLD, PHASE_MARCH,
+                                           PHASE_COLLECT, PHASE_COMMIT, PHASE_RELEASE} :
+                      status_phase inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_HOLD, PHASE_SWITCH,
+                                           PHASE_SEED, PHASE_SYNC, PHASE_SHIFT, PHASE_CAPTURE,
+                                           PHASE_CHECK, PHASE_RESTORE, PHASE_RELEASE});
 
   phase_edge_a :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_phase != $past(
-      seq_phase
+  assert property (@(posedge clk) disable iff (!rst_n) status_phase != $past(
+      status_phase
   ) |-> legal_edge(
-      $past(seq_phase), seq_phase
+      $past(status_phase), status_phase
   ));
+
+  // Port phase stays in MARCH through COLLECT and COMMIT
+  port_follows_status_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_phase inside {PHASE_COLLECT, PHASE_COMMIT} ? seq_phase == PHASE_MARCH :
+                                                          seq_phase == status_phase);
 
   seed_one_cycle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -275,9 +282,16 @@ module wkl_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       mbist_start |-> seq_phase == PHASE_HOLD && mbist_session ##1 seq_phase == PHASE_MARCH);
 
+  march_only_after_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      seq_phase == PHASE_MARCH
+  ) |-> $past(
+      mbist_start
+  ));
+
   mbist_discard_in_run_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mbist_discard |-> seq_phase inside {PHASE_MARCH, PHASE_COLLECT});
+      mbist_discard |-> status_phase inside {PHASE_MARCH, PHASE_COLLECT});
 
   mbist_no_scan_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -296,6 +310,7 @@ module wkl_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
         seq_phase,
+        status_phase,
         seq_occ,
         seq_prpg_load,
         seq_session_clear,
@@ -325,6 +340,7 @@ bind wkl_seq wkl_seq_checker seq_checker (
     .released             (quiesce_seq.released),
     .quiesce_timeout      (regs_cfg.quiesce_timeout),
     .seq_phase            (seq_phase),
+    .status_phase         (seq_regs_status.phase),
     .seq_occ              (seq_occ),
     .occ_pass_end         (occ_seq.pass_end),
     .seq_prpg_load        (seq_prpg_load),
