@@ -611,6 +611,8 @@ module wkl_seq_tb;
   int phase_cycles[phase_e];
   phase_e phase_trace[$];
   phase_e previous_phase;
+  phase_e port_trace[$];
+  phase_e previous_port_phase;
   bit done_seen;
   session_event_t done_event;
   int quiesce_cycles;
@@ -679,13 +681,17 @@ module wkl_seq_tb;
           cfg.reseed_interval != 0 && (next_pass % (64 * int'(cfg.reseed_interval))) == 0 &&
           !cfg.compressed;
 
-      // Phase trace
-      if (seq_phase != previous_phase) begin
-        phase_trace.push_back(seq_phase);
-        previous_phase = seq_phase;
+      // Phase traces of STATUS.PHASE and of the port
+      if (seq_regs_status.phase != previous_phase) begin
+        phase_trace.push_back(seq_regs_status.phase);
+        previous_phase = seq_regs_status.phase;
       end
-      if (phase_cycles.exists(seq_phase)) phase_cycles[seq_phase]++;
-      else phase_cycles[seq_phase] = 1;
+      if (phase_cycles.exists(seq_regs_status.phase)) phase_cycles[seq_regs_status.phase]++;
+      else phase_cycles[seq_regs_status.phase] = 1;
+      if (seq_phase != previous_port_phase) begin
+        port_trace.push_back(seq_phase);
+        previous_port_phase = seq_phase;
+      end
 
       if (seq_report_event.done) begin
         done_seen  = 1'b1;
@@ -746,7 +752,9 @@ module wkl_seq_tb;
   task automatic clear_monitors();
     phase_trace.delete();
     phase_cycles.delete();
-    previous_phase = seq_phase;
+    previous_phase = seq_regs_status.phase;
+    port_trace.delete();
+    previous_port_phase = seq_phase;
     pass_starts = 0;
     session_clears = 0;
     prpg_loads = 0;
@@ -779,11 +787,11 @@ module wkl_seq_tb;
 
   task automatic wait_phase(phase_e phase);
     int waited = 0;
-    while (seq_phase != phase && waited < SessionCycleLimit) begin
+    while (seq_regs_status.phase != phase && waited < SessionCycleLimit) begin
       @(negedge clk);
       waited++;
     end
-    check(seq_phase == phase, $sformatf("phase %s never reached", phase.name()));
+    check(seq_regs_status.phase == phase, $sformatf("phase %s never reached", phase.name()));
   endtask
 
   task automatic run_session();
@@ -792,17 +800,21 @@ module wkl_seq_tb;
     wait_done();
   endtask
 
-  function automatic bit trace_is(phase_e expected[$]);
-    if (phase_trace.size() != expected.size()) return 1'b0;
+  function automatic bit trace_is(phase_e expected[$], bit on_port = 1'b0);
+    phase_e trace[$];
+    trace = on_port ? port_trace : phase_trace;
+    if (trace.size() != expected.size()) return 1'b0;
     foreach (expected[index]) begin
-      if (phase_trace[index] != expected[index]) return 1'b0;
+      if (trace[index] != expected[index]) return 1'b0;
     end
     return 1'b1;
   endfunction
 
-  function automatic string trace_text();
+  function automatic string trace_text(bit on_port = 1'b0);
+    phase_e trace[$];
     string text = "";
-    foreach (phase_trace[index]) text = {text, " ", phase_trace[index].name()};
+    trace = on_port ? port_trace : phase_trace;
+    foreach (trace[index]) text = {text, " ", trace[index].name()};
     return text;
   endfunction
 
@@ -1384,10 +1396,6 @@ module wkl_seq_tb;
   endtask
 
   // MBIST sessions
-  localparam phase_e PhaseMarch = phase_e'(4'd11);
-  localparam phase_e PhaseCollect = phase_e'(4'd12);
-  localparam phase_e PhaseCommit = phase_e'(4'd13);
-
   task automatic pulse_mbist_start();
     check(seq_mbist_start_allowed, "MBIST start allowed before a start");
     regs_seq_start = 1'b1;
@@ -1395,15 +1403,6 @@ module wkl_seq_tb;
     @(negedge clk);
     regs_seq_start = 1'b0;
     regs_seq_mbist = 1'b0;
-  endtask
-
-  task automatic wait_mbist_phase(phase_e phase);
-    int waited = 0;
-    while (seq_phase != phase && waited < SessionCycleLimit) begin
-      @(negedge clk);
-      waited++;
-    end
-    check(seq_phase == phase, $sformatf("MBIST phase %0d never reached", int'(phase)));
   endtask
 
   task automatic check_mbist_outcome(string name, result_e result, error_t errors,
@@ -1437,7 +1436,8 @@ module wkl_seq_tb;
     error_t abort_class;
     phase_e mbist_trace [$];
 
-    // A clean session walks QUIESCE, HOLD, MARCH, COLLECT, COMMIT, RELEASE
+    // A clean session walks QUIESCE, HOLD, MARCH, COLLECT, COMMIT, RELEASE in the status,
+    // and the port stays in MARCH from HOLD to RELEASE
     default_cfg();
     clear_monitors();
     mbist_start_events = 0;
@@ -1448,13 +1448,15 @@ module wkl_seq_tb;
     mbist_trace = '{
         PHASE_QUIESCE,
         PHASE_HOLD,
-        PhaseMarch,
-        PhaseCollect,
-        PhaseCommit,
+        PHASE_MARCH,
+        PHASE_COLLECT,
+        PHASE_COMMIT,
         PHASE_RELEASE,
         PHASE_IDLE
     };
     check(trace_is(mbist_trace), {"MBIST phase trace:", trace_text()});
+    mbist_trace = '{PHASE_QUIESCE, PHASE_HOLD, PHASE_MARCH, PHASE_RELEASE, PHASE_IDLE};
+    check(trace_is(mbist_trace, 1'b1), {"MBIST port phase trace:", trace_text(1'b1)});
     check(mbist_starts == 1 && mbist_start_events == 1, "one MBIST start");
     check(!mbist_test_mode_seen && session_clears == 0 && pass_starts == 0,
           "MBIST session switched to test clocks");
@@ -1509,7 +1511,7 @@ module wkl_seq_tb;
       clear_monitors();
       mbist_discard_count = 0;
       pulse_mbist_start();
-      wait_mbist_phase(phase == 0 ? PhaseMarch : phase == 1 ? PhaseCollect : PhaseCommit);
+      wait_phase(phase == 0 ? PHASE_MARCH : phase == 1 ? PHASE_COLLECT : PHASE_COMMIT);
       repeat (2) @(negedge clk);
       regs_seq_abort = 1'b1;
       @(negedge clk);
@@ -1531,7 +1533,7 @@ module wkl_seq_tb;
     clear_monitors();
     mbist_starts = 0;
     pulse_mbist_start();
-    wait_mbist_phase(PHASE_HOLD);
+    wait_phase(PHASE_HOLD);
     sync_abort_pin = 1'b1;
     wait_done();
     sync_abort_pin = 1'b0;
@@ -1572,6 +1574,19 @@ module wkl_seq_tb;
     wait_done();
   endtask
 
+  // LBIST phases that meet an abort, each from every source
+  phase_e abort_phases[$] = {
+    PHASE_QUIESCE,
+    PHASE_HOLD,
+    PHASE_SWITCH,
+    PHASE_SEED,
+    PHASE_SHIFT,
+    PHASE_CAPTURE,
+    PHASE_CHECK,
+    PHASE_RESTORE,
+    PHASE_RELEASE
+  };
+
   initial begin
     reset_all();
     default_cfg();
@@ -1585,9 +1600,9 @@ module wkl_seq_tb;
     test_normal(64, 4, 0);
     test_normal(65, 1, 1);
     test_golden();
-    for (int phase = int'(PHASE_QUIESCE); phase <= int'(PHASE_RELEASE); phase++) begin
+    foreach (abort_phases[index]) begin
       for (int source = 0; source < 4; source++) begin
-        test_abort_phase(phase_e'(phase), source);
+        test_abort_phase(abort_phases[index], source);
       end
     end
     test_abort_after_fail();
