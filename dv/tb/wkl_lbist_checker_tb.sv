@@ -100,7 +100,7 @@ module wkl_lbist_checker_tb;
       lbist_part_macro_wblock = '1;
       pe_clk_force = '1;
       edges(2);
-      seq_phase = phase_e'(4'd11);
+      seq_phase = PHASE_MARCH;
       edges(20);
       if (scenario == 7) lbist_part_se[5] = 1'b1;
       if (scenario == 8) pe_clk_force[9] = 1'b0;

@@ -379,13 +379,13 @@ module wkl_lbist_checker
   // The session runs on functional clocks with every scan enable low, which is what
   // makes the scan-in value it leaves behind harmless. From MARCH to the end of COMMIT
   // every cluster's PE clock force is on. The collars see an active level or a command
-  // only in those phases. Phase codes above SYNC are the MBIST ones.
+  // only in those phases, which the sequencer's port shows as MARCH throughout.
   logic mbist_in_session;
   logic mbist_run_phase;
   logic [NUM_PARTITIONS-1:0] mem_cmd_valid;
 
   assign mbist_in_session = mbist_session && seq_phase != PHASE_IDLE;
-  assign mbist_run_phase  = mbist_session && seq_phase > PHASE_SYNC;
+  assign mbist_run_phase  = mbist_session && seq_phase == PHASE_MARCH;
 
   always_comb begin
     for (int partition = 0; partition < NUM_PARTITIONS; partition++) begin
@@ -408,7 +408,7 @@ module wkl_lbist_checker
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
       mbist_session && seq_phase == PHASE_RELEASE && $past(
       seq_phase
-  ) > PHASE_SYNC |-> lbist_clu_pe_clk_force == '0 && lbist_part_macro_wblock == '0 &&
+  ) == PHASE_MARCH |-> lbist_clu_pe_clk_force == '0 && lbist_part_macro_wblock == '0 &&
       !lbist_acc_quiesce_req && wrap_soc_out == acc_wrap_out && wrap_acc_in == soc_wrap_in);
 
   mem_quiet_outside_run_a :
