@@ -367,6 +367,19 @@ changes on the edge that the first query or the commit leaves, with no cycle of 
 the sequencer. Only MARCH (code 11) is ever held in the phase register, and COLLECT and
 COMMIT (12 and 13) are names of ``phase_e`` that the status shows.
 
+The other units see the phase register itself on ``seq_phase``, so they see MARCH from
+edge M until RELEASE begins, and only ``seq_regs_status.phase`` shows COLLECT and COMMIT.
+The register file takes that status phase for ``STATUS.PHASE``, the STATUS TDR and the
+fail FIFO clear in SEED. The quiesce unit and the decompressor control take
+``seq_phase``. Neither of them needs the three phases apart, because the quiesce unit
+treats every MBIST phase after HOLD as held and the decompressor acts only in SYNC,
+SHIFT and CAPTURE. We keep the controller's flags off the port because they arrive late
+in the cycle and the port crosses into other layout units. A checker that has to tell
+COLLECT from COMMIT follows the status phase. The sequencer's checker asserts that the
+two phases are equal except where the status shows COLLECT or COMMIT and the port
+MARCH, and that the port enters MARCH only on the edge that ends a cycle with
+``seq_mbist.start``.
+
 The watchdog restarts on the controller's ``progress`` and does not fire once
 ``committing`` or ``done`` is high. An abort accepted in MARCH or COLLECT raises
 ``seq_mbist.discard`` once, in the cycle that the sequencer takes it, and the controller
