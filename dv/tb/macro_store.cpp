@@ -22,11 +22,15 @@ uint64_t& store_seed() {
 
 uint64_t bit_of(int bit) { return uint64_t{1} << bit; }
 
-// Hooked bit of every spare word and its stuck value (-1 for none), per collar, and a count
-// that changes with every edit so that the harness top knows when to read them again
+// Hooked bits of every spare word by slot (slot 0 the default) and their stuck values (-1
+// for none), per collar, and a count that changes with every edit so that the harness top
+// knows when to read them again
+constexpr int kSpares = 4;
+constexpr int kSlots = 3;
+
 struct SpareHook {
-  std::array<int, 4> bit{-1, -1, -1, -1};
-  std::array<int, 4> stuck{-1, -1, -1, -1};
+  std::array<std::array<int, kSlots>, kSpares> bit{{{-1, -1, -1}, {-1, -1, -1}, {-1, -1, -1}, {-1, -1, -1}}};
+  std::array<std::array<int, kSlots>, kSpares> stuck{{{-1, -1, -1}, {-1, -1, -1}, {-1, -1, -1}, {-1, -1, -1}}};
 };
 
 std::map<int, SpareHook>& spare_hooks() {
@@ -39,10 +43,17 @@ int& spare_fault_version() {
   return version;
 }
 
-const SpareHook* find_hook(int id, int spare) {
+SpareHook* find_hook(int id, int spare) {
   auto found = spare_hooks().find(id);
-  if (found == spare_hooks().end() || spare < 0 || spare >= 4 || found->second.bit[spare] < 0) return nullptr;
+  if (found == spare_hooks().end() || spare < 0 || spare >= kSpares || found->second.bit[spare][0] < 0) return nullptr;
   return &found->second;
+}
+
+// Slot of a hooked bit, or -1
+int find_slot(const SpareHook& hook, int spare, int bit) {
+  for (int slot = 0; slot < kSlots; ++slot)
+    if (hook.bit[spare][slot] >= 0 && hook.bit[spare][slot] == bit) return slot;
+  return -1;
 }
 
 }  // namespace
@@ -157,29 +168,42 @@ int Macro::pending_transients() const {
 
 int spare_hook_bit(int id, int spare) {
   const SpareHook* hook = find_hook(id, spare);
-  return hook == nullptr ? -1 : hook->bit[spare];
+  return hook == nullptr ? -1 : hook->bit[spare][0];
 }
 
-void set_spare_stuck(int id, int spare, int value) {
-  if (find_hook(id, spare) == nullptr) throw std::invalid_argument("spare word without a fault hook");
-  spare_hooks()[id].stuck[spare] = value ? 1 : 0;
+void set_spare_stuck(int id, int spare, int value) { set_spare_stuck(id, spare, value, spare_hook_bit(id, spare)); }
+
+void set_spare_stuck(int id, int spare, int value, int bit) {
+  SpareHook* hook = find_hook(id, spare);
+  const int slot = hook == nullptr ? -1 : find_slot(*hook, spare, bit);
+  if (slot < 0) throw std::invalid_argument("spare word bit without a fault hook");
+  hook->stuck[spare][slot] = value ? 1 : 0;
   ++spare_fault_version();
 }
 
 void clear_spare_faults(int id) {
   auto found = spare_hooks().find(id);
-  if (found != spare_hooks().end()) found->second.stuck.fill(-1);
+  if (found != spare_hooks().end())
+    for (auto& slots : found->second.stuck) slots.fill(-1);
   ++spare_fault_version();
 }
 
 uint64_t spare_stuck_mask(int id, int spare) {
   const SpareHook* hook = find_hook(id, spare);
-  return hook == nullptr || hook->stuck[spare] < 0 ? 0 : bit_of(hook->bit[spare]);
+  uint64_t mask = 0;
+  if (hook == nullptr) return mask;
+  for (int slot = 0; slot < kSlots; ++slot)
+    if (hook->stuck[spare][slot] >= 0) mask |= bit_of(hook->bit[spare][slot]);
+  return mask;
 }
 
 uint64_t spare_stuck_value(int id, int spare) {
   const SpareHook* hook = find_hook(id, spare);
-  return hook == nullptr || hook->stuck[spare] != 1 ? 0 : bit_of(hook->bit[spare]);
+  uint64_t value = 0;
+  if (hook == nullptr) return value;
+  for (int slot = 0; slot < kSlots; ++slot)
+    if (hook->stuck[spare][slot] == 1) value |= bit_of(hook->bit[spare][slot]);
+  return value;
 }
 
 void reset_store(uint64_t seed) {
@@ -221,16 +245,18 @@ void wkl_macro_write(int id, int address, unsigned long long data) {
 
 // Spare word hooks of dv/tb/wkl_tb_memories.sv. The version argument of the look-up is not
 // used here. It makes the harness top call it again when the version changes.
-void wkl_spare_hook(int id, int spare, int bit) {
-  if (spare >= 0 && spare < 4) wkl::macro::spare_hooks()[id].bit[spare] = bit;
+void wkl_spare_hook(int id, int spare, int slot, int bit) {
+  if (spare >= 0 && spare < wkl::macro::kSpares && slot >= 0 && slot < wkl::macro::kSlots)
+    wkl::macro::spare_hooks()[id].bit[spare][slot] = bit;
 }
 
 int wkl_spare_fault_version() { return wkl::macro::spare_fault_version(); }
 
 // 0 for no fault, 2 for stuck at 0 and 3 for stuck at 1
-int wkl_spare_stuck(int id, int spare, int) {
+int wkl_spare_stuck(int id, int spare, int slot, int) {
   const wkl::macro::SpareHook* hook = wkl::macro::find_hook(id, spare);
-  return hook == nullptr || hook->stuck[spare] < 0 ? 0 : 2 + hook->stuck[spare];
+  if (hook == nullptr || slot < 0 || slot >= wkl::macro::kSlots || hook->stuck[spare][slot] < 0) return 0;
+  return 2 + hook->stuck[spare][slot];
 }
 
 }

@@ -92,11 +92,14 @@ class Macro {
 };
 
 // Stuck cells in the spare words of the collar in front of macro id. The harness top hooks
-// one bit of each spare word and forces it on the collar's spare storage from the next
-// core edge on, so that it reads value whatever is written to it.
+// a few bits of each spare word and forces a stuck one on the collar's spare storage from
+// the next core edge on, so that it reads value whatever is written to it. Every spare
+// word has its default hooked bit, which moves with the partition and the spare, and the
+// lowest and highest bits of the word are hooked too.
 int spare_hook_bit(int id, int spare);
-// Throws when the spare word has no hooked bit
+// The default hooked bit, or the given one. Both throw when that bit is not hooked.
 void set_spare_stuck(int id, int spare, int value);
+void set_spare_stuck(int id, int spare, int value, int bit);
 void clear_spare_faults(int id);
 uint64_t spare_stuck_mask(int id, int spare);
 uint64_t spare_stuck_value(int id, int spare);

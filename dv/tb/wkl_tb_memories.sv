@@ -77,19 +77,22 @@ module wkl_tb_memories
   endfunction
 
   // Stuck spare bits set from C++. The collar has no fault hook of its own, so the hooked
-  // bit of each spare word is forced on the collar's spare storage. Only one bit per word
-  // is hooked to keep the harness build short, since Verilator gives every forced bit
+  // bits of each spare word are forced on the collar's spare storage. Only three bits per
+  // word are hooked (one that moves with the partition and the spare, and the lowest and
+  // highest bits) to keep the harness build short, since Verilator gives every forced bit
   // code of its own. The fault list is read again whenever its version changes, which is
   // looked up once per cycle.
   import "DPI-C" function void wkl_spare_hook(
     input int id,
     input int spare,
+    input int slot,
     input int bit_index
   );
   import "DPI-C" function int wkl_spare_fault_version();
   import "DPI-C" function int wkl_spare_stuck(
     input int id,
     input int spare,
+    input int slot,
     input int version
   );
 
@@ -219,18 +222,26 @@ module wkl_tb_memories
             .mem_macro_wr_data(macro_wr_data)
         );
 
-        // Spare stuck-at hook, on a bit that moves with the partition and the spare
+        // Spare stuck-at hooks. Slot 0 is the bit that moves with the partition and the
+        // spare, slots 1 and 2 the lowest and highest bits when slot 0 is not on them.
         for (genvar spare = 0; spare < Spares; spare++) begin : g_spare
-          localparam int HookBit = (partition + 3 * spare) % Width;
-          logic [1:0] stuck;
+          localparam int MovingBit = (partition + 3 * spare) % Width;
 
-          initial wkl_spare_hook(MacroId, spare, HookBit);
+          for (genvar slot = 0; slot < 3; slot++) begin : g_slot
+            localparam int HookBit = slot == 0 ? MovingBit : slot == 1 ? 0 : Width - 1;
 
-          assign stuck = 2'(wkl_spare_stuck(MacroId, spare, spare_fault_version));
+            if (slot == 0 || HookBit != MovingBit) begin : g_hook
+              logic [1:0] stuck;
 
-          always @(stuck) begin
-            if (!stuck[1]) release u_collar.spare_word_q[spare][HookBit];
-            else force u_collar.spare_word_q[spare][HookBit] = stuck[0];
+              initial wkl_spare_hook(MacroId, spare, slot, HookBit);
+
+              assign stuck = 2'(wkl_spare_stuck(MacroId, spare, slot, spare_fault_version));
+
+              always @(stuck) begin
+                if (!stuck[1]) release u_collar.spare_word_q[spare][HookBit];
+                else force u_collar.spare_word_q[spare][HookBit] = stuck[0];
+              end
+            end
           end
         end
 
