@@ -4,87 +4,10 @@
 #include <random>
 #include <set>
 
-#include "mbist_util.h"
+#include "mbist_spare_util.h"
 
 using namespace wkl;
 using namespace wkl::tests;
-
-namespace {
-
-struct Bench {
-  Harness harness;
-  mbist::Model model;
-  Access access;
-  CommandMonitor monitor;
-  int stages = 0;
-
-  explicit Bench(TestContext& test)
-      : harness(test, env::uniform_setup(16)), model(harness_layout()), access(apb_access(test, harness)) {
-    harness.set_apb_max_gap(0);
-    harness.reset();
-    model.load_macros(macro::all());
-    stages = harness_stages(harness);
-    monitor.attach(harness);
-  }
-
-  // One session checked in full: schedule, registers, counters, FIFO, macros and chains
-  mbist::Session run(TestContext& test, const mbist::Config& config) {
-    const Counters before = read_counters(access);
-    const mbist::Session expected = run_mbist(test, harness, model, config, &monitor);
-    check_schedule(test, monitor, config, expected, stages);
-    check_mbist(test, access, expected, before);
-    check_macros(test, model);
-    check_chains(test, access, model);
-    check_accelerator(test, harness);
-    return expected;
-  }
-
-  // The hooked bit of a spare word stuck, in the harness from the next core edge on. The
-  // model reads it from the store with the macros.
-  void stick_spare(TestContext& test, int partition, int position, int spare, int value) {
-    const int id = macro::macro_id(partition, position);
-    macro::set_spare_stuck(id, spare, value);
-    harness.step(2);
-    model.load_macros(macro::all());
-    test.note("spare " + std::to_string(spare) + " of partition " + std::to_string(partition) + " position " +
-              std::to_string(position) + ": bit " + std::to_string(macro::spare_hook_bit(id, spare)) + " stuck at " +
-              std::to_string(value));
-  }
-
-  // Functional write and read back of one address, against the model
-  uint64_t write_read(TestContext& test, int partition, int position, int address, uint64_t data) {
-    func_write(harness, partition, position, address, data);
-    model.functional_write(partition, position, address, data);
-    const uint64_t seen = func_read(harness, partition, position, address);
-    test.check_eq(seen, model.functional_read(partition, position, address),
-                  "functional read of partition " + std::to_string(partition) + " position " +
-                      std::to_string(position) + " address " + std::to_string(address));
-    return seen;
-  }
-};
-
-int spare_at(const mbist::Model& model, int partition, int position, int address) {
-  const mbist::Repair& committed = model.collar(partition, position).committed;
-  for (int spare = 0; spare < mbist::kMaxSpares; ++spare)
-    if (committed[spare].valid && committed[spare].addr == address) return spare;
-  return -1;
-}
-
-uint64_t word_mask(int width) { return width >= 64 ? ~0ull : (1ull << width) - 1; }
-
-// A stuck macro cell at a drawn address of a collar, returned
-int place_stuck_cell(std::mt19937_64& random, const mbist::Layout& layout, int partition, int position,
-                     const std::set<int>& taken = {}) {
-  const mbist::CollarParams& params = layout.at(partition, position);
-  int address = 0;
-  do address = int(random() % uint64_t(params.depth));
-  while (taken.count(address));
-  add_macro_fault(partition, position,
-                  stuck_at(address, int(random() % uint64_t(params.width)), int(random() & 1)));
-  return address;
-}
-
-}  // namespace
 
 // M-05: a committed spare develops a stuck bit. Pass 1 fails on it, the next free spare
 // takes its address and the failing one is retired. Pass 2 finds the macro word behind the
@@ -92,7 +15,7 @@ int place_stuck_cell(std::mt19937_64& random, const mbist::Layout& layout, int p
 // address whatever is written, which neither the macro word nor the old spare can do.
 // A cluster register file and a shared bank at once.
 WKL_TEST(mbist_spare_stuck_replaced) {
-  Bench bench(test);
+  SpareBench bench(test);
   std::mt19937_64 random(test.seed() * 53 + 11);
   const mbist::Layout& layout = bench.model.layout();
   const mbist::Config config = small_mbist_config();
@@ -136,7 +59,7 @@ WKL_TEST(mbist_spare_stuck_replaced) {
 // collar is unrepairable with its committed repair unchanged. The stuck spare still serves
 // its address afterwards. The cluster is fenced and the shared bank fences nothing.
 WKL_TEST(mbist_spare_stuck_no_free) {
-  Bench bench(test);
+  SpareBench bench(test);
   std::mt19937_64 random(test.seed() * 59 + 13);
   const mbist::Layout& layout = bench.model.layout();
   const mbist::Config config = small_mbist_config();
@@ -188,7 +111,7 @@ WKL_TEST(mbist_spare_stuck_no_free) {
 // unrepairable. After the collar's power-on reset the stuck spare is free again, takes
 // an address and fails in pass 2.
 WKL_TEST(mbist_spare_retired_after_fresh) {
-  Bench bench(test);
+  SpareBench bench(test);
   std::mt19937_64 random(test.seed() * 61 + 17);
   const mbist::Layout& layout = bench.model.layout();
   const int cluster = int(random() % mbist::kClusters);
@@ -227,4 +150,19 @@ WKL_TEST(mbist_spare_retired_after_fresh) {
   expected = bench.run(test, fresh);
   test.check_eq(expected.result, int(mbist::kResultFail), "model result after the power-on reset");
   test.check(expected.answers[cluster][position].unrepairable, "model left the collar repairable");
+}
+
+// A stuck bit at the lowest and at the highest bit of a spare word, at both values, in
+// the 16-, 32- and 64-bit collars, with a free spare to take the address
+WKL_TEST(mbist_spare_bit_ends_replaced) {
+  SpareBench bench(test);
+  std::mt19937_64 random(test.seed() * 67 + 29);
+  spare_bit_ends_replaced(test, bench, random);
+}
+
+// The same stuck bits with every spare of the collar committed
+WKL_TEST(mbist_spare_bit_ends_no_free) {
+  SpareBench bench(test);
+  std::mt19937_64 random(test.seed() * 71 + 31);
+  spare_bit_ends_no_free(test, bench, random);
 }
