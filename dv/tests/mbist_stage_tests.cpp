@@ -5,7 +5,7 @@
 #include <map>
 #include <random>
 
-#include "mbist_abort_util.h"
+#include "mbist_random_util.h"
 
 using namespace wkl;
 using namespace wkl::tests;
@@ -20,12 +20,19 @@ struct PortLog {
   // Quiesce request and acknowledge rising
   uint64_t request_rise = 0;
   uint64_t ack_rise = 0;
+  // lbist_chain_scan_in while no session runs, and a change of it during one
+  uint32_t idle_scan_in = 0;
+  bool scan_in_changed = false;
 
   void clear() { *this = PortLog{}; }
 
   void observe(Harness& harness) {
     const PortSnapshot& ports = harness.ports();
     if (!ports.rst_core_n) return;
+    if (!ports.busy)
+      idle_scan_in = CommandMonitor::scan_in(harness);
+    else if (CommandMonitor::scan_in(harness) != idle_scan_in)
+      scan_in_changed = true;
     if (ports.quiesce_req && request_rise == 0) request_rise = ports.cycle;
     if (ports.quiesce_ack && ack_rise == 0) ack_rise = ports.cycle;
     const std::array<uint32_t, 2> words = {CommandMonitor::command_word(harness, 0),
@@ -201,9 +208,11 @@ WKL_TEST(mbist_stages_round_trip) {
 // and last operation of each pass, the PASS2 edge and the edge before it, the wait for the
 // last fail bits, the first and last query, the last edge that still discards, COMMIT and
 // RELEASE. In MARCH and COLLECT the drain takes the specification's exact edges for this
-// stage count, and every abort is functional-safe within the bound. An abort taken on the
-// edge on which MARCH would begin keeps MARCH from beginning, as an abort wins over a
-// start, so it is checked as an abort in HOLD.
+// stage count, the fails of every operation that left by A + 1 reach the fail map and the
+// FIFO, and every abort is functional-safe within the bound. An abort taken on the edge on
+// which MARCH would begin keeps MARCH from beginning, as an abort wins over a start, so it
+// is checked as an abort in HOLD. No session moves lbist_chain_scan_in from the value that
+// an LBIST session left there.
 WKL_TEST(mbist_stages_abort_phases) {
   Bench bench(test);
   std::mt19937_64 random(test.seed() * 71 + 23);
@@ -215,6 +224,11 @@ WKL_TEST(mbist_stages_abort_phases) {
   config.depth_shared = 4;
   const uint64_t k = uint64_t(bench.stages);
 
+  // An LBIST session first, so that the chain inputs hold values of their own
+  Config lbist = small_config(test.seed(), 4, 8);
+  predict_passing(test, lbist, bench.harness.setup());
+  run_session(test, bench.harness, lbist);
+
   // Reference session, timed from the edge its start takes effect
   bench.clear_status();
   program_mbist(bench.access, config);
@@ -222,6 +236,8 @@ WKL_TEST(mbist_stages_abort_phases) {
   reference.load_macros(macro::all());
   const mbist::Session expected = reference.run(config);
   test.check(expected.pass2 && expected.result == mbist::kResultRepaired, "the faults do not give a repair in pass 2");
+  test.check_eq(expected.dropped, 0u, "fails that the reference session drops");
+  const StreamClock clock(config, expected.stream, bench.stages);
   bench.drain.clear();
   bench.log.clear();
   ApbHandle start = bench.harness.queue_write(WKL_REG_CTRL, kCtrlMbistStart);
@@ -272,6 +288,7 @@ WKL_TEST(mbist_stages_abort_phases) {
     predicted.load_macros(macro::all());
     const mbist::Session session = predicted.run(config);
     bench.drain.clear();
+    bench.log.clear();
     ApbHandle started = bench.harness.queue_write(WKL_REG_CTRL, kCtrlMbistStart);
     bench.harness.wait(started);
     test.check(!started->error, what + ": CTRL.MBIST_START was refused");
@@ -303,7 +320,10 @@ WKL_TEST(mbist_stages_abort_phases) {
       ++drained;
       const std::string late = check_drain(test, drain, edge, bench.stages, what);
       test.check(late.empty(), late);
-      check_aborted_mbist(test, bench.access, before, 0, what);
+
+      // Fails of the operations that left by A + 1 are all in before the active levels fall
+      check_aborted_prediction(test, bench.access, predict_aborted(session, clock, edge + 1 - drain.start), before, 0,
+                               what);
       for (int partition : {cluster, mbist::kShared})
         check_committed(test, bench.access, bench.model, partition, what);
     }
@@ -313,6 +333,7 @@ WKL_TEST(mbist_stages_abort_phases) {
     test.check(safe <= edge + kMbistSafeBound,
                what + ": functional-safe " + std::to_string(safe - edge) + " edges after the abort");
     test.check(!drain.scan_enable_seen, what + ": a scan enable rose");
+    test.check(!bench.log.scan_in_changed, what + ": lbist_chain_scan_in changed during the session");
     check_accelerator(test, bench.harness);
   }
   test.note(std::to_string(before_march) + " aborts before MARCH, " + std::to_string(drained) + " drained, " +
