@@ -707,8 +707,10 @@ These tests run on the harness with behavioural macros behind real collars: thre
 register files per cluster (filter 32 x 16 with two spares, ifmap 12 x 16 without
 spares, psum 24 x 32 with four) and two single-port banks in the shared partition
 (64 x 64 with two spares, 48 x 64 with three). The depths are small for speed. Faults
-are set in the macro models from C++, and one bit of every spare word can be held stuck
-by a force from the harness top on the collar's spare storage. The memory BIST model
+are set in the macro models from C++, and three bits of every spare word can be held
+stuck by a force from the harness top on the collar's spare storage: bit
+(p + 3k) mod W of spare k in partition p, which the older tests use, and the lowest and
+the highest bit. The memory BIST model
 predicts the command stream, every fail-map bit, FIFO entry and drop, the query answers,
 the result, fence, memory class and counters, every committed repair and every macro
 word.
@@ -765,6 +767,48 @@ word.
        a second failing address finds no spare. After the collar's power-on reset the
        stuck spare is allocated again and fails in pass 2.
      - Repair state, Compare and allocation
+   * - mbist_spare_bit_ends_replaced
+     - The lowest and then the highest bit of a committed spare stuck, at both values
+       across the 16-, 32- and 64-bit collars, with a free spare. The stuck spare is
+       retired and the free one takes its address, kept where the macro cell is still
+       stuck and released as transient where it has recovered. Functional reads of both
+       polarities never see the stuck bit. A core reset and a fresh analysis keep the
+       retired bit, and the power-on reset frees the spare for the next round.
+     - Compare and allocation, Repair state, Functional access
+   * - mbist_spare_bit_ends_no_free
+     - The same stuck bits in a spare of a collar whose spares are all committed. The
+       spare stays in service, its pass-2 fail makes the collar unrepairable with the
+       committed repair unchanged, and a functional read returns the written word with
+       the stuck bit at its value.
+     - Compare and allocation, Session outcome, Functional access
+   * - mbist_hybrid_spare_bit_ends_replaced, mbist_hybrid_spare_bit_ends_no_free (hybrid)
+     - The two tests above on the hybrid build.
+     - Compare and allocation
+   * - mbist_extra_fail_transient
+     - Two stuck cells take a filter file's spares and a third address fails once later
+       in pass 1. It stays unrepaired, pass 2 reads it clean and the collar commits. In a
+       psum file two stuck cells and two one-read corruptions take the four spares and a
+       fifth address fails once. Pass 2 keeps two spares and releases two. The next
+       session passes on the committed repairs.
+     - Compare and allocation, Commit, Session outcome
+   * - mbist_extra_fail_stuck
+     - A filter file with a committed spare gets two more stuck cells. The second has no
+       spare, fails in pass 2 and makes the collar unrepairable, its committed repair
+       unchanged and its cluster fenced, while another cluster's filter file with a
+       transient extra address commits both spares in the same session.
+     - Compare and allocation, Commit, Session outcome
+   * - mbist_extra_fail_shared
+     - The shared banks: one runs out of its three spares and its extra address fails
+       once, so it commits, and the other runs out of its two and its extra address is
+       stuck, so it is unrepairable, raising the memory class and fencing nothing. A
+       cluster's repair in the same session is committed.
+     - Compare and allocation, Session outcome
+   * - mbist_extra_fail_release_timeout
+     - A release timeout after a session whose outcome is repaired, with a transient
+       extra address and a released spare: the repairs stand and are counted, result
+       aborted with only the watchdog and abort classes, COUNT_ABORT and not
+       COUNT_FAIL, and no fence.
+     - Session outcome, Phases of an MBIST session
    * - mbist_backgrounds_random
      - Every background and both address orders under a random march table.
      - March table, Backgrounds
@@ -874,9 +918,11 @@ of its own that holds these two tests alone (``mbist_stages_k0`` and
        pass, on the PASS2 edge and the edge before it, while the last fail bits return,
        at the first and last query, on the last edge that discards, with COMMIT leaving
        on A + 1, in COMMIT and in RELEASE. The drain takes the exact edges of the stage
-       count, and every abort is functional-safe within 192 cycles. An abort on the edge
+       count, the fail map, FIFO entries and PASS2 match the model's session cut after
+       A + 1, and every abort is functional-safe within 192 cycles. An abort on the edge
        on which MARCH would begin keeps MARCH from beginning and is checked as one in
-       HOLD.
+       HOLD. An LBIST session runs first, and ``lbist_chain_scan_in`` keeps the value it
+       left through every MBIST session.
      - Memory BIST: Abort
 
 The collar also has its own testbench (``dv/unit/collar``). A reference model of the
