@@ -4,11 +4,12 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They
 worked concrete cases through it and reported the faults they could show. A second
 reading of the plan added cases R2-1 to R2-5, and a review of the hybrid build added the
-H cases, and a review of the memory BIST plan the M cases. The V cases were found while
-closing the first release and release 1.0.1, by the proofs, by new
-tests, by the layout runs and by reading the RTL. Each row gives the failing case, its
-severity, the fix now in the specification, and the test or run that covers it. Test
-names refer to the tests of ``make test``.
+H cases, and a review of the memory BIST plan the M cases. The S cases are eight points
+of the memory BIST rules that the architecture settles, each given as the case it
+decides. The V cases were found while closing the first release and release 1.0.1, by
+the proofs, by new tests, by the layout runs and by reading the RTL. Each row gives the
+failing case, its severity, the fix now in the specification, and the test or run that
+covers it. Test names refer to the tests of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -366,3 +367,93 @@ names refer to the tests of ``make test``.
      - ``mbist_transient_everywhere``, ``mbist_failing_spare``,
        ``mbist_spare_stuck_replaced``, ``mbist_spare_stuck_no_free``, ``unit_collar``,
        ``unit_collar_shared_address``
+   * - S-01
+     - A filter file with two spares fails at three addresses in pass 1, the third once
+       only, after both spares are taken. A collar marked unrepairable as soon as pass 1
+       runs out of spares fences a cluster whose pass 2 is clean.
+     - high
+     - A new failing address with no spare left stays unrepaired in pass 1, and its
+       pass-2 reads decide. A failing read in pass 2 is the only way a collar becomes
+       unrepairable.
+     - ``mbist_extra_fail_transient``, ``mbist_extra_fail_stuck``,
+       ``mbist_extra_fail_shared``, ``mbist_extra_fail_release_timeout``,
+       ``mbist_spares_exhausted``, ``mbist_m01_commit_per_collar``, ``mbist_m01_shared``,
+       ``unit_collar``
+   * - S-02
+     - A psum file's four spares go to two stuck cells and two one-read corruptions in
+       pass 1. Pass 2 reads through the new spares and finds all four words good, so
+       keeping every new spare spends two spares on words that never failed again.
+     - medium
+     - In pass 2 a READ of an address held by a new spare also compares the macro word
+       behind it. The spare is kept only when that word fails again, and released and
+       counted in ``COUNT_TRANSIENT`` otherwise.
+     - ``mbist_extra_fail_transient``, ``mbist_transient_everywhere``,
+       ``mbist_spare_bit_ends_replaced``, ``mbist_duplicate_spares``,
+       ``unit_collar_shared_address``
+   * - S-03
+     - A spare retired for a stuck bit comes back with a fresh analysis on the tester or
+       a core reset, takes the next failing address and fails again in pass 2, so the
+       collar is unrepairable with a good spare unused.
+     - medium
+     - START_FRESH clears the pending VALID bits and keeps every RETIRED bit. The
+       committed repair, retired bits included, survives every core reset and clears
+       only with the collar's power-on reset or a repair-chain update that software makes.
+     - ``mbist_spare_bit_ends_replaced``, ``mbist_spare_retired_after_fresh``,
+       ``mbist_fresh_keeps_retired``, ``mbist_fresh_analysis``, ``unit_collar``
+   * - S-04
+     - The accelerator writes a repaired address and reads it back. A read served by the
+       macro returns the failing word, and a write steered to the spare alone puts the
+       address match into the macro's write path.
+     - high
+     - A read of an address held by a spare in service returns the spare word, and a
+       write goes to both the spare and the macro word. The match is formed from the
+       address in the access cycle and registered, so the read path gains only a
+       multiplexer.
+     - ``mbist_stuck_at`` (both polarities read back over a stuck macro cell, and every
+       macro word compared with the model after the writes), ``mbist_transition``,
+       ``mbist_duplicate_spares``, ``mbist_spare_bit_ends_no_free``, ``unit_collar``
+   * - S-05
+     - A committed spare develops a stuck bit. Left in service it makes the collar
+       unrepairable with a spare still free, and retired with no free spare it hands a
+       word that has just failed back to the macro.
+     - medium
+     - A pass-1 fail on a spare of the starting repair retires it only when a free spare
+       takes its address. With no free spare it stays in service and pass 2 decides as in
+       S-01.
+     - ``mbist_failing_spare``, ``mbist_spare_stuck_replaced``,
+       ``mbist_spare_stuck_no_free``, ``mbist_spare_bit_ends_replaced``,
+       ``mbist_spare_bit_ends_no_free``, ``mbist_hybrid_spare_bit_ends_replaced``,
+       ``mbist_hybrid_spare_bit_ends_no_free``, ``mbist_duplicate_spares``, ``unit_collar``
+   * - S-06
+     - An MBIST session that lets ``lbist_chain_scan_in`` follow the PRPG, or raises a
+       scan enable, shifts the accelerator's flops during a session that promises to
+       leave them alone.
+     - medium
+     - ``lbist_chain_scan_in`` keeps its last value for the whole session and every
+       ``lbist_part_se`` stays low.
+     - ``mbist_scan_enable_low``, ``mbist_clean_pass`` and the other session tests that
+       check the command schedule, and ``mbist_stages_abort_phases`` (aborted sessions
+       at 0 and 8 stages)
+   * - S-07
+     - The acknowledge stays high after RELEASE drops the request, and the session
+       times out after the collars have committed. A result or counters that ignore the
+       commit leave software with repairs it never counted.
+     - medium
+     - The committed repairs stand and ``COUNT_REPAIR`` and ``COUNT_TRANSIENT`` count
+       them. The session follows the LBIST rule for a release timeout (result aborted,
+       ``ERROR.WATCHDOG`` and ``ERROR.ABORT``, ``COUNT_ABORT`` and not ``COUNT_FAIL``),
+       and the fence and ``ERROR.MEMORY`` are those of the completed outcome.
+     - ``mbist_release_timeout``, ``mbist_extra_fail_release_timeout``,
+       ``mbist_abort_then_release_timeout``
+   * - S-08
+     - An abort in MARCH at 8 register stages, with fail bits still on their way back. A
+       drain not derived from ``MBIST_STAGES`` either drops the active levels before the
+       last fail bits return or leaves RELEASE on no fixed edge.
+     - medium
+     - No operation or query leaves after edge A + 1, DISCARD leaves on A + 2, the active
+       levels fall on A + 2K + 7 and RELEASE begins on A + 3K + 16, which is 40 cycles
+       after the abort at K = 8, inside the 192-cycle bound.
+     - ``mbist_stages_abort_phases`` (run by ``mbist_stages_k0`` and
+       ``mbist_stages_k8``, with the fail map, FIFO and PASS2 predicted),
+       ``mbist_abort_every_phase``, ``mbist_abort_sweep_predicted``,
+       ``mbist_random_aborts``, ``mbist_tap_abort_phases``
