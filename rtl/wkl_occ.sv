@@ -346,7 +346,7 @@ module wkl_occ
   logic functional_clocks;
   partition_mask_t gate_enable;
   partition_mask_t macro_hold;
-  cluster_mask_t pe_force;
+  logic pe_force;
 
   always_comb begin
     unique case (state_q)
@@ -361,7 +361,7 @@ module wkl_occ
   assign gate_enable = functional_clocks ? '1 :
       ({NUM_PARTITIONS{shift_slot}} | ({NUM_PARTITIONS{pair_slot}} & capture_enable_q));
   assign macro_hold = {NUM_PARTITIONS{event_active_q}} & macro_bound_q;
-  assign pe_force = {NUM_CLUSTERS{scan_enable || (pe_force_capture_q && event_active_q)}};
+  assign pe_force = scan_enable || (pe_force_capture_q && event_active_q);
 
   // Quiet cycles since the last pulse of any kind or scan enable high
   logic quiet;
@@ -382,32 +382,20 @@ module wkl_occ
   // Both stages are per partition so that the last one can sit next to its clock gate.
   partition_mask_t gate_enable_q1;
   partition_mask_t gate_enable_q2;
-  partition_mask_t scan_enable_q1;
-  partition_mask_t scan_enable_q2;
   partition_mask_t macro_hold_q1;
   partition_mask_t macro_hold_q2;
-  cluster_mask_t   pe_force_q1;
-  cluster_mask_t   pe_force_q2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gate_enable_q1 <= '1;
       gate_enable_q2 <= '1;
-      scan_enable_q1 <= '0;
-      scan_enable_q2 <= '0;
       macro_hold_q1  <= '0;
       macro_hold_q2  <= '0;
-      pe_force_q1    <= '0;
-      pe_force_q2    <= '0;
     end else begin
       gate_enable_q1 <= gate_enable;
       gate_enable_q2 <= gate_enable_q1;
-      scan_enable_q1 <= {NUM_PARTITIONS{scan_enable}};
-      scan_enable_q2 <= scan_enable_q1;
       macro_hold_q1  <= macro_hold;
       macro_hold_q2  <= macro_hold_q1;
-      pe_force_q1    <= pe_force;
-      pe_force_q2    <= pe_force_q1;
     end
   end
 
@@ -419,11 +407,48 @@ module wkl_occ
     );
   end
 
-  assign lbist_part_se = scan_enable_q2;
   assign lbist_part_macro_hold = macro_hold_q2;
+
+  // Scan enable and PE clock force copies
+  // The copies hold the same value and synthesis would merge them, so every copy
+  // carries keep. One merged flop would drive every partition across the die.
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_scan_enable_copy
+    logic scan_enable_q1;
+    logic scan_enable_q2;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        scan_enable_q1 <= 1'b0;
+        scan_enable_q2 <= 1'b0;
+      end else begin
+        scan_enable_q1 <= scan_enable;
+        scan_enable_q2 <= scan_enable_q1;
+      end
+    end
+
+    assign lbist_part_se[partition] = scan_enable_q2;
+  end
+
   // The MBIST force comes from the quiesce unit's flop, which is low in every LBIST
   // session, so the OR behind the output stage never glitches.
-  assign lbist_clu_pe_clk_force = pe_force_q2 | {NUM_CLUSTERS{quiesce_occ_pe_force}};
+  for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_pe_force_copy
+    logic pe_force_q1;
+    logic pe_force_q2;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pe_force_q1 <= 1'b0;
+        pe_force_q2 <= 1'b0;
+      end else begin
+        pe_force_q1 <= pe_force;
+        pe_force_q2 <= pe_force_q1;
+      end
+    end
+
+    assign lbist_clu_pe_clk_force[cluster] = pe_force_q2 || quiesce_occ_pe_force;
+  end
 
   // Stimulus advance and scan-out sample
   logic advance_q;
