@@ -308,17 +308,18 @@ test:
 # Synthesis of both builds on ASAP7 and their pre-placement timing
 # The flow runs from a clean synthesis stage every time, so that a change to
 # the configuration or the SDC is never missed. Negative slack is printed, and
-# a failed run, a missing report section or a merged stimulus or MBIST command
-# register copy fails the target.
+# a failed run, a missing report section or a merged stimulus register, MBIST
+# command register or clock controller output stage copy fails the target.
 SYN_DIR := $(BUILD_DIR)/syn
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR)/$*) WKL_TOP=$*
 SYN_SECTIONS := "Cell count:" "Area:" "Worst setup slack (WC):" \
   "Worst hold slack (BC):" "Ten worst setup paths (WC):" \
   "Ten worst setup paths between flops (WC):" "Stimulus register copies:" \
-  "MBIST command register copies:"
+  "MBIST command register copies:" "Clock controller output stage copies:"
 SYN_STIMULUS_COPIES := 17
 SYN_COMMAND_COPIES := 17
+SYN_OCC_COPIES := 17
 
 synth: $(addprefix synth-,$(BUILDS))
 
@@ -345,18 +346,21 @@ synth-%:
 	    || { echo "FAIL synth $*: section '$$section' missing from $(SYN_DIR)/$*/report.txt"; exit 1; }; done
 	@grep -qE '^ +-?[0-9.]+  \S+ -> \S+$$' $(SYN_DIR)/$*/report.txt \
 	  || { echo "FAIL synth $*: no timed setup path in $(SYN_DIR)/$*/report.txt"; exit 1; }
-	@sed -n '1,5p;/^Stimulus register copies:/p;/^MBIST command register copies:/p' $(SYN_DIR)/$*/report.txt
+	@sed -n '1,5p;/^Stimulus register copies:/p;/^MBIST command register copies:/p;/^Clock controller output stage copies:/p' \
+	  $(SYN_DIR)/$*/report.txt
 	@grep -qx "Stimulus register copies: $(SYN_STIMULUS_COPIES) of $(SYN_STIMULUS_COPIES) intact" $(SYN_DIR)/$*/report.txt \
 	  || { echo "FAIL synth $*: stimulus register copies were merged"; exit 1; }
 	@grep -qx "MBIST command register copies: $(SYN_COMMAND_COPIES) of $(SYN_COMMAND_COPIES) intact" $(SYN_DIR)/$*/report.txt \
 	  || { echo "FAIL synth $*: MBIST command register copies were merged"; exit 1; }
+	@grep -qx "Clock controller output stage copies: $(SYN_OCC_COPIES) of $(SYN_OCC_COPIES) intact" $(SYN_DIR)/$*/report.txt \
+	  || { echo "FAIL synth $*: clock controller output stage copies were merged"; exit 1; }
 	@awk '/^Worst (setup|hold) slack/ && $$(NF-1) < 0 \
 	  { print "NEGATIVE SLACK: " $$0 }' $(SYN_DIR)/$*/report.txt
 	@echo "DONE synth $*, report in $(SYN_DIR)/$*/report.txt"
 
 # Synthesis of the memory collar alone at its largest size (4,096 words of 64 bits,
 # four spares) through the layout unit collar of syn/config.mk, with the same
-# checks as a build except the stimulus register copies, which it has none of.
+# checks as a build except those of the replicated copies, which it has none of.
 SYN_COLLAR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR)/collar) WKL_UNIT=collar
 SYN_COLLAR_DIR := $(SYN_DIR)/collar

@@ -191,6 +191,117 @@ puts $report "MBIST command register copies: $intact of $partitions intact"
 puts $report [join $copy_rows "\n"]
 puts $report ""
 
+# Replicated clock controller output stages
+# Every partition's scan enable and every cluster's PE clock force leave the clock
+# controller through two register stages of their own, kept apart like the copies
+# above although every copy holds the same value. The check follows each port bit
+# back through the OR with the memory BIST force to its last-stage flop, and from
+# that flop's D pin to its first-stage flop. A stage counts for its bit when its
+# flop drives no other bit of the check.
+proc flops_behind {net} {
+  set flops {}
+  set nets [list $net]
+  for {set depth 0} {$depth < 4 && [llength $nets] > 0} {incr depth} {
+    set next {}
+    foreach net $nets {
+      foreach driver [get_pins -quiet -of_objects $net -filter "direction == output"] {
+        set cell [get_cells -of_objects $driver]
+        if {[string match "*DFF*" [get_property [get_property $cell liberty_cell] name]]} {
+          lappend flops [get_full_name $cell]
+          continue
+        }
+        foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+          set input [get_nets -quiet -of_objects $pin]
+          if {[llength $input] != 0} {
+            lappend next $input
+          }
+        }
+      }
+    }
+    set nets $next
+  }
+  return [lsort -unique $flops]
+}
+
+proc data_net {flop} {
+  foreach pin [get_pins -of_objects [get_cells $flop] -filter "direction == input"] {
+    if {[get_property $pin name] eq "D"} {
+      return [get_nets -quiet -of_objects $pin]
+    }
+  }
+  return ""
+}
+
+set clusters 16
+array set stage_bits {}
+for {set partition 0} {$partition < $partitions} {incr partition} {
+  set stage_bits($partition) [list "lbist_part_se\[$partition\]"]
+  if {$partition < $clusters} {
+    lappend stage_bits($partition) "lbist_clu_pe_clk_force\[$partition\]"
+  }
+}
+array set last_flops {}
+array set last_bits {}
+foreach partition [array names stage_bits] {
+  foreach name $stage_bits($partition) {
+    set last_flops($name) {}
+    set net [get_nets -quiet $name]
+    if {[llength $net] == 0} {
+      continue
+    }
+    set last_flops($name) [flops_behind $net]
+    foreach flop $last_flops($name) {
+      lappend last_bits($flop) $name
+    }
+  }
+}
+array set last_stage {}
+array set first_stage {}
+array set first_bits {}
+foreach name [array names last_flops] {
+  set own {}
+  foreach flop $last_flops($name) {
+    if {[llength [lsort -unique $last_bits($flop)]] == 1} {
+      lappend own $flop
+    }
+  }
+  set last_stage($name) ""
+  set first_stage($name) ""
+  if {[llength $own] != 1} {
+    continue
+  }
+  set last_stage($name) [lindex $own 0]
+  set net [data_net $last_stage($name)]
+  if {[llength $net] != 0} {
+    set first_stage($name) [driving_flop $net]
+  }
+  if {$first_stage($name) ne ""} {
+    lappend first_bits($first_stage($name)) $name
+  }
+}
+set intact 0
+set copy_rows {}
+for {set partition 0} {$partition < $partitions} {incr partition} {
+  set stage_flops 0
+  foreach name $stage_bits($partition) {
+    if {$last_stage($name) ne ""} {
+      incr stage_flops
+    }
+    set first $first_stage($name)
+    if {$first ne "" && [llength [lsort -unique $first_bits($first)]] == 1} {
+      incr stage_flops
+    }
+  }
+  set stage_width [expr {2 * [llength $stage_bits($partition)]}]
+  if {$stage_flops == $stage_width} {
+    incr intact
+  }
+  lappend copy_rows [format "  partition %2d: %3d of %3d flops" $partition $stage_flops $stage_width]
+}
+puts $report "Clock controller output stage copies: $intact of $partitions intact"
+puts $report [join $copy_rows "\n"]
+puts $report ""
+
 worst_paths $report "Ten worst setup paths (WC)"
 worst_paths $report "Ten worst setup paths between flops (WC)" \
   -from [all_registers -clock_pins] -to [all_registers -data_pins]
