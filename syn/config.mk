@@ -123,6 +123,11 @@ ifneq ($(WKL_UNIT_DENSITY_$(WKL_UNIT)),)
 endif
 
 # Hold buffer allowance, in percent of the instances
+# Every scan-enable and PE clock-force copy of the clock controller drives its port
+# straight from its own flop, and each of these 33 paths needs hold delay against its
+# partition's clock, which arrives after the clock gate. That is more buffers than
+# the repair's default allowance in a unit of this size.
+WKL_UNIT_MAX_BUFFER_PERCENT_occ := 50
 WKL_UNIT_MAX_BUFFER_PERCENT_mbist := 50
 ifneq ($(WKL_UNIT_MAX_BUFFER_PERCENT_$(WKL_UNIT)),)
   export WKL_MAX_BUFFER_PERCENT = $(WKL_UNIT_MAX_BUFFER_PERCENT_$(WKL_UNIT))
