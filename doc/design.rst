@@ -49,7 +49,12 @@ shift pulse reach the partitions on core edge P.
 The partition-facing outputs (gated clock enables, scan enable, macro hold and PE clock
 force) leave the clock controller through the same two register stages, so the
 controller works in its own time base and the timeline at the ports is the one in the
-interface specification.
+interface specification. Both stages are built once per partition, so that the last one
+can be placed beside the partition's clock gate. The scan-enable and PE clock-force
+copies all hold the same value, and synthesis would merge each stage into one flop that
+drives every partition across the die, so they carry ``keep`` like the stimulus
+registers. ``make synth`` follows every one of their port bits back to its two flops
+and fails when a copy has been merged.
 
 Response pipeline
 -----------------

@@ -5,10 +5,10 @@ The plan was reviewed before design work by reviewers who had no part in it. The
 worked concrete cases through it and reported the faults they could show. A second
 reading of the plan added cases R2-1 to R2-5, and a review of the hybrid build added the
 H cases, and a review of the memory BIST plan the M cases. The V cases were found while
-closing the first release and release 1.0.1, by the proofs, by new
-tests, by the layout runs and by reading the RTL. Each row gives the failing case, its
-severity, the fix now in the specification, and the test or run that covers it. Test
-names refer to the tests of ``make test``.
+closing the first release and release 1.0.1, by the proofs, by new tests, by the layout
+runs, by reading the synthesized netlists and by reading the RTL. Each row gives the
+failing case, its severity, the fix now in the specification, and the test or run that
+covers it. Test names refer to the tests of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -267,7 +267,7 @@ names refer to the tests of ``make test``.
      - medium
      - The layout flow repairs hold after clock-tree synthesis, with a 20 ps margin
        for the change that detailed routing makes.
-     - ``make pnr-occ`` meets hold at both corners (+10.7 ps at BC). ``make
+     - ``make pnr-occ`` meets hold at both corners (+10.0 ps at BC). ``make
        pnr-seq`` meets it too, with +6.8 ps at BC on the history RAM's write data
        after detailed routing (8.5 ps short in a run made before the margin was set).
    * - V-08
@@ -310,6 +310,22 @@ names refer to the tests of ``make test``.
      - ``make pnr-regs``, ``make gls`` (the read of ``ID`` after reset),
        ``regs_map``, ``tap_apb_same_cycle``, the start-edge tests and the bound
        checker of ``wkl_apb``
+   * - V-11
+     - Synthesis merged the clock controller's 17 scan-enable copies into one flop in
+       each of its two output stages, and its 16 PE clock-force copies likewise. One
+       flop then drove every partition's ``lbist_part_se`` across the die, although
+       the stages are built per partition so that the last one sits beside the
+       partition's clock gate. ``make synth`` checked only the stimulus and MBIST
+       command copies, so nothing failed.
+     - medium
+     - Every scan-enable and PE clock-force copy of both stages carries ``keep``, as
+       the stimulus and MBIST command copies do. Nothing changes at the ports in any
+       cycle. Each copy now needs hold buffers of its own, so the unit's layout is
+       allowed them up to half its instances, as the memory BIST controller's is.
+     - ``make synth``, whose report follows each port bit to its two flops and fails
+       unless all 17 partitions have their own (the report gave 0 of 17 on the
+       unit's netlist before the fix), ``make pnr-occ``, ``unit_occ``,
+       ``unit_occ_seed5``, proof ``occ``
    * - M-01
      - Cluster 3's collar has three failing addresses and two spares, and cluster 5's
        collar fails at one address and takes a spare. An all-or-nothing commit keeps

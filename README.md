@@ -142,7 +142,7 @@ measured it.
 | worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +722.1 ps in-system, +730.2 ps hybrid | `make synth` |
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` |
 | cells and area after synthesis | | 96,107 cells, 14,084.6 um2 in-system; 100,417 cells, 14,778.5 um2 hybrid (63,156 and 67,589 cells in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
-| replicated stimulus and MBIST command output registers kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` |
+| replicated stimulus and MBIST command output registers, and the clock controller's scan-enable and PE clock-force output stages, kept by synthesis | 17 of 17 each | 17 of 17 each in both builds, the clock controller's stages in the in-system build only (the hybrid build was not synthesized after they were kept apart) | `make synth` |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.8% of branches (the memory BIST files 100% of both) | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
 | formal proofs (unbounded, at small sizes) | | 11 of 11 proved | `make formal` |
@@ -191,7 +191,10 @@ pack into a band along each edge. The controller's pins are spaced and its densi
 capped in the same way. Every one of its 561 collar fail and chain inputs goes straight
 into a flop and is timed at the ideal clock, as every block port is, so its hold repair
 needs about 150 ps on each and is allowed buffers up to half the unit's instances
-(`syn/pnr/hold_buffers.tcl`).
+(`syn/pnr/hold_buffers.tcl`). The clock controller has the same allowance, because each
+of its 33 scan-enable and PE clock-force copies drives its port straight from its own
+flop and needs hold delay against its partition's clock, which arrives after the clock
+gate. Its run stopped in clock-tree synthesis at the default allowance.
 
 The runs below were made on a loaded machine, one to three cores each. `tester_io`,
 `stimulus` and `cmp` ran for release 1.0.0 and `slice` and `slice_shared` for release
@@ -199,15 +202,17 @@ The runs below were made on a loaded machine, one to three cores each. `tester_i
 changed since. The units that the memory BIST work changed ran on the RTL of this
 version: `seq` and `mbist` with the constraints of this version, `tap` before the one
 constraint line that budgets `seq_mbist` (a port it does not have), `collar` before that
-line too, and `quiesce` and `occ` before the later package changes, which add names to
-the phase type and a TAP status type that neither uses. The run of `regs` on this
-version was still in detailed routing when these figures were collected, so its row gives
-release 1.0.1's figures, on RTL that the memory BIST registers have changed since.
+line too, and `quiesce` before the later package changes, which add names to the phase
+type and a TAP status type that it does not use. `occ` ran on the RTL and constraints of
+this version, after its scan-enable and PE clock-force copies were kept apart in
+synthesis. The run of `regs` on this version was still in detailed routing when these
+figures were collected, so its row gives release 1.0.1's figures, on RTL that the memory
+BIST registers have changed since.
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result (`make pnr-UNIT`) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tap` | 1,619 | 231.3 | 43.7% | +109.8 / +216.5 | +29.7 / +17.6 | 0 | 0 | pass |
-| `occ` | 1,706 | 217.8 | 17.8% | +120.3 / +164.1 | +24.1 / +12.4 | 0 | 0 | pass |
+| `occ` | 2,107 | 265.4 | 18.8% | +119.2 / +163.6 | +20.6 / +10.0 | 0 | 0 | pass |
 | `quiesce` | 3,651 | 417.3 | 49.7% | +3.3 / +53.9 | +24.5 / +18.2 | 0 | 0 | pass |
 | `tester_io` | 1,436 | 181.4 | 10.0% | +797.8 / +901.1 | +36.4 / +18.2 | 0 | 0 | pass |
 | `stimulus` | 7,931 | 1,046.9 | 20.3% | +15.7 / +112.2 | +29.6 / +17.9 | 0 | 0 | pass |
