@@ -1,16 +1,15 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They
-worked concrete cases through it and reported the faults they could show. A second
-reading of the plan added cases R2-1 to R2-5, and a review of the hybrid build added the
-H cases, and a review of the memory BIST plan the M cases. The S cases are eight points
-of the memory BIST rules that the architecture settles, each given as the case it
-decides. The V cases were found while closing releases 1.0.0, 1.0.1 and 1.1.0, by the
-proofs, by new tests, by the layout runs, by reading the synthesized netlists and by
-reading the RTL. Each row gives the
-failing case, its severity, the fix now in the specification, and the test or run that
-covers it. Test names refer to the tests of ``make test``.
+The plan was reviewed before design work by reviewers who had no part in it. They worked
+concrete cases through it and reported the faults they could show. A second reading of
+the plan added cases R2-1 to R2-5, and a review of the hybrid build added the H cases,
+and a review of the memory BIST plan the M cases. The S cases are eight points of the
+memory BIST rules that the architecture settles, each given as the case it decides. The
+V cases were found while closing releases 1.0.0, 1.0.1 and 1.1.0, by the proofs, by new
+tests, by the layout runs, by reading the synthesized netlists and by reading the RTL.
+Each row gives the failing case, its severity, the fix now in the specification, and the
+test or run that covers it. Test names refer to the tests of ``make test``.
 
 .. list-table::
    :header-rows: 1
