@@ -161,43 +161,43 @@ RTL of the last run, where the runner found it by its text.
 id    line                      class     operator                  test                          result
 ====  ========================  ========  ========================  ============================  ===============
 M01   wkl_regs.sv:281           control   swap && and ||            unit_regs                     killed
-M02   wkl_occ.sv:159            control   swap != and ==            unit_occ                      killed
+M02   wkl_occ.sv:215            control   swap != and ==            unit_occ                      killed
 M03   wkl_seq.sv:428            control   swap == and !=            unit_seq                      killed
 M04   wkl_fifo.sv:48            control   invert if condition       unit_fifo_64x8                killed
 M05   wkl_cmp_vote.sv:146       control   replace 1'b0 with 1'b1    unit_cmp                      killed
-M06   wkl_occ.sv:355            control   swap == and !=            unit_occ                      killed
+M06   wkl_occ.sv:558            control   swap == and !=            unit_occ                      killed
 M07   wkl_cmp_vote.sv:130       control   replace 1'b1 with 1'b0    unit_cmp                      killed
-M08   wkl_cmp.sv:179            control   invert if condition       unit_cmp                      killed
-M09   wkl_quiesce.sv:179        control   swap == and !=            unit_quiesce                  killed
-M10   wkl_cmp.sv:101            control   swap == and !=            unit_cmp                      killed
+M08   wkl_cmp.sv:182            control   invert if condition       unit_cmp                      killed
+M09   wkl_quiesce.sv:223        control   swap == and !=            unit_quiesce                  killed
+M10   wkl_cmp.sv:104            control   swap == and !=            unit_cmp                      killed
 M11   wkl_fifo.sv:43            control   swap && and ||            unit_fifo_64x8                killed
 M12   wkl_regs.sv:283           control   swap == and !=            unit_regs                     killed
-M13   wkl_seq_history.sv:133    control   swap + and -              unit_seq                      killed
-M14   wkl_report.sv:151         control   remove !                  unit_regs                     killed
-M15   wkl_seq_history.sv:86     control   swap && and ||            unit_seq                      killed
+M13   wkl_seq_history.sv:134    control   swap + and -              unit_seq                      killed
+M14   wkl_report.sv:185         control   remove !                  unit_regs                     killed
+M15   wkl_seq_history.sv:87     control   swap && and ||            unit_seq                      killed
 M16   wkl_regs.sv:434           datapath  swap - and +              unit_regs                     killed
 M17   wkl_regs.sv:352           datapath  index + 1                 unit_regs                     does not build
-M18   wkl_quiesce.sv:175        datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
+M18   wkl_quiesce.sv:219        datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
 M19   wkl_apb.sv:100            datapath  swap && and ||            unit_regs                     killed
-M20   wkl_cmp.sv:104            datapath  swap || and &&            unit_cmp                      killed
-M21   wkl_pkg.sv:289            datapath  index + 1                 unit_cmp_directed_icarus      killed
+M20   wkl_cmp.sv:107            datapath  swap || and &&            unit_cmp                      killed
+M21   wkl_pkg.sv:431            datapath  index + 1                 unit_cmp_directed_icarus      killed
 M22   wkl_cmp_vote.sv:155       datapath  replace 1'b0 with 1'b1    unit_cmp                      equivalent
-M23   wkl_report.sv:118         datapath  swap != and ==            unit_regs                     killed
-M24   wkl_report.sv:119         datapath  swap == and !=            unit_regs                     killed
-M25   wkl_pkg.sv:292            datapath  swap + and -              unit_cmp                      killed
+M23   wkl_report.sv:159         datapath  swap != and ==            unit_regs                     killed
+M24   wkl_report.sv:160         datapath  swap == and !=            unit_regs                     killed
+M25   wkl_pkg.sv:434            datapath  swap + and -              unit_cmp                      killed
 M26   wkl_reset_sync.sv:17      datapath  invert if condition       unit_sync                     killed
 M27   wkl_seq.sv:248            datapath  index + 1                 unit_seq                      killed
-M28   wkl_quiesce.sv:85         datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
+M28   wkl_quiesce.sv:97         datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
 M29   wkl_seq_check.sv:113      datapath  replace 1'b1 with 1'b0    unit_seq                      killed
 M30   wkl_compactor.sv:43       datapath  index + 1                 unit_datapath                 killed
 M31   wkl_regs_config.sv:395    datapath  index + 1                 unit_regs                     killed
 M32   wkl_decomp.sv:169         control   index + 1                 unit_decomp                   does not build
-M33   wkl_tap_cdc.sv:101        control   replace 1'b1 with 1'b0    unit_tap_cdc                  killed
+M33   wkl_tap_cdc.sv:113        control   replace 1'b1 with 1'b0    unit_tap_cdc                  killed
 M34   wkl_decomp.sv:183         control   swap && and ||            unit_decomp                   killed
-M35   wkl_tap_cdc.sv:129        control   replace 1'b1 with 1'b0    unit_tap_cdc_ack_reset        killed
+M35   wkl_tap_cdc.sv:161        control   replace 1'b1 with 1'b0    unit_tap_cdc_ack_reset        killed
 M36   wkl_decomp.sv:121         datapath  swap && and ||            unit_decomp                   killed
 M37   wkl_decomp.sv:111         datapath  invert if condition       unit_decomp                   killed
-M38   wkl_tap_cdc.sv:195        datapath  invert if condition       unit_tap_cdc                  killed
+M38   wkl_tap_cdc.sv:282        datapath  invert if condition       unit_tap_cdc                  killed
 M39   wkl_tap.sv:123            datapath  invert if condition       unit_tap_cdc                  killed
 M40   wkl_decomp.sv:62          control   swap && and ||            unit_decomp                   equivalent
 M41   wkl_mbist_log.sv:294      control   swap + and -              unit_mbist                    killed
