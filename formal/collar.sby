@@ -2,7 +2,10 @@
 mode prove
 
 [engines]
-abc pdr
+# The model is rewritten and its equivalent flops merged before PDR. The second -l
+# turns off the anytime schedule that sby adds, so PDR works on every assertion at
+# once and does the same work in every run.
+abc dc2; scorr; dc2; pdr -l -y
 
 [script]
 read_slang --top wkl_mbist_collar_formal wkl_pkg.sv wkl_mbist_collar.sv wkl_mbist_collar_ref.sv wkl_mbist_collar_formal.sv

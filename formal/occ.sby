@@ -2,9 +2,10 @@
 mode prove
 
 [engines]
-# Signal correspondence first merges the flops that provably track each other,
-# which shortens the PDR run
-abc scorr; pdr
+# The model is rewritten and its equivalent flops merged before PDR. The second -l
+# turns off the anytime schedule that sby adds, so PDR works on every assertion at
+# once and does the same work in every run.
+abc dc2; scorr; dc2; pdr -l -y
 
 [script]
 read_slang --top wkl_occ_formal wkl_pkg.sv wkl_clock_gate.sv wkl_occ.sv wkl_occ_formal.sv

@@ -3,7 +3,10 @@ mode prove
 multiclock on
 
 [engines]
-abc pdr
+# The model is retimed, rewritten and its equivalent flops merged before PDR. The
+# second -l turns off the anytime schedule that sby adds, so PDR works on every
+# assertion at once and does the same work in every run.
+abc dretime; dc2; scorr; dc2; pdr -l -y
 
 [script]
 read_slang --top wkl_tap_cdc_formal -G CHECK_STATUS=0 wkl_pkg.sv wkl_sync.sv wkl_reset_sync.sv wkl_tap_cdc.sv wkl_tap_cdc_formal.sv
