@@ -24,37 +24,51 @@ Results
 Every proof below is unbounded. The ``abc pdr`` proofs find their own inductive
 invariant, and the ``smtbmc yices`` proofs close by k-induction at the stated depth,
 helped by invariants on the pointers and the storage that the harness asserts as well.
-The clock controller and TAP status proofs first merge the flops that provably track
-each other (``abc scorr``), which shortens their PDR runs. The times are from the
-``formal`` test of one ``.ci/run`` on two cores of a loaded machine, which ended with
-``8 passed, 0 failed``.
 
-=====================  =========================================  ====================  =======  ======
-proof                  unit and size                              engine                result   time
-=====================  =========================================  ====================  =======  ======
-fifo4                  ``wkl_fifo``, DEPTH 4, WIDTH 4             abc pdr               PASS     1 s
-fifo5                  ``wkl_fifo``, DEPTH 5, WIDTH 3             smtbmc yices, k = 2   PASS     under 1 s
-fifo64                 ``wkl_fifo``, DEPTH 64, WIDTH 45           smtbmc yices, k = 2   PASS     1 s
-quiesce                ``wkl_quiesce``, one wrapper bit each way  abc pdr               PASS     1 s
-occ                    ``wkl_occ``, settle 1 to 3, L up to 3,     abc scorr, pdr        PASS     57 s
+The six longest proofs hand PDR a smaller model. In the ones marked reduced, ABC first
+rewrites the logic (``dc2``), merges the flops that provably track each other
+(``scorr``) and rewrites again. The two TAP crossing proofs, marked retimed, retime the
+flops (``dretime``) before that, which takes the status proof from 693 flops to 429.
+Each of these steps keeps the behaviour at the outputs, which are the assertions, so
+the proof is the same. At the end PDR checks its inductive invariant on the model it
+was given.
+
+Their engine line also passes ``pdr`` a second ``-l`` and a ``-y``. The second ``-l``
+turns off the anytime schedule that sby asks for. In that schedule PDR works on one
+assertion at a time and moves on when a time slice runs out, so it does different work
+in each run, and the reduced three-spare proof took between 60 and 140 s. Without it
+PDR works on all assertions at once and does the same work in every run, which was
+faster for each of the six reduced models. ``-y`` orders the flops by structure. Note
+that the log then gives the verdict of the whole proof and not one line per assertion.
+
+The times are from ``make formal-NAME``, one proof at a time, on an eight-core machine
+at a load of about 13. On the same machine, at loads of 6 to 17, the earlier engines
+(plain ``abc pdr``, and ``abc scorr; pdr`` for the clock controller and TAP status
+proofs) took 650 s for the eleven proofs, 250 s of it in ``collar_three_spares``. ``make formal`` with its default
+of two proofs at a time took 52 s and 73 s in two runs there, at loads of 13 and 11,
+and 60 s as the ``formal`` test under the test runner of ``make test``.
+
+=====================  =========================================  =========================  =======  ======
+proof                  unit and size                              engine                     result   time
+=====================  =========================================  =========================  =======  ======
+fifo4                  ``wkl_fifo``, DEPTH 4, WIDTH 4             abc pdr                    PASS     1 s
+fifo5                  ``wkl_fifo``, DEPTH 5, WIDTH 3             smtbmc yices, k = 2        PASS     1 s
+fifo64                 ``wkl_fifo``, DEPTH 64, WIDTH 45           smtbmc yices, k = 2        PASS     2 s
+quiesce                ``wkl_quiesce``, one wrapper bit each way  abc pdr                    PASS     1 s
+occ                    ``wkl_occ``, settle 1 to 3, L up to 3,     abc pdr, reduced           PASS     14 s
                        LBIST and compressed sessions
-cmp_push               ``wkl_cmp`` without the interval vote      abc pdr               PASS     15 s
-tap_cdc_access         ``wkl_tap_cdc``, free TCK and core clock,  abc pdr               PASS     22 s
+cmp_push               ``wkl_cmp`` without the interval vote      abc pdr                    PASS     5 s
+tap_cdc_access         ``wkl_tap_cdc``, free TCK and core clock,  abc pdr, retimed, reduced  PASS     5 s
                        free ``trst_n`` and ``rst_core_n``
-tap_cdc_status         the same harness with the status           abc scorr, pdr        PASS     285 s
+tap_cdc_status         the same harness with the status           abc pdr, retimed, reduced  PASS     12 s
                        properties
-collar                 ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr               PASS     61 s
+collar                 ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr, reduced           PASS     15 s
                        1R1W, two spares
-collar_bank            ``wkl_mbist_collar``, DEPTH 3, WIDTH 2,    abc pdr               PASS     72 s
+collar_bank            ``wkl_mbist_collar``, DEPTH 3, WIDTH 2,    abc pdr, reduced           PASS     16 s
                        single port, WORDS_PER_ROW 2, two spares
-collar_three_spares    ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr               PASS     208 s
+collar_three_spares    ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr, reduced           PASS     21 s
                        1R1W, three spares
-=====================  =========================================  ====================  =======  ======
-
-The three collar proofs were added after that run. Their times are from ``make
-formal-collar``, ``make formal-collar_bank`` and ``make test-formal`` on the same kind of
-loaded machine. The three-spare proof took 517 s in one run at a load of 15 on eight
-cores, close to its 600 s time-out.
+=====================  =========================================  =========================  =======  ======
 
 The 64-deep, 45-bit FIFO is the fail FIFO exactly as the comparator instantiates it,
 and DEPTH 5 covers a pointer wrap that is not a power of two.
@@ -67,6 +81,22 @@ pending mask that is not reduced after a push), and every one of them failed. We
 checked that a launch pulse on an enabled partition and a completed restore are
 reachable in the clock controller and quiesce harnesses. These runs are not part of
 ``make formal``.
+
+The faster engines were checked the same way, on copies of the RTL with one planted
+fault each. A launch pulse one cycle early (``launch_at_q`` at S - 2) fails ``occ`` at
+step 12 on the settle-window assertion. Leaving out the late core reset that turns OK
+or ERROR into CORE_RESET (``reset_seen_late``) fails ``tap_cdc_status`` at step 28 on
+the outcome assertion. A retired spare counted as a free one fails
+``collar_three_spares``, where PDR finds a failing assertion in frame 37. Each of them
+failed within 10 s. A completion on the TCK side that no longer waits for the
+acknowledge to fall (without ``done_q``) passes ``tap_cdc_access`` with the old engine
+and the new one, and fails ``tap_cdc_status``.
+
+Note that this fault ends ``collar_three_spares`` in ERROR, without a trace, with the
+old engine as well as the new one. One input of that proof's AIGER model has no entry
+in the witness map that sby writes, and sby's conversion of PDR's counterexample stops
+on it. The other proofs' models have no such input. A trace can be had from ``smtbmc
+yices`` in bmc mode, which found the same fault at step 19 in about two minutes.
 
 Properties
 ----------
@@ -345,8 +375,7 @@ run showed that a serve, a read completing OK with its data, ERROR, DISCARDED, a
 CORE_RESET after a serve are all reached, within 25 steps. These runs are not part of
 ``make formal``.
 
-``tap_cdc_status`` passes too, and is the longest proof. It took 285 of the 600 seconds
-that ``FORMAL_TIMEOUT`` allows one proof in the run above, on two loaded cores.
+``tap_cdc_status`` passes too.
 
 The proof used to fail in three cases, and the crossing was changed for each.
 
@@ -448,9 +477,12 @@ cycles in a row. The model starts once at time zero and no reset clears it.
 Running
 -------
 
-``make formal`` runs the ten proofs one after another, each with a time limit of 240
-seconds, in ``build/formal/NAME`` with its log in ``build/formal/NAME.log``. It prints
-``PASS NAME`` or ``FAIL NAME`` per proof and ends with ``N passed, N failed``. Only a
-PASS in the proof's status file counts as a pass. A FAIL, an ERROR, an UNKNOWN, a time-out,
-a missing ``.sby`` file or a missing ``sby`` fails the proof and the target. The tools
-are SymbiYosys with Yosys and its built-in slang front end, yices and ``yosys-abc``.
+``make formal`` runs the eleven proofs ``FORMAL_JOBS`` at a time (2 by default, because
+CI has two cores), longest first, so that the short ones fill the other slot at the end.
+Each proof has a time limit of 600 seconds (``FORMAL_TIMEOUT``) and runs in
+``build/formal/NAME`` with its log in ``build/formal/NAME.log``. The target prints
+``PASS NAME`` or ``FAIL NAME`` with the proof's time as each one ends, and finishes with
+``N passed, N failed``. Only a PASS in the proof's status file counts as a pass. A FAIL,
+an ERROR, an UNKNOWN, a time-out, a missing ``.sby`` file, a missing ``sby`` or a proof
+that never ran fails the proof and the target. The tools are SymbiYosys with Yosys and
+its built-in slang front end, yices and ``yosys-abc``.

@@ -121,7 +121,7 @@ on `PATH`.
 | `make mutants` | runs every row of the mutant table (deliberate test bugs, each applied to a copy) against its test |
 | `make synth` | synthesizes both builds for ASAP7 and times them at 480 MHz before placement (outside CI); `make synth-collar` does the same for the collar alone at its largest parameters |
 | `make pnr` | lays out the eleven layout units of the hybrid build and the collar on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
-| `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller, comparator push rules, the TAP crossing and the collar's repair rules (also run by `make test`) |
+| `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller, comparator push rules, the TAP crossing and the collar's repair rules, two at a time (`FORMAL_JOBS`), longest first (also run by `make test`) |
 | `make coverage` | line and branch coverage of the RTL of both builds over their top-level and unit tests (`make test` runs the same runs as its own tests, then only the report) |
 | `make gls` | synthesizes both builds, then runs `compare_one_fault` and `mbist_stuck_at` of the harness on each netlist in Verilator and a reset check from unknown values on each netlist in Icarus (outside CI: synthesis takes 7 to 15 minutes a build, the Verilator build of each netlist 2 to 4 minutes on two cores). In Verilator the netlist sits in the harness top with RTL collars and behavioural macros, as the RTL does in `make test`, and its flops and clock gates use functional models of the three ASAP7 sequential cells in `dv/gls/`, because Verilator turns the library's flop tables into blocking updates in no fixed order. The Icarus check ties the collar inputs idle |
 | `make fault-coverage` | stuck-at and launch-on-capture coverage of the reference cluster netlist with kyupy, outside CI |
@@ -271,9 +271,10 @@ reports them without failing. Missing features, unmet targets and known weakness
   built at 0 or 8 in `make test`.
 - `.ci/run` of this version has not been measured on an idle two-core machine. The CI's
   two-core run of the previous version took 992 s, and this version adds 31 tests, two
-  of them harness builds of about 1.5 CPU minutes each. Under load the `formal` test
-  (all proofs in sequence) comes near its 900 s time-out, because the three-spare collar
-  proof alone took up to 517 s.
+  of them harness builds of about 1.5 CPU minutes each. The `formal` test took 807 s of
+  its 900 s time-out in the `.ci/run` of the results above. Its proofs now run two at a
+  time on smaller models, and `make formal` took 52 to 73 s on an eight-core machine at
+  a load of 10 to 13, but `.ci/run` has not been run again since.
 - The thinnest setup margins after detailed routing are in `quiesce` (+3.3 ps) and `cmp`
   (+12.0 ps, from the fail FIFO's count through its empty decode to the status). The
   history RAM's write data in `seq` meets hold at the fast corner by 8.3 ps, after
