@@ -139,10 +139,10 @@ measured it.
 | --- | --- | --- | --- |
 | 4,096 patterns at L = 256 with quiesce and restore, settle 8 | at most 4,400,000 core cycles | 4,256,938 | `make test` (`session_full_settle8`) |
 | the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
-| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +722.1 ps in-system, +730.2 ps hybrid | `make synth` |
-| worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` |
-| cells and area after synthesis | | 96,107 cells, 14,084.6 um2 in-system; 100,417 cells, 14,778.5 um2 hybrid (63,156 and 67,589 cells in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
-| replicated stimulus and MBIST command output registers, and the clock controller's scan-enable and PE clock-force output stages, kept by synthesis | 17 of 17 each | 17 of 17 each in both builds, the clock controller's stages in the in-system build only (the hybrid build was not synthesized after they were kept apart) | `make synth` |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +730.2 ps in-system, +570.7 ps hybrid | `make synth` (run by `make gls`) |
+| worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` (run by `make gls`) |
+| cells and area after synthesis | | 96,460 cells, 14,129.1 um2 in-system; 100,342 cells, 14,785.6 um2 hybrid (63,156 and 67,589 cells in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
+| replicated stimulus and MBIST command output registers, and the clock controller's scan-enable and PE clock-force output stages, kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` (run by `make gls`) |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.8% of branches (the memory BIST files 100% of both) | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
 | formal proofs (unbounded, at small sizes) | | 11 of 11 proved | `make formal` |
@@ -154,7 +154,7 @@ measured it.
 | detected faults attributed to the right cluster and interval | at least 98% | 100.00% (2,000 of a fixed random sample of 2,000 of the 119,489 detected faults) | `make attribution` |
 | the same, faults first detected in intervals 0 to 3 | at least 98% | 12 of 12 | `make test` (`attrib_sample`) |
 | synthesized netlists started from unknown values in Icarus with the collar inputs idle, every output known after reset, then one APB read | every output | all known and at their reset values (MBIST-active levels and command valid bits 0), and the read of `ID` completes in three cycles, both builds | `make gls` |
-| synthesized netlist in the harness top with RTL collars passes `compare_one_fault` and a memory BIST session with repairs (`mbist_stuck_at`) | pass | both pass on both builds, and so did the other 8 tests of `compare_tests.cpp` and 15 of `mbist_tests.cpp`, run by hand on the same binaries | `make gls` |
+| synthesized netlist in the harness top with RTL collars passes `compare_one_fault` and a memory BIST session with repairs (`mbist_stuck_at`) | pass | both pass on both builds | `make gls` |
 | March C- over 4,096 words, one background and one pass | 40,960 core cycles | 40,960, checked cycle by cycle | `make test` (`unit_mbist`) |
 | MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
 | collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,753 cells, 670.5 um2, setup +610.9 ps | `make synth-collar` |
@@ -251,7 +251,8 @@ reports them without failing. Missing features, unmet targets and known weakness
   head that reads ahead, and this has not been done.
 - The specification gives no lower limit for `WATCHDOG_LIMIT` in an MBIST session. With
   a limit of 1 or 2 the watchdog fires in HOLD and the session ends aborted, and with 3
-  or more it completes. No test covers the small limits.
+  or more it completes. `mbist_edge_abort_at_march` checks limits 1 to 24 against the
+  specification's rules only: no session that reaches MARCH is ended by the watchdog.
 - The specification does not say what becomes of the operations in flight to a collar
   whose power-on reset is asserted in mid-session. They can be lost, and
   `mbist_collar_power_on_reset_in_session` resets a collar only during a retention pause.
@@ -259,10 +260,11 @@ reports them without failing. Missing features, unmet targets and known weakness
   because `make synth-collar` synthesizes the largest collar only and the harness needs
   five sizes. The Icarus reset check of each netlist ties the collar inputs idle, so a
   collar starts from unknown flops only alone, in `unit_collar_icarus`.
-- The harness's only fault in a collar's spare words is a stuck-at on one bit of each
-  word (a bit that moves with the partition and the spare), forced on the collar's spare
-  storage by the harness top, which names that storage inside the collar. There is no
-  transition or coupling fault in a spare word.
+- The harness's only fault in a collar's spare words is a stuck-at on one of three bits
+  of each word (a bit that moves with the partition and the spare, and the lowest and
+  highest bits), forced on the collar's spare storage by the harness top, which names
+  that storage inside the collar. There is no transition or coupling fault in a spare
+  word.
 - The collar proofs run at depths of 2 and 3 with two spares, and at depth 2 with three
   spares (`collar_three_spares`), the smallest size at which a new spare can share its
   address with an older one. Four spares are covered by the unit tests only. In the
