@@ -263,13 +263,23 @@ module wkl_regs_mbist
 
   assign fifo_not_empty = (mbist_regs_status.fifo_count != '0);
 
+  // The lock follows the scheduler's attempt late in the cycle, so it is applied at the
+  // last gate of each chain command rather than through the refusal above.
+  logic chain_capture_open;
+  logic chain_update_open;
+  logic chain_shift_open;
+
+  assign chain_capture_open = chain_ctrl_write && !chain_busy && capture_bit && !update_bit;
+  assign chain_update_open = chain_ctrl_write && !chain_busy && update_bit && !capture_bit;
+  assign chain_shift_open = chain_data_write && !chain_busy;
+
   always_comb begin
     regs_mbist = '0;
     regs_mbist.fifo_pop        = regs_mbist_access && !regs_mbist_write &&
         (word_addr == AddrMemFailEntry) && fifo_not_empty;
-    regs_mbist.chain_capture = chain_ctrl_write && !mbist_regs_refused && capture_bit;
-    regs_mbist.chain_update = chain_ctrl_write && !mbist_regs_refused && update_bit;
-    regs_mbist.chain_shift = chain_data_write && !mbist_regs_refused;
+    regs_mbist.chain_capture = chain_capture_open && !regs_mbist_config_lock;
+    regs_mbist.chain_update = chain_update_open && !regs_mbist_config_lock;
+    regs_mbist.chain_shift = chain_shift_open && !regs_mbist_config_lock;
     regs_mbist.chain_partition = chain_select_q;
     regs_mbist.chain_data = write_data & write_mask;
   end
