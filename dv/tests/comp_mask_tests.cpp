@@ -169,9 +169,11 @@ WKL_HYBRID_TEST(comp_odd_clusters) {
   env::ChainSetup setup = env::uniform_setup(12, 37);
   Harness harness(test, setup);
   harness.reset();
-  env::ChainSetup common = setup;
-  for (int cluster = 0; cluster < env::kClusters; ++cluster) common.faults.push_back({true, cluster, 12, 5, 1});
-  harness.set_setup(common);
+  auto common_defect = [&](int value) {
+    env::ChainSetup common = setup;
+    for (int cluster = 0; cluster < env::kClusters; ++cluster) common.faults.push_back({true, cluster, 12, 5, value});
+    return common;
+  };
   struct Case {
     uint32_t enable;
     bool odd;
@@ -180,8 +182,20 @@ WKL_HYBRID_TEST(comp_odd_clusters) {
   int index = 0;
   for (const Case& item : cases) {
     CompConfig config = comp_config(test.seed() + index, 3, 12, 1, 4);
-    config.chan_cluster_enable = item.enable;
     std::vector<uint16_t> words = random_words(config, test.seed() + 40 + index);
+
+    // Some stimuli make the cell capture 1 in every pattern, so the stuck value is
+    // flipped to 0 whenever one cluster alone would not show it
+    CompConfig single = config;
+    single.chan_cluster_enable = 0x0001;
+    const CompSession clean = predict_comp(single, setup, words);
+    int value = 1;
+    if (!channels_differ(clean, predict_comp(single, common_defect(value), words))) value = 0;
+    const env::ChainSetup common = common_defect(value);
+    test.check(channels_differ(clean, predict_comp(single, common, words)), "common defect excited by neither value");
+    harness.set_setup(common);
+
+    config.chan_cluster_enable = item.enable;
     const bool differ = channels_differ(predict_comp(config, setup, words), predict_comp(config, common, words));
     const std::string what = "CHAN_CLUSTER_ENABLE " + hex(item.enable);
     test.check(differ == item.odd, what + (item.odd ? ": common defect not visible" : ": common defect visible"));
