@@ -11,14 +11,6 @@ using namespace wkl::tests;
 
 namespace {
 
-// Four words per class keep a session near 100 cycles a pass
-mbist::Config tiny_mbist_config() {
-  mbist::Config config;
-  config.depth_cluster = 4;
-  config.depth_shared = 4;
-  return config;
-}
-
 struct Bench : AbortBench {
   using AbortBench::AbortBench;
 
@@ -54,7 +46,7 @@ WKL_TEST(mbist_abort_every_phase) {
   std::mt19937_64 random(test.seed() * 41 + 3);
   const int cluster = int(random() % mbist::kClusters);
   place_faults(random, cluster);
-  const mbist::Config config = tiny_mbist_config();
+  const mbist::Config config = four_word_config();
 
   // Reference session without an abort
   bench.clear_status();
@@ -119,7 +111,7 @@ WKL_TEST(mbist_abort_sources) {
   std::mt19937_64 random(test.seed() * 43 + 9);
   const int cluster = int(random() % mbist::kClusters);
   place_faults(random, cluster);
-  const mbist::Config config = tiny_mbist_config();
+  const mbist::Config config = four_word_config();
   program_mbist(bench.access, config);
   std::string first_late;
   for (int source = 0; source < 3; ++source) {
@@ -177,7 +169,7 @@ WKL_TEST(mbist_core_reset_keeps_repairs) {
   std::mt19937_64 random(test.seed() * 47 + 1);
   const int cluster = int(random() % mbist::kClusters);
   place_faults(random, cluster);
-  const mbist::Config config = tiny_mbist_config();
+  const mbist::Config config = four_word_config();
   bench.run(test, config);
   check_committed(test, bench.access, bench.model, cluster, "after the repair");
 
@@ -247,7 +239,7 @@ WKL_TEST(mbist_collar_power_on_reset) {
   std::mt19937_64 random(test.seed() * 53 + 7);
   const int cluster = int(random() % mbist::kClusters);
   place_faults(random, cluster);
-  const mbist::Config config = tiny_mbist_config();
+  const mbist::Config config = four_word_config();
   bench.run(test, config);
   const uint32_t mbist_status = read_ok(test, bench.harness, kRegMbistStatus);
   const Counters counters = read_counters(bench.access);
@@ -304,7 +296,7 @@ WKL_TEST(mbist_chain_save_restore) {
     if (layout.at(partition, position).spares == 0) continue;
     add_macro_fault(partition, position, stuck_at(int(random() % 4), int(random() % layout.at(partition, position).width), int(random() & 1)));
   }
-  const mbist::Config config = tiny_mbist_config();
+  const mbist::Config config = four_word_config();
   bench.run(test, config);
 
   std::array<std::vector<bool>, mbist::kPartitions> saved;
@@ -380,7 +372,7 @@ WKL_TEST(mbist_fresh_keeps_retired) {
 
   add_macro_fault(cluster, position, stuck_at(1, int(random() % params.width), 1));
   add_macro_fault(cluster, position, stuck_at(2, int(random() % params.width), 0));
-  mbist::Config config = tiny_mbist_config();
+  mbist::Config config = four_word_config();
   config.fresh = true;
   const mbist::Session session = bench.run(test, config);
   test.check_eq(session.result, int(mbist::kResultRepaired), "model result of the fresh analysis");
@@ -399,7 +391,7 @@ WKL_TEST(mbist_lbist_after_repair) {
   std::mt19937_64 random(test.seed() * 67 + 19);
   const int cluster = int(random() % mbist::kClusters);
   place_faults(random, cluster);
-  const mbist::Config config = tiny_mbist_config();
+  const mbist::Config config = four_word_config();
   bench.run(test, config);
 
   const mbist::Layout& layout = bench.model.layout();
@@ -479,7 +471,7 @@ WKL_TEST(mbist_scan_enable_low) {
   });
   std::mt19937_64 random(test.seed() * 71 + 23);
   place_faults(random, int(random() % mbist::kClusters));
-  bench.run(test, tiny_mbist_config());
+  bench.run(test, four_word_config());
   bench.harness.remove_callback(watch);
   test.check(busy_cycles > 100, "the MBIST session was too short to tell");
   test.check_eq(scan_enable, uint64_t(0), "cycles with a partition scan enable high in the MBIST session");
@@ -493,7 +485,7 @@ WKL_TEST(mbist_scan_enable_low) {
 WKL_TEST(mbist_start_during_chain_shift) {
   Bench bench(test);
   std::mt19937_64 random(test.seed() * 73 + 29);
-  const mbist::Config config = tiny_mbist_config();
+  const mbist::Config config = four_word_config();
   program_mbist(bench.access, config);
   write_ok(test, bench.harness, kRegMbistSched, 1);
   const uint64_t busy = 2 * uint64_t(bench.stages) + 34;

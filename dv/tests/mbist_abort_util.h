@@ -148,6 +148,14 @@ inline void check_aborted_mbist(TestContext& test, const Access& access, const C
   test.check_eq(after.transient - before.transient, 0u, what + ": COUNT_TRANSIENT increment");
 }
 
+// Four words per class keep a session near 100 cycles a pass
+inline mbist::Config four_word_config() {
+  mbist::Config config;
+  config.depth_cluster = 4;
+  config.depth_shared = 4;
+  return config;
+}
+
 // The drain of an abort taken on edge A in MARCH or COLLECT, with K register stages. A
 // RELEASE that begins on another edge is returned as text, so that a sweep runs on and
 // reports it at the end.

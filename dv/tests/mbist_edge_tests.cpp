@@ -143,13 +143,6 @@ void place_repairable_faults(std::mt19937_64& random, int cluster) {
   add_macro_fault(mbist::kShared, 0, stuck_at(int(random() % 4), int(random() % 64), 0));
 }
 
-mbist::Config short_config() {
-  mbist::Config config;
-  config.depth_cluster = 4;
-  config.depth_shared = 4;
-  return config;
-}
-
 struct Bench : AbortBench {
   EdgeLog log;
 
@@ -432,7 +425,7 @@ void abort_sweep(TestContext& test, bool around_commit) {
   std::mt19937_64 random(test.seed() * 181 + (around_commit ? 71 : 73));
   const int cluster = int(random() % mbist::kClusters);
   place_repairable_faults(random, cluster);
-  const mbist::Config config = short_config();
+  const mbist::Config config = four_word_config();
   const Timeline timeline = reference_session(test, bench, config);
   const uint64_t k = uint64_t(bench.stages);
   const uint64_t reads_from = first_read(config);
@@ -579,7 +572,7 @@ WKL_TEST(mbist_edge_phase_every_cycle) {
   Findings findings(test);
 
   for (const bool repair : {true, false}) {
-    mbist::Config config = short_config();
+    mbist::Config config = four_word_config();
     config.repair = repair;
     program_mbist(bench.access, config);
     const std::string mode = repair ? "with repair" : "without repair";
@@ -716,7 +709,7 @@ WKL_TEST(mbist_edge_release_ports) {
   const int cluster = int(random() % mbist::kClusters);
   add_macro_fault(cluster, 1, stuck_at(int(random() % 4), int(random() % 16), 1));
   add_macro_fault(mbist::kShared, 0, stuck_at(int(random() % 4), int(random() % 64), 0));
-  const mbist::Config config = short_config();
+  const mbist::Config config = four_word_config();
   program_mbist(bench.access, config);
   write_ok(test, bench.harness, WKL_REG_IRQ_ENABLE, WKL_IRQ_ENABLE_DONE_MASK | WKL_IRQ_ENABLE_MEMORY_MASK);
   const uint64_t k = uint64_t(bench.stages);
@@ -848,7 +841,7 @@ WKL_TEST(mbist_edge_release_ports) {
 // attempt as skipped without advancing the scheduler's type count.
 WKL_TEST(mbist_edge_start_counters) {
   Bench bench(test);
-  const mbist::Config config = short_config();
+  const mbist::Config config = four_word_config();
   program_mbist(bench.access, config);
   write_ok(test, bench.harness, kRegMbistSched, 1);
   const uint64_t k = uint64_t(bench.stages);
