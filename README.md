@@ -139,9 +139,9 @@ measured it.
 | --- | --- | --- | --- |
 | 4,096 patterns at L = 256 with quiesce and restore, settle 8 | at most 4,400,000 core cycles | 4,256,938 | `make test` (`session_full_settle8`) |
 | the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
-| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +730.2 ps in-system, +570.7 ps hybrid | `make synth` (run by `make gls`) |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +718.6 ps in-system, +658.8 ps hybrid | `make synth` (run by `make gls`) |
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` (run by `make gls`) |
-| cells and area after synthesis | | 96,460 cells, 14,129.1 um2 in-system; 100,342 cells, 14,785.6 um2 hybrid (63,156 and 67,589 cells in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
+| cells and area after synthesis | | 95,718 cells, 14,064.9 um2 in-system; 100,894 cells, 14,831.7 um2 hybrid (63,156 and 67,589 cells in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
 | replicated stimulus and MBIST command output registers, and the clock controller's scan-enable and PE clock-force output stages, kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` (run by `make gls`) |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.8% of branches (the memory BIST files 100% of both) | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
