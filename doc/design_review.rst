@@ -327,6 +327,27 @@ test or run that covers it. Test names refer to the tests of ``make test``.
        unless all 17 partitions have their own (the report gave 0 of 17 on the
        unit's netlist before the fix), ``make pnr-occ``, ``unit_occ``,
        ``unit_occ_seed5``, proof ``occ``
+   * - V-12
+     - The memory BIST integration left nets between layout units that are formed in
+       logic at the default 400 ps budget, which assumes a flop at the port. The
+       sequencer missed setup by 852 ps on the MBIST start count after the scheduler
+       start, and by 65 to 160 ps on the start permission, the release and the phase
+       in the status and to the other units. The MBIST start pulse left the controller
+       85 ps short for its fan-out to the march counters. The register file formed its
+       chain commands, MBIST_SCHED and the memory error decodes after the request, and
+       after a first budget its chain commands still missed by 33 ps through the lock
+       that follows the scheduler's attempt. One budget named the permission by the
+       sequencer's port only, so the register file's side kept the default.
+     - medium
+     - The other units take the sequencer's phase register itself, and only
+       STATUS.PHASE shows COLLECT and COMMIT. The MBIST start is written as the HOLD to
+       MARCH condition, the register file's start and abort decodes are held at
+       900 ps, and every memory BIST net formed in logic has a budget under the name
+       of each unit's port. The chain commands take the lock at their last gate.
+       Nothing changes at the ports in any cycle.
+     - ``make pnr-seq``, ``make pnr-regs``, ``make pnr-quiesce``,
+       ``mbist_edge_phase_every_cycle``, ``mbist_register_edges``, the sequencer
+       checker's ``port_follows_status_a`` and ``march_only_after_start_a``
    * - M-01
      - Cluster 3's collar has three failing addresses and two spares, and cluster 5's
        collar fails at one address and takes a spare. An all-or-nothing commit keeps

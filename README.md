@@ -159,14 +159,12 @@ measured it.
 | MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
 | collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,753 cells, 670.5 um2, setup +610.9 ps | `make synth-collar` |
 
-`.ci/run` on a clean clone of this version with an empty HOME (lint, elab and the 233
+`.ci/run` on a clean clone of this version with an empty HOME (lint, elab and the 246
 tests of `make test`), two tests at a time (`TEST_JOBS=2`) on an eight-core machine
-beside two layout runs, took 3,611 s (60 minutes): 233 passed, 0 failed. Its longest
-tests were `formal` (807 s, under its 900 s time-out), `attrib_sample` (456 s), the two
-full-size sessions (406 s each) and `ref_cluster_netlist` (160 s). The project's CI
-itself ran the previous version of `.ci/run` on its two cores in 992 s, and every test
-passed there but `unit_regs_reset_icarus`, which failed to compile a construct that this
-version has replaced. That run had 31 fewer tests than this version.
+beside two layout runs, took 1,173 s (20 minutes): 246 passed, 0 failed. Its longest
+tests were `attrib_sample` (609 s), the two full-size sessions (594 s and 570 s),
+`ref_cluster_netlist` (271 s) and `formal` (153 s, under its 900 s time-out). The
+project's CI ran the previous version of `.ci/run` on its two cores in 1,493 s.
 
 Synthesis runs the stock OpenROAD flow's Yosys step on ASAP7 and times the netlist with
 OpenROAD at the slow and fast corners with ideal clocks.
@@ -196,55 +194,46 @@ of its 33 scan-enable and PE clock-force copies drives its port straight from it
 flop and needs hold delay against its partition's clock, which arrives after the clock
 gate. Its run stopped in clock-tree synthesis at the default allowance.
 
-The runs below were made on a loaded machine, one to three cores each. `tester_io`,
-`stimulus` and `cmp` ran for release 1.0.0 and `slice` and `slice_shared` for release
-1.0.1, on RTL and constraints in which nothing that those units contain or face has
-changed since. The units that the memory BIST work changed ran on the RTL of this
-version: `seq` and `mbist` with the constraints of this version, `tap` before the one
-constraint line that budgets `seq_mbist` (a port it does not have), `collar` before that
-line too, and `quiesce` before the later package changes, which add names to the phase
-type and a TAP status type that it does not use. `occ` ran on the RTL and constraints of
-this version, after its scan-enable and PE clock-force copies were kept apart in
-synthesis. The run of `regs` on this version was still in detailed routing when these
-figures were collected, so its row gives release 1.0.1's figures, on RTL that the memory
-BIST registers have changed since.
+The runs below were made on a loaded machine, one to four cores each. `tester_io`,
+`stimulus` and `cmp` ran for release 1.0.0, `slice` and `slice_shared` for release
+1.0.1, and `collar` earlier on the collar RTL of this version, on RTL and constraints in
+which nothing that those units contain or face has changed since. `tap`, `occ`,
+`quiesce`, `seq`, `regs` and `mbist` ran on the RTL of this version. The last two
+constraint lines, which budget the MBIST start permission under the register file's
+port name and move the status phase budget onto the phase field's own bits, face no port
+of `quiesce` or `mbist`, which ran before them, and the other four ran with them. The
+detailed route of `mbist` was killed once when the machine ran out of memory, and was
+resumed from its global route through the flow's own steps. It was still in detailed
+routing when these figures were collected, so its row gives the figures after global
+routing.
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result (`make pnr-UNIT`) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tap` | 1,619 | 231.3 | 43.7% | +109.8 / +216.5 | +29.7 / +17.6 | 0 | 0 | pass |
 | `occ` | 2,107 | 265.4 | 18.8% | +119.2 / +163.6 | +20.6 / +10.0 | 0 | 0 | pass |
-| `quiesce` | 3,651 | 417.3 | 49.7% | +3.3 / +53.9 | +24.5 / +18.2 | 0 | 0 | pass |
+| `quiesce` | 3,651 | 417.2 | 49.7% | +21.7 / +90.9 | +25.4 / +16.9 | 0 | 0 | pass |
 | `tester_io` | 1,436 | 181.4 | 10.0% | +797.8 / +901.1 | +36.4 / +18.2 | 0 | 0 | pass |
 | `stimulus` | 7,931 | 1,046.9 | 20.3% | +15.7 / +112.2 | +29.6 / +17.9 | 0 | 0 | pass |
-| `seq` | 9,494 | 1,417.5 | 24.1% | -852.2 / -788.1 | +30.1 / +8.3 | 0 | 0 | fail (setup) |
-| `regs` | 16,678 | 1,903.5 | 22.3% | +29.9 / +280.2 | +31.0 / +18.6 | 0 | 0 | pass |
+| `seq` | 9,676 | 1,431.8 | 24.1% | +8.4 / +108.2 | +38.8 / +11.2 | 0 | 0 | pass |
+| `regs` | 21,980 | 2,433.2 | 22.5% | +30.3 / +165.9 | +43.6 / +12.7 | 0 | 0 | pass |
 | `cmp` | 27,129 | 3,923.6 | 42.0% | +12.0 / +213.0 | +24.7 / +15.1 | 0 | 0 | pass |
 | `slice` | 6,238 | 716.6 | 29.9% | +206.2 / +315.4 | +37.8 / +18.5 | 0 | 0 | pass |
 | `collar` | 6,052 | 776.7 | 29.1% | +498.4 / +627.1 | +57.6 / +21.4 | 0 | 0 | pass |
 | `slice_shared` | 6,205 | 714.9 | 29.8% | +199.2 / +311.9 | +32.5 / +13.9 | 0 | 0 | pass |
-| `mbist` | | | | -85.5 at WC after clock-tree synthesis | | | 6 global-route overflows | fail (global route) |
+| `mbist` | 44,494 | | | +3.2 at WC after global route | | | | not finished |
 
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make test`
 reports them without failing. Missing features, unmet targets and known weaknesses:
 
-- `make pnr` fails on two units of this version, after the attempts below.
-  - `mbist`, the memory BIST controller (30,826 cells and 4,384.7 um2 after synthesis),
-    was laid out three times. The first run stopped in clock-tree synthesis at the
-    flow's default hold buffer allowance. The second left 192 overflowing global-route
-    edges along one die edge. The third had its pins three tracks apart, a density cap of
-    0.40 and half the instances allowed as hold buffers. It inserted 10,334 of them.
-    Clock-tree synthesis left -85.5 ps of setup slack at WC, from the start pulse
-    `seq_mbist[1]` (budgeted at 1,450 ps) to the march address flops and the fail-map
-    clear, and global routing ended with 6 overflowing edges.
-  - `seq` misses setup by -852.2 ps at WC and -788.1 ps at BC. The memory BIST
-    integration left outputs formed after logic whose inter-unit budgets assume a flop at
-    the port. `seq_report_mbist_start` follows the scheduler start of the same cycle, and
-    `seq_mbist_start_allowed`, `seq_phase`, the phase in `seq_regs_status` and
-    `seq_quiesce_release` arrive 95 to 160 ps late.
-  - Each of these paths needs either a budget in the constraints with the receiving
-    units laid out again, or a flop at the port that keeps the specification's edges.
+- `make pnr` has not passed on `mbist`, the memory BIST controller, on this version.
+  Earlier runs stopped in clock-tree synthesis, or left global-route overflows and
+  -85.5 ps of setup slack. The run on this version's RTL and constraints met setup after
+  clock-tree synthesis and after global routing (+3.2 ps at WC, no overflow, 44,494
+  cells with its hold buffers), but its detailed route, resumed once after the machine
+  ran out of memory, still had 1,321 violations in its seventh iteration when these
+  figures were collected. The version is therefore not marked as a release.
 - The memory fail FIFO of the controller is 64 entries of 31 bits in flops with a 64-to-1
   read multiplexer, the largest single item of the controller. The platform's 64 x 64
   register-file macro behind `wkl_regfile_1r1w` would hold it, but `wkl_fifo` would need a
@@ -277,16 +266,14 @@ reports them without failing. Missing features, unmet targets and known weakness
   `unit_mbist_k8`, `unit_memories_k0` and `unit_memories_k8`, and the other top-level
   abort, chain and reset tests were run at 0 and 8 by hand only. No hybrid harness is
   built at 0 or 8 in `make test`.
-- `.ci/run` of this version has not been measured on an idle two-core machine. The CI's
-  two-core run of the previous version took 992 s, and this version adds 31 tests, two
-  of them harness builds of about 1.5 CPU minutes each. The `formal` test took 807 s of
-  its 900 s time-out in the `.ci/run` of the results above. Its proofs now run two at a
-  time on smaller models, and `make formal` took 52 to 73 s on an eight-core machine at
-  a load of 10 to 13, but `.ci/run` has not been run again since.
-- The thinnest setup margins after detailed routing are in `quiesce` (+3.3 ps) and `cmp`
-  (+12.0 ps, from the fail FIFO's count through its empty decode to the status). The
-  history RAM's write data in `seq` meets hold at the fast corner by 8.3 ps, after
-  detailed routing took about 12 ps of the 20 ps margin that hold repair leaves.
+- `.ci/run` of this version has not been measured on an idle two-core machine. The
+  CI's two-core run of the previous version took 1,493 s, and this version adds 13
+  tests. The `formal` test, which took 807 s in a loaded run of the previous version,
+  now runs its proofs two at a time on smaller models (153 s in the `.ci/run` above).
+- The thinnest setup margins after detailed routing are in `seq` (+8.4 ps, from the
+  controller's chain busy to STATUS.START_ALLOWED) and `cmp` (+12.0 ps, from the
+  fail FIFO's count through its empty decode to the status). The thinnest hold margins
+  at the fast corner are in `occ` (+10.0 ps) and `seq` (+11.2 ps).
 - With some random power-up values (Verilator `+verilator+seed+4` and `+7`, not the seed
   that CI uses) the TAP crossing's bound checker fires at the first TCK edges of a
   hybrid test, before any TAP access. The TCK side's core-reset synchronizer can power
