@@ -958,13 +958,10 @@ testbench. Neither replaces the collar's own testbench and proof.
 
 The collar is synthesized alone at its largest size (4,096 words of 64 bits, four spares,
 16 words per row) by ``make synth-collar``, through the layout unit ``collar`` of
-``syn/config.mk`` and the block's SDC. It gives 4,861 cells and 680.2 um2, with a worst
-setup slack of +594.8 ps at the slow corner before placement, on the functional
-pass-through from ``acc_mem_rd_en`` to the macro. The worst path between flops, from
-``active_q`` through the read match to ``spare_read_q``, has +1,340.6 ps. The worst hold
-slack at the fast corner is -1.5 ps before clock-tree synthesis, as for the builds.
+``syn/config.mk`` and the block's SDC. It gives 4,753 cells and 670.5 um2, with a worst
+setup slack of +610.9 ps at the slow corner before placement.
 
-``make pnr-collar`` lays the same unit out (part of ``make pnr``): 6,099 cells and
-780.6 um2 at 28.9% utilization, every net routed with no DRC violation, setup slack
-+527.3 ps at the slow corner and +649.9 ps at the fast one, and hold slack +57.9 ps and
-+18.9 ps.
+``make pnr-collar`` lays the same unit out (part of ``make pnr``): 6,052 cells and
+776.7 um2 at 29.1% utilization, every net routed with no DRC violation, setup slack
++498.4 ps at the slow corner and +627.1 ps at the fast one, and hold slack +57.6 ps and
++21.4 ps.
