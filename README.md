@@ -232,8 +232,8 @@ reports them without failing. Missing features, unmet targets and known weakness
   -85.5 ps of setup slack. The run on this version's RTL and constraints met setup after
   clock-tree synthesis and after global routing (+3.2 ps at WC, no overflow, 44,494
   cells with its hold buffers), but its detailed route, resumed once after the machine
-  ran out of memory, still had 1,321 violations in its seventh iteration when these
-  figures were collected. The version is therefore not marked as a release.
+  ran out of memory, still had 1,180 violations after ten passes of the router when
+  these figures were collected. The version is therefore not marked as a release.
 - The memory fail FIFO of the controller is 64 entries of 31 bits in flops with a 64-to-1
   read multiplexer, the largest single item of the controller. The platform's 64 x 64
   register-file macro behind `wkl_regfile_1r1w` would hold it, but `wkl_fifo` would need a
