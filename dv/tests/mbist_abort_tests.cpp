@@ -49,12 +49,7 @@ WKL_TEST(mbist_abort_every_phase) {
   const mbist::Config config = four_word_config();
 
   // Reference session without an abort
-  bench.clear_status();
-  program_mbist(bench.access, config);
-  mbist::Model reference = bench.model;
-  reference.load_macros(macro::all());
-  const mbist::Session expected = reference.run(config);
-  test.check(expected.pass2 && expected.result == mbist::kResultRepaired, "the faults do not give a repair in pass 2");
+  const mbist::Session expected = bench.predict_repaired(test, config);
   bench.drain.clear();
   const uint64_t begin = start_mbist(test, bench.harness);
   const uint64_t length = wait_idle(test, bench.harness, 20000) - begin;

@@ -123,6 +123,18 @@ inline void power_on_reset_all(mbist::Model& model) {
     for (int position : collar_positions(model.layout(), partition)) model.power_on_reset(partition, position);
 }
 
+// The counters after one MBIST session that ended aborted
+inline void check_aborted_counters(TestContext& test, const Access& access, const Counters& before,
+                                   const std::string& what) {
+  const Counters after = read_counters(access);
+  test.check_eq(after.run - before.run, 1u, what + ": COUNT_RUN increment");
+  test.check_eq(after.mbist - before.mbist, 1u, what + ": COUNT_MBIST increment");
+  test.check_eq(after.abort - before.abort, 1u, what + ": COUNT_ABORT increment");
+  test.check_eq(after.fail - before.fail, 0u, what + ": COUNT_FAIL increment");
+  test.check_eq(after.repair - before.repair, 0u, what + ": COUNT_REPAIR increment");
+  test.check_eq(after.transient - before.transient, 0u, what + ": COUNT_TRANSIENT increment");
+}
+
 // What an MBIST session aborted in MARCH or COLLECT leaves in the registers: result
 // aborted, the abort class beside any others, the memory class and the fence from the
 // fail map, and no repair counted
@@ -139,13 +151,7 @@ inline void check_aborted_mbist(TestContext& test, const Access& access, const C
       kErrorAbort | extra_errors | (mbist::aborted_memory_error(fail_map) ? kErrorMemory : 0);
   test.check_eq(access.read(WKL_REG_ERROR) & kErrorAll, errors, what + ": ERROR");
   test.check_eq(access.read(WKL_REG_FENCE), mbist::aborted_fence(fail_map), what + ": FENCE");
-  const Counters after = read_counters(access);
-  test.check_eq(after.run - before.run, 1u, what + ": COUNT_RUN increment");
-  test.check_eq(after.mbist - before.mbist, 1u, what + ": COUNT_MBIST increment");
-  test.check_eq(after.abort - before.abort, 1u, what + ": COUNT_ABORT increment");
-  test.check_eq(after.fail - before.fail, 0u, what + ": COUNT_FAIL increment");
-  test.check_eq(after.repair - before.repair, 0u, what + ": COUNT_REPAIR increment");
-  test.check_eq(after.transient - before.transient, 0u, what + ": COUNT_TRANSIENT increment");
+  check_aborted_counters(test, access, before, what);
 }
 
 // Four words per class keep a session near 100 cycles a pass
@@ -201,6 +207,17 @@ struct AbortBench {
 
   AbortBench(const AbortBench&) = delete;
   AbortBench& operator=(const AbortBench&) = delete;
+
+  // The model's session for config from the bench's macros, which must repair in pass 2
+  mbist::Session predict_repaired(TestContext& test, const mbist::Config& config) {
+    clear_status();
+    program_mbist(access, config);
+    mbist::Model reference = model;
+    reference.load_macros(macro::all());
+    const mbist::Session expected = reference.run(config);
+    test.check(expected.pass2 && expected.result == mbist::kResultRepaired, "the faults do not give a repair in pass 2");
+    return expected;
+  }
 
   void clear_status() {
     access.write(WKL_REG_ERROR, kErrorAll);

@@ -189,13 +189,7 @@ void check_untouched(TestContext& test, const Access& access, const Leftover& be
   test.check_eq((after.mbist_status >> 3) & 1, (before_leftover.mbist_status >> 3) & 1, what + ": MBIST_STATUS.PASS2");
   test.check_eq(after.fail_status, before_leftover.fail_status, what + ": MEM_FAIL_STATUS");
   test.check_eq(access.read(WKL_REG_FENCE), 0u, what + ": FENCE");
-  const Counters counters = read_counters(access);
-  test.check_eq(counters.run - before.run, 1u, what + ": COUNT_RUN increment");
-  test.check_eq(counters.mbist - before.mbist, 1u, what + ": COUNT_MBIST increment");
-  test.check_eq(counters.abort - before.abort, 1u, what + ": COUNT_ABORT increment");
-  test.check_eq(counters.fail - before.fail, 0u, what + ": COUNT_FAIL increment");
-  test.check_eq(counters.repair - before.repair, 0u, what + ": COUNT_REPAIR increment");
-  test.check_eq(counters.transient - before.transient, 0u, what + ": COUNT_TRANSIENT increment");
+  check_aborted_counters(test, access, before, what);
 }
 
 // Abort sources. The pin and the lock pass a two-flop synchronizer and a parity error
@@ -260,12 +254,7 @@ struct Timeline {
 };
 
 Timeline reference_session(TestContext& test, Bench& bench, const mbist::Config& config) {
-  bench.clear_status();
-  program_mbist(bench.access, config);
-  mbist::Model reference = bench.model;
-  reference.load_macros(macro::all());
-  const mbist::Session expected = reference.run(config);
-  test.check(expected.pass2 && expected.result == mbist::kResultRepaired, "the faults do not give a repair in pass 2");
+  const mbist::Session expected = bench.predict_repaired(test, config);
   bench.clear_logs();
   ApbHandle start = bench.harness.queue_write(WKL_REG_CTRL, kCtrlMbistStart);
   bench.harness.wait(start);

@@ -230,12 +230,7 @@ WKL_TEST(mbist_stages_abort_phases) {
   run_session(test, bench.harness, lbist);
 
   // Reference session, timed from the edge its start takes effect
-  bench.clear_status();
-  program_mbist(bench.access, config);
-  mbist::Model reference = bench.model;
-  reference.load_macros(macro::all());
-  const mbist::Session expected = reference.run(config);
-  test.check(expected.pass2 && expected.result == mbist::kResultRepaired, "the faults do not give a repair in pass 2");
+  const mbist::Session expected = bench.predict_repaired(test, config);
   test.check_eq(expected.dropped, 0u, "fails that the reference session drops");
   const StreamClock clock(config, expected.stream, bench.stages);
   bench.drain.clear();
