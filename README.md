@@ -159,13 +159,14 @@ measured it.
 | MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
 | collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,753 cells, 670.5 um2, setup +610.9 ps | `make synth-collar` |
 
-`.ci/run` on a clean clone of this version (before its last changes, which touch only
-documents) with an empty HOME (lint, elab and the 246 tests of `make test`), two tests
-at a time (`TEST_JOBS=2`) on an eight-core machine beside two layout runs, took 1,173 s
-(20 minutes): 246 passed, 0 failed. Its longest tests were `attrib_sample` (609 s), the
-two full-size sessions (594 s and 570 s), `ref_cluster_netlist` (271 s) and `formal`
-(153 s, under its 900 s time-out). The project's CI ran the previous version of
-`.ci/run` on its two cores in 1,493 s.
+`.ci/run` on a clean clone of this version (before its last changes: documents, and
+shared helpers in the memory BIST abort tests, whose tests passed when run alone) with
+an empty HOME (lint, elab and the 246 tests of `make test`), two tests at a time
+(`TEST_JOBS=2`) on an eight-core machine beside two layout runs, took 1,173 s (20
+minutes): 246 passed, 0 failed. Its longest tests were `attrib_sample` (609 s), the two
+full-size sessions (594 s and 570 s), `ref_cluster_netlist` (271 s) and `formal` (153 s,
+under its 900 s time-out). The project's CI ran the previous version of `.ci/run` on its
+two cores in 1,493 s.
 
 Synthesis runs the stock OpenROAD flow's Yosys step on ASAP7 and times the netlist with
 OpenROAD at the slow and fast corners with ideal clocks.
