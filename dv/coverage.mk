@@ -29,7 +29,8 @@ COV_WRITER_CPP := dv/coverage/wkl_coverage_writer.cpp
 # macro_model_faults build no RTL, and the reference cluster tests build only the cluster
 # in dv/, so none of them has coverage to give. attrib_sample runs short sessions around
 # the cluster netlist in a harness of its own without the coverage writer, and so do the
-# collar runs of unit_memories and the stage-count runs of mbist_stages_kK.
+# collar runs of unit_memories and the stage-count runs of mbist_stages_kK and
+# mbist_hybrid_stages_kK.
 COV_SKIPPED := lbist_checker model_cycle_reference chain_model comp_model_reference macro_model_faults \
   unit_memories_k0 unit_memories_k8 $(TB_STAGE_TESTS) \
   mbist_model_reference ref_cluster_netlist ref_cluster_function attrib_sample

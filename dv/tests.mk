@@ -39,11 +39,13 @@ TBH_BIN := $(TBH_OBJ)/wkl_tb_hybrid
 TB_FILELISTS := rtl/wkl_insys.f
 TB_CHECKERS := $(call build_checkers,rtl/wkl_insys.f)
 TB_RTL := $(shell sed -e 's/\/\/.*//' -e 's/\#.*//' $(TB_FILELISTS) 2>/dev/null | grep -v '^[[:space:]]*[-+]')
-HYBRID_TEST_SOURCES := $(shell grep -l '^WKL_HYBRID_TEST' $(wildcard dv/tests/*.cpp) /dev/null)
 TB_STAGE_SOURCES := dv/tests/mbist_stage_tests.cpp
+TBH_STAGE_SOURCES := dv/tests/mbist_hybrid_stage_tests.cpp
+HYBRID_TEST_SOURCES := $(filter-out $(TBH_STAGE_SOURCES),\
+  $(shell grep -l '^WKL_HYBRID_TEST' $(wildcard dv/tests/*.cpp) /dev/null))
 TB_COMMON_SOURCES := $(wildcard dv/tb/*.cpp dv/model/*.cpp)
 TB_SOURCES := $(sort $(TB_COMMON_SOURCES) \
-  $(filter-out $(HYBRID_TEST_SOURCES) $(TB_STAGE_SOURCES),$(wildcard dv/tests/*.cpp)))
+  $(filter-out $(HYBRID_TEST_SOURCES) $(TB_STAGE_SOURCES) $(TBH_STAGE_SOURCES),$(wildcard dv/tests/*.cpp)))
 TBH_SOURCES := $(sort $(TB_COMMON_SOURCES) $(HYBRID_TEST_SOURCES))
 TB_HEADERS := $(wildcard dv/tb/*.h dv/model/*.h dv/tests/*.h sw/*.h)
 TB_INCLUDES := $(abspath dv/tb dv/model sw)
@@ -129,13 +131,15 @@ endef
 $(foreach name,$(TB_TESTS),$(eval $(call tb_test,$(name),$(TB_BIN),$(TB_TEST_DEPS))))
 $(foreach name,$(HYBRID_TESTS),$(eval $(call tb_test,$(name),$(TBH_BIN),$(TBH_TEST_DEPS))))
 
-# The stage tests run on in-system harnesses of their own at the smallest and largest
-# stage counts, each built with those tests alone and without coverage counters, and a
-# run of all of them is one test (mbist_stages_kK). They are listed with the unit tests,
-# so that make test starts their builds early. The default stage count is covered by the
+# The stage tests run on harnesses of their own at the smallest and largest stage
+# counts, each built with those tests alone and without coverage counters, and a run of
+# all of them is one test: mbist_stages_kK on the in-system build and
+# mbist_hybrid_stages_kK on the hybrid build. They are listed with the unit tests, so
+# that make test starts their builds early. The default stage count is covered by the
 # other memory BIST tests.
 TB_STAGE_COUNTS := 0 8
-TB_STAGE_TESTS := $(addprefix mbist_stages_k,$(TB_STAGE_COUNTS))
+TB_STAGE_TESTS := $(addprefix mbist_stages_k,$(TB_STAGE_COUNTS)) \
+  $(addprefix mbist_hybrid_stages_k,$(TB_STAGE_COUNTS))
 TB_STAGE_CXX_OPT ?= -O1
 UNIT_TESTS += $(TB_STAGE_TESTS)
 
@@ -157,6 +161,25 @@ test-mbist_stages_k$(1): $(TB_DIR)/stages_k$(1)/wkl_tb
 	$$< +seed=$(TB_SEED) +jobs=2 $(VERILATOR_RUN_FLAGS)
 endef
 $(foreach count,$(TB_STAGE_COUNTS),$(eval $(call tb_stage_test,$(count))))
+
+# $(1) stage count
+define tbh_stage_test
+$(TB_DIR)/hybrid_stages_k$(1)/wkl_tb_hybrid: $(TBH_FILELISTS) $(TBH_RTL) $(TBH_CHECKERS) $(TBH_HARNESS_SV) \
+  $(TB_COMMON_SOURCES) $(TBH_STAGE_SOURCES) $(TB_HEADERS) dv/tests.mk
+	@mkdir -p $(TB_DIR)/hybrid_stages_k$(1)
+	@rm -f $$@
+	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -O2 -Wno-fatal \
+	  --top-module wkl_tb_hybrid --prefix Vwkl_lbist_hybrid --Mdir $(TB_DIR)/hybrid_stages_k$(1) -o wkl_tb_hybrid \
+	  -GMBIST_STAGES=$(1) -CFLAGS "-std=c++17 -DWKL_HYBRID -DWKL_MBIST_TB $(addprefix -I,$(TB_INCLUDES))" \
+	  -MAKEFLAGS "OPT_FAST=$(TB_STAGE_CXX_OPT) OPT_SLOW=-O0 OPT_GLOBAL=$(TB_STAGE_CXX_OPT)" \
+	  $(addprefix -f ,$(TBH_FILELISTS)) $(TBH_CHECKERS) $(TBH_HARNESS_SV) \
+	  $(abspath $(TB_COMMON_SOURCES) $(TBH_STAGE_SOURCES))
+
+.PHONY: test-mbist_hybrid_stages_k$(1)
+test-mbist_hybrid_stages_k$(1): $(TB_DIR)/hybrid_stages_k$(1)/wkl_tb_hybrid
+	$$< +seed=$(TB_SEED) +jobs=2 $(VERILATOR_RUN_FLAGS)
+endef
+$(foreach count,$(TB_STAGE_COUNTS),$(eval $(call tbh_stage_test,$(count))))
 
 # The port-level checker on its own: every illegal case must trip its assertion and
 # every legal one must run to the end.
