@@ -753,3 +753,106 @@ WKL_TEST(mbist_end_chain_retired) {
   }
   check_accelerator(test, bench.harness);
 }
+
+// A collar power-on reset of every collar of one partition, asserted for two cycles at
+// chosen edges of a session in which a stuck cell of a cluster's filter file and one of
+// a shared bank are repaired. Asserted in HOLD, before START, it ends before the collars
+// take START, and the session runs normally from an empty starting repair. Asserted in
+// MARCH or before the collar takes query 0, the collars sit out: the fail of a READ whose
+// fail bit had left the collar when the reset came (the edge after the collar registers
+// it) still enters the fail map and the FIFO, the one still in the collar (the edge
+// before) is dropped, nothing else comes from them, they are failed, so the session
+// fails with ERROR.MEMORY and COUNT_FAIL, their cluster is fenced (a shared bank fences
+// nothing), their spares count as neither kept nor released, and their chain segments
+// show UNREPAIRABLE alone with an empty repair. Asserted once the collars have sent
+// their last answer, the outcome stands as the model predicts it and only their
+// committed repairs are lost.
+WKL_TEST(mbist_end_collar_reset_in_march) {
+  AbortBench bench(test);
+  std::mt19937_64 random(test.seed() * 271 + 139);
+  const int cluster = int(random() % mbist::kClusters);
+  add_macro_fault(cluster, 0, stuck_at(int(random() % 4), int(random() % 16), 1));
+  add_macro_fault(mbist::kShared, 0, stuck_at(int(random() % 4), int(random() % 64), 0));
+  const mbist::Config config = four_word_config();
+  const uint64_t k = uint64_t(bench.stages);
+
+  // Reference session: M from the start's serve edge, and the first fail of each
+  // partition
+  const mbist::Session reference = bench.predict_repaired(test, config);
+  test.check(reference.dropped == 0, "the reference session drops a fail");
+  const StreamClock clock(config, reference.stream, bench.stages);
+  bench.drain.clear();
+  ApbHandle start = bench.harness.queue_write(WKL_REG_CTRL, kCtrlMbistStart);
+  bench.harness.wait(start);
+  wait_idle(test, bench.harness, 20000);
+  bench.harness.step(4);
+  test.check(bench.drain.start != 0, "the reference session sent no START");
+  const uint64_t march = bench.drain.start - start->serve_edge;
+  bench.collar_power_on_reset();
+  auto first_fail = [&](int partition) {
+    for (const mbist::FifoEntry& entry : reference.fifo)
+      if (entry.partition == partition) return march + clock.leaves(entry);
+    test.fail("partition " + std::to_string(partition) + " never fails");
+  };
+  const uint64_t collect = march + reference.collect_offset(bench.stages);
+  const uint64_t commit = march + reference.commit_offset(bench.stages);
+
+  struct Case {
+    std::string name;
+    int partition;
+    uint64_t edge;  // after the start's serve edge
+    bool sits_out;
+  };
+  const std::vector<Case> cases = {
+      {"in HOLD", cluster, march - 2, false},
+      {"with the cluster's first failing READ still in the collar", cluster, first_fail(cluster) + k + 4, true},
+      {"with the cluster's first fail on its way back", cluster, first_fail(cluster) + k + 5, true},
+      {"in pass 2", cluster, march + clock.pass2_offset() + 6, true},
+      {"before the collars take query 0", cluster, collect + k, true},
+      {"after the collars sent their last answer", cluster, commit + k + 4, false},
+      {"with the shared bank's first fail on its way back", mbist::kShared, first_fail(mbist::kShared) + k + 5,
+       true},
+  };
+
+  for (const Case& item : cases) {
+    const std::string what = "power-on reset of partition " + std::to_string(item.partition) + " " + item.name;
+    bench.clear_status();
+    const Counters before = read_counters(bench.access);
+    mbist::Model predicted = bench.model;
+    if (!item.sits_out && item.edge < march)
+      for (int position : collar_positions(predicted.layout(), item.partition))
+        predicted.power_on_reset(item.partition, position);
+    predicted.load_macros(macro::all());
+    const mbist::Session full = predicted.run(config);
+    test.check(full.pass2 && full.dropped == 0, what + ": the model's session has no pass 2 or drops a fail");
+
+    bench.drain.clear();
+    ApbHandle started = bench.harness.queue_write(WKL_REG_CTRL, kCtrlMbistStart);
+    bench.harness.wait(started);
+    test.check(!started->error, what + ": CTRL.MBIST_START was refused");
+    const uint64_t reset_edge = started->serve_edge + item.edge;
+    bench.harness.step(reset_edge - bench.harness.cycle());
+    bench.harness.set_collar_por(1u << item.partition);
+    bench.harness.step(2);
+    bench.harness.set_collar_por(0);
+    wait_idle(test, bench.harness, 20000);
+    bench.harness.step(4);
+    test.check_eq(bench.drain.start - started->serve_edge, march, what + ": M moved against the reference");
+
+    mbist::Session expected = full;
+    if (item.sits_out) {
+      expected = sit_out(full, predicted, config, clock, item.partition, bench.drain.start, reset_edge, bench.stages);
+      test.check_eq(expected.result, int(mbist::kResultFail), what + ": predicted result");
+    } else if (item.edge > march) {
+      for (int position : collar_positions(predicted.layout(), item.partition))
+        predicted.power_on_reset(item.partition, position);
+    }
+    bench.model = predicted;
+    check_mbist(test, bench.access, expected, before);
+    check_chains(test, bench.access, bench.model);
+    check_accelerator(test, bench.harness);
+    test.note(what + ": " + std::to_string(expected.fail_map[item.partition]) + " fail-map word of the partition, " +
+              std::to_string(expected.fifo.size()) + " FIFO entries, result " + std::to_string(expected.result));
+    bench.collar_power_on_reset();
+  }
+}

@@ -1190,10 +1190,12 @@ WKL_TEST(mbist_core_reset_during_chain_operation) {
 }
 
 // A power-on reset of one cluster's collars in the retention pause of a running session,
-// with no operation in flight. The collars lose their restored repair and go on with an
-// empty one, so the macro words that the spares had served are read from here on, and
-// the session passes on fault-free memories. The cluster commits nothing, and another
-// cluster keeps its repair.
+// with no operation in flight. The collars lose their restored repair and sit out the
+// rest of the session: they return no fail, answer UNREPAIRABLE and are failed, so the
+// session fails with the memory class and fences the cluster, their spares count as
+// neither kept nor released, and their chain segments show UNREPAIRABLE alone with an
+// empty repair. Another cluster keeps its repair, and every macro outside the cluster
+// holds what the model wrote.
 WKL_TEST(mbist_collar_power_on_reset_in_session) {
   Bench bench(test, 6);
   std::mt19937_64 random(test.seed() * 157 + 47);
@@ -1216,12 +1218,12 @@ WKL_TEST(mbist_collar_power_on_reset_in_session) {
   config.march = {0x00000101, 0x00000C12, 0x0000060A, 0x00000001, 0x1, 0x1, 0x1, 0x1};
   config.pause_length = 60;
   mbist::Model predicted = bench.model;
-  for (int position : collar_positions(layout, cluster)) predicted.power_on_reset(cluster, position);
   predicted.load_macros(macro::all());
   program_mbist(bench.access, config);
   const Counters before = read_counters(bench.access);
-  const mbist::Session expected = predicted.run(config);
-  test.check_eq(expected.result, int(mbist::kResultPass), "model result");
+  const mbist::Session full = predicted.run(config);
+  test.check_eq(full.result, int(mbist::kResultPass), "model result without the reset");
+  const StreamClock clock(config, full.stream, bench.stages);
 
   bench.drain.clear();
   start_mbist(test, bench.harness);
@@ -1230,14 +1232,28 @@ WKL_TEST(mbist_collar_power_on_reset_in_session) {
   // of them has reached the collars K + 4 edges after it left
   const uint64_t pause = bench.drain.start + 1 + 3 * uint64_t(config.depth_cluster);
   bench.harness.step(pause + uint64_t(bench.stages) + 8 + random() % 30 - bench.harness.cycle());
+  const uint64_t reset_edge = bench.harness.cycle();
   bench.harness.set_collar_por(1u << cluster);
   bench.harness.step(2);
   bench.harness.set_collar_por(0);
   wait_idle(test, bench.harness, 20000);
+  const mbist::Session expected =
+      sit_out(full, predicted, config, clock, cluster, bench.drain.start, reset_edge, bench.stages);
+  test.check_eq(expected.result, int(mbist::kResultFail), "predicted result with the reset");
   bench.model = predicted;
   check_mbist(test, bench.access, expected, before);
-  check_macros(test, bench.model);
   check_chains(test, bench.access, bench.model);
+  for (int partition = 0; partition < mbist::kPartitions; ++partition) {
+    if (partition == cluster) continue;
+    for (int position : collar_positions(layout, partition)) {
+      const macro::Macro& seen = macro::get(macro::macro_id(partition, position));
+      macro::Macro& model_macro = bench.model.macro(partition, position);
+      for (int address = 0; address < seen.depth(); ++address)
+        test.check_eq(seen.peek(address), model_macro.peek(address),
+                      "macro word " + std::to_string(address) + " of partition " + std::to_string(partition) +
+                          " position " + std::to_string(position));
+    }
+  }
 }
 
 // A scheduler attempt and an APB MBIST start, a chain shift or an MBIST_DEPTH write in

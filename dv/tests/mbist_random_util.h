@@ -212,6 +212,66 @@ inline void abort_collar_status(mbist::Model& model, const mbist::Model& complet
   }
 }
 
+// The session that the model predicts, with the collars of partition lost sitting out
+// from a power-on reset asserted right after edge reset_edge: the fails of the collars
+// of lost whose READ left on T survive only when T + K + 5 <= reset_edge (their fail bits
+// had left the collar for the register stages), every collar of lost is failed, counts
+// no kept or released spare, commits nothing and shows UNREPAIRABLE alone in its chain
+// segment. The model takes the committed repairs and status that follow.
+inline mbist::Session sit_out(const mbist::Session& full, mbist::Model& model, const mbist::Config& config,
+                              const StreamClock& clock, int lost, uint64_t march, uint64_t reset_edge,
+                              int stages) {
+  mbist::Session session = full;
+  session.fifo.clear();
+  session.fail_map[lost] = 0;
+  for (const mbist::FifoEntry& entry : full.fifo) {
+    if (entry.partition == lost && march + clock.leaves(entry) + uint64_t(stages) + 5 > reset_edge) continue;
+    session.fifo.push_back(entry);
+    if (entry.partition == lost) session.fail_map[lost] |= 1u << entry.position;
+  }
+  const uint32_t positions = lost == mbist::kShared ? config.positions_shared : config.positions_cluster;
+  for (int position : collar_positions(model.layout(), lost)) {
+    if (!((positions >> position) & 1)) continue;
+    session.answers[lost][position] = mbist::Answers{};
+    session.answers[lost][position].unrepairable = true;
+    mbist::CollarState& state = model.collar(lost, position);
+    state.committed = mbist::Repair{};
+    state.fail = false;
+    state.unrepairable = true;
+    state.first_bits = 0;
+  }
+
+  // Outcome from the answers, as section "Session outcome" gives it
+  session.fence = 0;
+  session.memory_error = false;
+  session.repairs = 0;
+  session.transients = 0;
+  for (int partition = 0; partition < mbist::kPartitions; ++partition) {
+    for (int position = 0; position < mbist::kPositions; ++position) {
+      const mbist::Answers& answers = session.answers[partition][position];
+      bool kept = false;
+      uint32_t kept_count = 0;
+      for (int spare = 0; spare < mbist::kMaxSpares; ++spare) {
+        kept = kept || answers.kept[spare];
+        kept_count += answers.kept[spare];
+        session.transients += answers.released[spare];
+      }
+      const bool failed = answers.unrepairable || (!config.repair && kept);
+      if (failed) {
+        session.memory_error = true;
+        if (partition != mbist::kShared) session.fence |= 1u << partition;
+      } else {
+        session.repairs += kept_count;
+      }
+    }
+  }
+  if (!config.repair) session.repairs = 0;
+  session.result = session.memory_error ? mbist::kResultFail
+                   : config.repair && session.repairs > 0 ? mbist::kResultRepaired
+                                                           : mbist::kResultPass;
+  return session;
+}
+
 // Registers after an aborted MBIST session whose MARCH had begun, against the prediction
 inline void check_aborted_prediction(TestContext& test, const Access& access, const AbortedPrediction& prediction,
                                      const Counters& before, uint32_t extra_errors, const std::string& what) {
