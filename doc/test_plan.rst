@@ -700,6 +700,100 @@ Release wait and release stress
        start rules.
      - Phases, Abort, Starting a session, Resets
 
+Session end
+-----------
+
+These tests follow the last edges of a session at the ports and registers, on the
+memory BIST harness, for LBIST and MBIST sessions alike. Each takes E, H, R, L and D from
+the port log (the first edge that samples the acknowledge high, the edge HOLD begins,
+the request's fall, the first edge after it that samples the acknowledge low, and the
+fall of ``lbist_soc_busy``), places register reads on chosen edges of identical
+sessions, and compares them with the edges of the specification. The outcomes come
+from the transaction-level models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it shows
+     - specification section
+   * - mbist_end_hold_release_edges
+     - At acknowledge delays of 1, 4 and 11 cycles and holds of 0, 3 and 15, HOLD
+       begins on H = E + 1, the wrappers, macro write block and (LBIST) isolation engage
+       on H + 1, and the next phase begins on H + 3 (START on M = H + 3). An LBIST
+       RELEASE frees the wrappers and isolation on B + 1 and drops the request on
+       B + 2, an MBIST RELEASE drops them all on B, and BUSY falls on L + 1. STATUS
+       reads on H, H + 1, H + 3, H + 4, B, B + 1, D and D + 1 show the phases.
+     - Phases, Phases of an MBIST session
+   * - mbist_end_posting_edges
+     - Seven outcome kinds (MBIST pass with a transient, repaired, fail and aborted in
+       MARCH, LBIST pass, fail and aborted), each after a session with another result.
+       Reads served on D, D + 1 and D + 2 of every outcome register: STATUS and
+       MBIST_STATUS.RESULT change on D, ERROR, FENCE, IRQ_STATUS.DONE, COUNT_FAIL and
+       COUNT_ABORT on D + 1, the alarm, fence and interrupt ports on D + 1, and the
+       other counters and PASS2 earlier.
+     - Session end
+   * - mbist_end_read_after_busy
+     - The same seven kinds, polled by back-to-back STATUS reads of which the first to
+       see BUSY low is served on D + 1, D + 2 or D + 3. The read straight after it
+       returns the whole outcome, register by register.
+     - Session end
+   * - mbist_hybrid_end_read_after_busy (hybrid)
+     - The same seven kinds, polled through the TAP's REG_ACCESS register or APB and
+       read straight after through the other master or the same one, at drawn
+       acknowledge delays.
+     - Session end, Register access from the TAP
+   * - mbist_hybrid_end_status_tdr (hybrid)
+     - 120 captures of the TAP's STATUS register placed from 10 edges before to 90
+       after the end of aborted sessions. Every capture that shows BUSY low also shows
+       RESULT aborted and the whole set of new error classes.
+     - Session end, TAP
+   * - mbist_end_abort_quiesce_hold
+     - Every abort source taken on each edge from E - 2 to H + 3, in both session types,
+       with the acknowledge held 0 or 9 cycles. Up to H the wrappers never engage and
+       the request is low from the next edge. From H + 1 the controls are released on
+       the next edge and the request on the one after, and BUSY falls on L + 1. Nothing
+       is fenced, no START leaves, the fail map, FIFO and PASS2 stay, and the bound
+       holds.
+     - Abort, Memory BIST: Abort
+   * - mbist_end_watchdog_hold
+     - WATCHDOG_LIMIT 1, 2, 3, 4 and 0 in both session types after a session that left
+       fails and a fence. Limits 1 and 2 abort in HOLD with the abort edge on H + 1 and
+       H + 2, the release edges of an abort in HOLD and the outcome list of the
+       specification (result aborted, the watchdog and abort classes alone, the counters,
+       FENCE, the fail map, FIFO and PASS2 unchanged). At 3, 4 and 0 an MBIST session
+       begins MARCH on H + 3 and completes as the model predicts, and an LBIST session
+       reaches SWITCH.
+     - Abort, Session outcome
+   * - mbist_end_drain_sources
+     - Every abort source taken on twelve edges across MARCH and COLLECT of a two-pass
+       session at the default stage count. No operation leaves after A_s + 1, DISCARD
+       leaves on A_s + 2, the active levels fall on A_s + 2K + 7, RELEASE drops its
+       controls on A_s + 3K + 16, BUSY falls on L + 1 and the outcome ports follow on
+       the next edge. The fail map, FIFO, PASS2, counters and fence match the model's
+       session cut after A_s + 1, and the functional-safe state comes by
+       A_s + 3K + 34. An abort on the edge before the first failing READ leaves shows
+       its fail-map bit set on A_s + 2K + 7 and its FIFO entry on A_s + 2K + 9.
+     - Memory BIST: Abort, Round trip
+   * - mbist_end_collar_reset_in_march
+     - A power-on reset of one partition's collars on chosen edges of a session that
+       repairs a filter file and a shared bank. In HOLD it ends before START and the
+       session runs from an empty repair. In MARCH, with the first failing READ still in
+       the collar or its fail bit just past it, in pass 2 and before query 0, the collars
+       sit out: only the fails already past the collar reach the fail map and the FIFO,
+       the session fails with the memory class, the cluster is fenced (a shared bank
+       fences nothing), their spares are counted neither kept nor released, and their
+       chain segments show UNREPAIRABLE alone. After their last answer the model's
+       outcome stands and only their committed repairs are lost.
+     - Memory BIST: Abort, Repair state, Session outcome
+   * - mbist_end_chain_retired
+     - Chain updates that set and clear RETIRED on a filter file and a shared bank. A
+       retired spare is not allocated, and a core reset and a fresh analysis keep it.
+       Cleared, the spare is free from the next START. Set together with VALID, the
+       spare serves its word at once in functional reads and in the next session.
+     - Repair chain, Repair state
+
 Memory BIST sessions
 --------------------
 
@@ -841,10 +935,11 @@ the collar command ports, the active levels, the PE clock force and the quiesce 
 for the harness's MBIST_STAGES. ``make test`` runs them at the default of 2. The abort,
 chain and reset tests were also run by hand on harnesses built with
 ``TB_MBIST_STAGES=0`` and ``TB_MBIST_STAGES=8``, where the drain edges and the
-192-cycle bound hold as they do at 2. The two stage tests at the end of the table run in
-``make test`` at 0 and 8 register stages only, each stage count on an in-system harness
-of its own that holds these two tests alone (``mbist_stages_k0`` and
-``mbist_stages_k8``).
+192-cycle bound hold as they do at 2. The stage tests at the end of the table run in
+``make test`` at 0 and 8 register stages only, each stage count on harnesses of its own
+that hold these tests alone and have no coverage counters: an in-system harness for
+the first two (``mbist_stages_k0`` and ``mbist_stages_k8``) and a hybrid harness for the
+last two (``mbist_hybrid_stages_k0`` and ``mbist_hybrid_stages_k8``).
 
 .. list-table::
    :header-rows: 1
@@ -968,6 +1063,20 @@ of its own that holds these two tests alone (``mbist_stages_k0`` and
        HOLD. An LBIST session runs first, and ``lbist_chain_scan_in`` keeps the value it
        left through every MBIST session.
      - Memory BIST: Abort
+   * - mbist_hybrid_stages_tap_abort (hybrid)
+     - A session programmed and started through the TAP commits two repairs, and new
+       stuck cells in the same collars then fail in every later session. TAP-started
+       sessions are aborted in MARCH by a TAP write in each pass (A taken from the
+       DISCARD) and by APB writes at the second operation, while the fail bits of pass 1
+       return, on the edge before PASS2 and at the last operation of pass 2. The drain
+       keeps the edges of the stage count, and the fail map, FIFO, PASS2, counters,
+       classes and fence, read through the TAP after the first abort, match the model's
+       session cut after A + 1. The committed repairs stay, and a last session matches
+       the model in full.
+     - Memory BIST: Abort, Register access from the TAP
+   * - mbist_hybrid_stages_drain (hybrid)
+     - The sweep of ``mbist_end_drain_sources`` at this stage count.
+     - Memory BIST: Abort, Round trip
 
 The collar also has its own testbench (``dv/unit/collar``). A reference model of the
 collar, written from the specification, predicts every fail bit, query answer, chain
@@ -1036,8 +1145,10 @@ drawn faults give sessions with and without it.
        leaves (the specification does not give the commit's own edge).
      - Memory BIST: Abort, Commit
    * - mbist_collar_power_on_reset_in_session
-     - A collar power-on reset in a retention pause: the cluster goes on with an empty
-       repair, passes and commits nothing, and another cluster keeps its repair.
+     - A collar power-on reset in a retention pause: the cluster's collars sit out the
+       rest of the session, which fails with the memory class and fences the cluster,
+       their chain segments show UNREPAIRABLE with an empty repair, and another cluster
+       keeps its repair.
      - Repair state, Memory BIST: Abort
    * - mbist_scheduler_same_cycle
      - A scheduler attempt meeting an APB MBIST start, a chain shift or an MBIST_DEPTH
