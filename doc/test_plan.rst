@@ -736,8 +736,8 @@ from the transaction-level models.
      - Session end
    * - mbist_end_read_after_busy
      - The same seven kinds, polled by back-to-back STATUS reads of which the first to
-       see BUSY low is served on D + 1, D + 2 or D + 3. The read straight after it
-       returns the whole outcome, register by register.
+       see BUSY low is served on D + 1, D + 2 or D + 3 and shows the new RESULT. The
+       read straight after it returns the whole outcome, register by register.
      - Session end
    * - mbist_hybrid_end_read_after_busy (hybrid)
      - The same seven kinds, polled through the TAP's REG_ACCESS register or APB and

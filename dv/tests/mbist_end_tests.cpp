@@ -12,10 +12,11 @@ using namespace wkl;
 using namespace wkl::tests;
 
 // Sessions of every outcome kind (MBIST pass with a transient, repaired, fail and aborted
-// in MARCH, LBIST pass, fail and aborted), each polled by back-to-back STATUS reads that
-// are placed so that the first read to see BUSY low is served one, two or three edges
-// after lbist_soc_busy falls. The read served straight after it returns the whole
-// outcome as the model predicts it: STATUS.RESULT with BUSY low, PHASE IDLE and the
+// in MARCH, LBIST pass, fail and aborted), each after a session with another result and
+// polled by back-to-back STATUS reads that are placed so that the first read to see BUSY
+// low is served one, two or three edges after the edge D on which lbist_soc_busy falls.
+// That read already shows the new RESULT. The read served straight after it returns the
+// whole outcome as the model predicts it: STATUS.RESULT with BUSY low, PHASE IDLE and the
 // MBIST bit, ERROR, FENCE, IRQ_STATUS.DONE, every counter and MBIST_STATUS, one register
 // per session.
 WKL_TEST(mbist_end_read_after_busy) {
@@ -32,14 +33,13 @@ WKL_TEST(mbist_end_read_after_busy) {
     if (watching && busy_fall == 0 && !h.ports().busy) busy_fall = h.ports().cycle;
   });
 
-  std::map<std::string, int> result_on_busy_read;
   for (const auto& [kind, name] : end_kinds()) {
     int64_t length = -1;
     for (int round = -1; round < int(registers.size()) * 3; ++round) {
       const EndRegister* reg = round >= 0 ? &registers[size_t(round / 3)] : nullptr;
       const uint64_t align = round >= 0 ? uint64_t(1 + round % 3) : 0;
       const std::string what =
-          name + (reg ? ", " + reg->name + " read after a poll served on B + " + std::to_string(align) : ", reference");
+          name + (reg ? ", " + reg->name + " read after a poll served on D + " + std::to_string(align) : ", reference");
 
       sessions.arm(kind);
       bench.clear_status();
@@ -66,7 +66,7 @@ WKL_TEST(mbist_end_read_after_busy) {
                                           served + sessions.lbist_abort_offset - 1);
       }
 
-      // Polls served on B + align - 3 and B + align, and the read straight after
+      // Polls served on D + align - 3 and D + align, and the read straight after
       ApbHandle early, poll, target;
       if (reg != nullptr) {
         const uint64_t edge = served + uint64_t(length);
@@ -99,11 +99,9 @@ WKL_TEST(mbist_end_read_after_busy) {
         const uint32_t seen = target->rdata & reg->mask;
         findings.check(!target->error && seen == expected.at(reg->addr),
                        what + ": expected " + hex(expected.at(reg->addr)) + ", seen " + hex(seen));
-        if (reg->addr == WKL_REG_STATUS && align == 1) {
-          const uint32_t result = expected.at(WKL_REG_STATUS) & WKL_STATUS_RESULT_MASK;
-          const bool posted = (poll->rdata & WKL_STATUS_RESULT_MASK) == result;
-          result_on_busy_read[posted ? "posted" : "not yet posted"]++;
-        }
+        const uint32_t result = expected.at(WKL_REG_STATUS) & WKL_STATUS_RESULT_MASK;
+        findings.check((poll->rdata & WKL_STATUS_RESULT_MASK) == result,
+                       what + ": the poll that saw BUSY low shows RESULT " + hex(poll->rdata & WKL_STATUS_RESULT_MASK));
       }
       findings.run(what, [&]() { sessions.check_settled(expected, what); });
       if (is_aborted(kind)) forget_spare_words(bench.model);
@@ -111,22 +109,10 @@ WKL_TEST(mbist_end_read_after_busy) {
     }
     test.note(name + ": BUSY falls " + std::to_string(length) + " edges after the start is served");
   }
-  std::string spread;
-  for (const auto& [text, count] : result_on_busy_read) spread += " " + text + " (" + std::to_string(count) + ")";
-  test.note("STATUS.RESULT in the read served on B + 1 that first sees BUSY low:" + spread);
   findings.finish();
 }
 
 namespace {
-
-// STATUS.PHASE codes of the specification
-constexpr uint32_t kPhaseQuiesce = 1;
-constexpr uint32_t kPhaseHold = 2;
-constexpr uint32_t kPhaseSwitch = 3;
-constexpr uint32_t kPhaseRestore = 8;
-constexpr uint32_t kPhaseRelease = 9;
-constexpr uint32_t kPhaseMarch = 11;
-constexpr uint32_t kPhaseCommit = 13;
 
 // A session started by APB with STATUS reads served on the given edges, each an offset
 // from the edge that serves the start, and the port log of it
@@ -235,13 +221,13 @@ WKL_TEST(mbist_end_hold_release_edges) {
         auto at = [&](uint64_t edge) { return int64_t(edge) - int64_t(reference.served); };
         const uint64_t end = edges.busy_fall;
         const std::vector<std::pair<uint64_t, uint32_t>> wanted = {
-            {hold_edge, kPhaseQuiesce},
-            {hold_edge + 1, kPhaseHold},
-            {hold_edge + 3, kPhaseHold},
-            {hold_edge + 4, mbist ? kPhaseMarch : kPhaseSwitch},
-            {release, mbist ? kPhaseCommit : kPhaseRestore},
-            {release + 1, kPhaseRelease},
-            {end, kPhaseRelease},
+            {hold_edge, WKL_PHASE_QUIESCE},
+            {hold_edge + 1, WKL_PHASE_HOLD},
+            {hold_edge + 3, WKL_PHASE_HOLD},
+            {hold_edge + 4, mbist ? WKL_PHASE_MARCH : WKL_PHASE_SWITCH},
+            {release, mbist ? WKL_PHASE_COMMIT : WKL_PHASE_RESTORE},
+            {release + 1, WKL_PHASE_RELEASE},
+            {end, WKL_PHASE_RELEASE},
             {end + 1, WKL_PHASE_IDLE}};
 
         // Reads are served three edges apart at the closest, and three edges after the
@@ -376,7 +362,7 @@ WKL_TEST(mbist_end_posting_edges) {
         // PASS2 is set in MARCH, long before D
         if (reg->addr == kRegMbistStatus) want = (want & 7u) | (expected.at(reg->addr) & 8u);
         if (reg->addr == WKL_REG_STATUS && offset == 0)
-          want = WKL_STATUS_BUSY_MASK | kPhaseRelease << WKL_STATUS_PHASE_SHIFT |
+          want = WKL_STATUS_BUSY_MASK | WKL_PHASE_RELEASE << WKL_STATUS_PHASE_SHIFT |
                  (before.at(reg->addr) & WKL_STATUS_RESULT_MASK) | (expected.at(reg->addr) & WKL_STATUS_MBIST_MASK);
         const uint32_t seen = read->rdata & reg->mask;
         findings.check(!read->error && seen == want,
