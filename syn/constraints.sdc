@@ -32,12 +32,24 @@ set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 set_clock_uncertainty -hold 20 [all_clocks]
 
 # Port budgets
-# Other logic on the SoC side of every port gets 30 % of the period. The minimum
-# delays model the fastest launching flop and a receiving flop's hold time.
+# Other logic on the SoC side of every port gets 30 % of the period. The flop that
+# launches an input sits behind a clock tree too, so an input's minimum delay is the
+# smallest clock insertion delay measured among the layout units plus the fastest
+# clock to output. The insertion delay is 38.9 ps, the smallest clk_core latency at
+# the BC corner after clock-tree synthesis of tester_io, the smallest unit (OpenSTA
+# report_clock_latency on 4_cts.odb). The clock to output is 32.2 ps, the fastest
+# CLK to QN of DFFHQNx1 in the BC library at its smallest slew and load. Without the
+# insertion delay every input that goes straight into a flop needs a tree's worth of
+# hold buffers that the chip's shared tree does not need.
 set input_delay_max [expr {0.30 * $clk_period}]
-set input_delay_min 40
+set input_delay_min 71
 set output_delay_max [expr {0.30 * $clk_period}]
 set output_delay_min -20
+
+# Nets between layout units are referred to the clock pin of a flop of the unit, which
+# already carries the unit's insertion delay, and the TAP's inputs come from the
+# tester. Their minimum delay is the clock to output and the wire, 40 ps.
+set referred_delay_min 40
 
 proc constrain_inputs {clock ports} {
   if {[llength $ports] == 0} {
@@ -281,7 +293,7 @@ foreach port [all_inputs] {
   set arrival [unit_port_arrival $port]
   if {$arrival >= 0} {
     set_input_delay -clock clk_core -reference_pin $unit_reference -max $arrival $port
-    set_input_delay -clock clk_core -reference_pin $unit_reference -min $input_delay_min $port
+    set_input_delay -clock clk_core -reference_pin $unit_reference -min $referred_delay_min $port
   }
 }
 foreach port [all_outputs] {
@@ -302,7 +314,7 @@ if {[llength [get_ports -quiet tck]] > 0} {
   # edge and are sampled by the tester on the next rising edge.
   set tap_delay_max [expr {0.30 * $tck_period}]
   set_input_delay -clock tck -clock_fall -max $tap_delay_max [get_ports {tms tdi}]
-  set_input_delay -clock tck -clock_fall -min $input_delay_min [get_ports {tms tdi}]
+  set_input_delay -clock tck -clock_fall -min $referred_delay_min [get_ports {tms tdi}]
   set_output_delay -clock tck -max $tap_delay_max [get_ports {tdo tdo_en}]
   set_output_delay -clock tck -min $output_delay_min [get_ports {tdo tdo_en}]
 
