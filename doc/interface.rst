@@ -472,7 +472,15 @@ has been switched. With the request rising on edge Q, the acknowledge must be
 sampled high by edge Q + T - 2, where T is ``QUIESCE_TIMEOUT``, so a value below 3 times
 out every session in QUIESCE. HOLD engages the wrappers, sets ``lbist_part_iso`` and
 ``lbist_part_macro_wblock`` on every partition. SWITCH stops the functional clocks and
-raises scan enable. SEED loads seed 0 into the PRPG and clears the MISRs, the
+raises scan enable.
+
+Let E be the first edge on which the block samples the acknowledge high while the
+request is high. HOLD begins on edge H = E + 1. The wrappers hold, and
+``lbist_part_iso`` and ``lbist_part_macro_wblock`` rise, on edge H + 1, and the next
+phase (SWITCH, or MARCH in an MBIST session) begins on edge H + 3. HOLD therefore lasts
+three cycles in both session types. For example, an acknowledge that rises on edge 84
+is sampled on edge 85, HOLD begins on 86, the wrappers hold from 87 and SWITCH begins
+on 89. SEED loads seed 0 into the PRPG and clears the MISRs, the
 comparator's first-fail registers, vote results, the fail FIFO, the drop counter and the
 history.
 
@@ -493,7 +501,15 @@ E is never the edge on which scan enable falls, also at S = 1.
 
 RELEASE releases the wrappers, clears ``lbist_part_iso`` and drops the quiesce request,
 then waits until the acknowledge is low. The result is then posted, ``BUSY`` falls, and
-``IRQ_STATUS.DONE`` is set.
+``IRQ_STATUS.DONE`` is set. Let RELEASE begin on edge B. The wrappers and
+``lbist_part_iso`` are released on edge B + 1, and the request falls on edge R = B + 2.
+(An MBIST session drops all of them on edge B, section "Phases of an MBIST session".)
+Let F_a be the edge on which the acknowledge falls, or R when it is already low. The
+block first samples it low on edge L = max(R, F_a) + 1, and the session ends on edge
+L + 1 (section "Session end"). For example, with
+RELEASE beginning on edge 100 and an acknowledge that falls on edge 104, the wrappers
+are released on 101, the request falls on 102, the acknowledge is sampled low on 105
+and ``BUSY`` falls on 106.
 
 The wait in RELEASE is bounded too, by T_R = max(``QUIESCE_TIMEOUT``, 16) cycles. Let
 the request fall on edge R. If the acknowledge is still high in each of the T_R + 1
@@ -653,6 +669,35 @@ failed session sets ``ERROR.SIGNATURE`` and increments ``COUNT_FAIL``. Every clu
 that failed is set in ``FENCE``, also when the session is aborted after the failure was
 seen. ``FENCE`` drives ``lbist_soc_fence`` and is cleared only by software.
 
+Session end
+~~~~~~~~~~~
+
+A session of either type ends on edge D, which is L + 1 after an ordinary RELEASE
+(section "Phases") or R + T_R + 2 after a release timeout. The outcome is posted on two
+consecutive edges:
+
+===========  =================================================================
+edge         what changes
+===========  =================================================================
+D            ``STATUS.PHASE`` shows IDLE, ``STATUS.BUSY`` and ``lbist_soc_busy``
+             fall, ``STATUS.RESULT`` and (MBIST sessions) ``MBIST_STATUS.RESULT``
+             show the new result, and ``STATUS.START_ALLOWED`` can rise
+D + 1        the ``ERROR`` classes (``MEMORY`` included) and ``lbist_soc_alarm``,
+             ``FENCE`` and ``lbist_soc_fence``, ``IRQ_STATUS.DONE``,
+             ``lbist_soc_irq``, ``COUNT_FAIL`` and ``COUNT_ABORT``
+===========  =================================================================
+
+``COUNT_RUN`` and ``COUNT_MBIST`` count at the start, and ``COUNT_REPAIR`` and
+``COUNT_TRANSIENT`` on the edge that begins RELEASE (section "Session outcome"). An APB
+read served in the cycle that ends on D + 1 sees ``BUSY`` low and the registers of the
+second row still as the previous session left them. Because APB accesses are served at
+least three cycles apart (section "APB slave"), a read issued straight after the read
+that saw ``BUSY`` low returns the whole outcome. The same holds through the TAP's
+REG_ACCESS register, whose accesses are served further apart still, and for a mix of
+the two masters. The TAP's STATUS register takes ``BUSY``, ``PHASE``, ``RESULT`` and
+``START_ALLOWED`` one edge later than the ``ERROR`` and ``MEMORY`` bits, so a STATUS
+capture that shows ``BUSY`` low also shows the whole set of error classes.
+
 Abort
 -----
 
@@ -665,10 +710,38 @@ act in QUIESCE, whose wait is bounded by ``QUIESCE_TIMEOUT`` alone, nor in RESTO
 RELEASE. RESTORE has a fixed length, and RELEASE is bounded by the release timeout of
 section "Phases".
 
+The count restarts at 0 on every edge on which the phase changes, and on edge P - 3 of
+the last shift pulse P of every pass (section "Capture window"). In an MBIST session it
+also restarts on every edge of MARCH and COLLECT (section "Session outcome"). On every
+other edge it grows by one, so the cycle that begins at a restart is not counted. Let
+the last restart be on edge P_w and the limit be W. The count reaches W on edge
+P_w + W, which is the watchdog's abort edge A (section "Abort" counts the bound from
+it), and the sequencer takes the abort one edge later, on A + 1. A phase is therefore
+aborted exactly when no restart comes on any of the edges P_w + 1 to P_w + W. For
+example, HOLD runs from edge H to H + 3 (section "Phases"). With W = 1 the abort edge is
+H + 1 and RELEASE begins on H + 2, with W = 2 they are H + 2 and H + 3, and with
+W = 3 the count restarts on H + 3, where the next phase begins, and the session goes
+on. So a limit of 1 or 2 aborts every session in HOLD.
+
 An abort is accepted in every phase from QUIESCE to CHECK. In QUIESCE and HOLD the
 steps are undone in reverse order: the wrappers are released and the request is
 withdrawn at once, and the session waits in RELEASE until the acknowledge is low. From
-SWITCH on, the session goes through RESTORE. In a capture window whose launch pulse has
+SWITCH on, the session goes through RESTORE.
+
+The sequencer takes an abort on edge A_s, which is the abort edge A of the bound below
+for a ``CTRL.ABORT`` write from APB or the TAP, A + 2 for the abort pin and
+``pll_lock``, which pass a two-flop synchronizer, and A + 1 for the watchdog and a
+parity error. The next phase begins on A_s. After an abort in QUIESCE, RELEASE begins on
+A_s and the request is low from edge A_s + 1. The wrappers were never engaged. After an
+abort in HOLD, RELEASE begins on A_s, the wrappers, ``lbist_part_iso`` and
+``lbist_part_macro_wblock`` (in an MBIST session also ``lbist_clu_pe_clk_force``) are
+released on edge A_s + 1, and the request falls on A_s + 2. In both cases the session
+then ends as after any RELEASE (section "Phases"), on edge L + 1, with R the edge on
+which the request fell. An abort taken on edge H, where HOLD would begin, is one in
+QUIESCE, and one taken on edge H + 3, where the next phase would begin, is one in HOLD.
+For example, a ``CTRL.ABORT`` write served in the cycle that ends on edge H + 3, with
+the acknowledge falling on edge H + 12, releases the wrappers on H + 4 and the request
+on H + 5, and the session ends on edge H + 14. In a capture window whose launch pulse has
 been committed, the capture pulse follows first. An abort in RESTORE or RELEASE changes
 nothing.
 
@@ -1462,9 +1535,25 @@ committed repairs stand and the repair and transient counters count them. The se
 follows the LBIST rule: result aborted, ``ERROR.WATCHDOG`` and ``ERROR.ABORT``, and
 ``COUNT_ABORT``. The fence and ``ERROR.MEMORY`` are set as for the completed outcome.
 
-The watchdog restarts in every cycle of MARCH and COLLECT in which a command leaves, a
-pause runs or the session waits for fail bits, so in an MBIST session it fires only
-when the controller stops making progress. It does not act in COMMIT.
+The watchdog restarts on every edge from M + 1 to the edge F on which COMMIT or DISCARD
+leaves, because in every cycle of MARCH and COLLECT a command leaves, a pause runs or
+the session waits for fail bits. It does not act from F on. So in an MBIST session the
+watchdog can fire only in HOLD (section "Abort"). With ``WATCHDOG_LIMIT`` at 1 or 2 it
+fires on edge H + 1 or H + 2, and the session is aborted in HOLD on edge H + 2 or H + 3
+and ends as in section "Abort". Its outcome is:
+
+* ``STATUS.RESULT`` aborted (3) and ``MBIST_STATUS.RESULT`` aborted (4),
+* ``ERROR.WATCHDOG`` and ``ERROR.ABORT`` set, and no other class, so no
+  ``ERROR.MEMORY``,
+* ``COUNT_RUN``, ``COUNT_MBIST`` and ``COUNT_ABORT`` one higher, and ``COUNT_FAIL``,
+  ``COUNT_SKIP``, ``COUNT_REPAIR`` and ``COUNT_TRANSIENT`` unchanged,
+* ``FENCE`` unchanged, and ``IRQ_STATUS.DONE`` set,
+* no START leaves and no active level rises, so every collar and its committed repair
+  are untouched, and the fail map, the memory fail FIFO, its drop count and
+  ``MBIST_STATUS.PASS2`` stay as the previous session left them.
+
+With a limit of 0 or of 3 or more the session reaches MARCH on edge H + 3 and the
+watchdog never ends it.
 
 Fail map
 ~~~~~~~~
