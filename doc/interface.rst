@@ -694,9 +694,9 @@ second row still as the previous session left them. Because APB accesses are ser
 least three cycles apart (section "APB slave"), a read issued straight after the read
 that saw ``BUSY`` low returns the whole outcome. The same holds through the TAP's
 REG_ACCESS register, whose accesses are served further apart still, and for a mix of
-the two masters. The TAP's STATUS register takes ``BUSY``, ``PHASE``, ``RESULT`` and
-``START_ALLOWED`` one edge later than the ``ERROR`` and ``MEMORY`` bits, so a STATUS
-capture that shows ``BUSY`` low also shows the whole set of error classes.
+the two masters. The TAP's STATUS register takes ``BUSY``, ``PHASE`` and ``RESULT`` one
+edge later than the ``ERROR`` and ``MEMORY`` bits, so a STATUS capture that shows
+``BUSY`` low also shows the whole set of error classes.
 
 Abort
 -----
@@ -1347,7 +1347,11 @@ the macro in that cycle. The macro returns read data from edge T + K + 2 (read l
 one), the collar registers the data on edge T + K + 3, compares it with the expected word in
 the cycle that follows, and registers the fail bit on edge T + K + 4. The fail bit is on
 ``mem_lbist_fail`` from edge T + 2K + 4 for one cycle, and the block samples it on edge
-T + 2K + 5. A QUERY's answer follows the same timing. So the round trip from a command
+T + 2K + 5. A QUERY's answer follows the same timing. The fail of a READ sampled on edge
+T + 2K + 5 sets its fail-map bit on edge T + 2K + 6, its memory fail FIFO entry is
+written on edge T + 2K + 8 (``MEM_FAIL_STATUS`` counts it and, at the head,
+``MEM_FAIL_ENTRY`` shows it from then on), and a fail that is dropped instead is added
+to the drop count on edge T + 2K + 9. So the round trip from a command
 leaving the block to its fail bit entering it is 2K + 5 edges, 5 at K = 0 and 21 at the
 largest K of 8. The controller delays each operation's tag (element, operation, address,
 background, pass) by the same count.
@@ -1623,6 +1627,18 @@ On update every segment copies its spare fields into the committed repair, and t
 status bits are ignored. A chain that is part way through a shift never changes a live
 repair. Chain controls act whatever the active level.
 
+The spare fields are the VALID, RETIRED and ADDR bits of every spare, so an update
+rewrites the RETIRED bits as well, in either direction. A RETIRED bit shifted in as 1
+retires that spare, and one shifted in as 0 returns it to use: with VALID also 0 the
+spare is free again from the next START, and with VALID 1 it serves its address at
+once. RETIRED never takes a spare out of service by itself. A spare with VALID set
+serves its address whatever its RETIRED bit, and a spare is free for allocation only
+when both bits are clear. This is how software restores the retired spares with the
+rest of a repair after a power-on reset, and how it can deliberately give a retired
+spare back. Apart from an update, a committed RETIRED bit is set only by a COMMIT that
+carries a spare retired in the session (section "Compare and allocation") and cleared
+only by the collar's power-on reset. START_FRESH and core resets keep it.
+
 Let W_a be the edge that serves a ``CHAIN_CTRL`` or ``CHAIN_DATA`` write, at the end of
 its wait cycle (one edge before the transfer completes).
 
@@ -1656,23 +1672,49 @@ An abort of an MBIST session is requested and counted from edge A as in section
 "Abort". In QUIESCE and HOLD the steps are undone as in an LBIST session: the wrappers,
 PE clock force and macro write block are released and the request withdrawn at once.
 An abort on edge M, where MARCH would begin, is taken as one in HOLD, so no START leaves
-and no active level rises. In MARCH and COLLECT the command stream stops: no operation or query leaves after edge
-A + 1, DISCARD leaves on edge F = A + 2, the active levels fall on edge A + 2K + 7
-after every operation in flight has drained, and RELEASE begins on edge A + 3K + 16.
-These edges hold for ``CTRL.ABORT``. An abort from the pin or a low ``pll_lock`` passes
-the two-flop synchronizer and one from the watchdog or a parity error passes one flop
-before the sequencer takes it, so each of its edges is two or one later.
-Fail bits that return before the active levels fall still enter the fail map and the
-FIFO. When COMMIT has already left by edge A + 1, the abort changes nothing and the session
-completes, and so does an abort in COMMIT or RELEASE.
+and no active level rises.
 
-The functional-safe state is reached within the 192-cycle bound of section "Abort",
-counted in the same way. The worst MBIST case is an abort in MARCH at K = 8: RELEASE
-begins 40 cycles after the abort, and the release of the wrappers and the request, the
-accelerator's 16-cycle acknowledge rule and the synchronizer add the same few cycles as
-for an LBIST session. ``MBIST_STAGES`` is capped at 8. Each stage adds 3 cycles to the
-drain, so the cap leaves the MBIST case far inside the bound while allowing stages
-across the widest die.
+In MARCH and COLLECT the command stream stops. Each class sends its commands as
+scheduled (operations, PASS2 and queries) up to and including the one on the port from
+edge A + 1, and nothing after it. DISCARD leaves on edge F = A + 2. The last operation
+in flight is therefore the one of edge A + 1, and its collar executes it like any
+other (section "Round trip"). When it is a failing READ, its fail bit is sampled on edge
+A + 2K + 6, it sets its fail-map bit on A + 2K + 7 and writes its FIFO entry on
+A + 2K + 9, or is added to the drop count on A + 2K + 10. The active levels fall on the
+ports on edge A + 2K + 7 and reach the collars K edges later, on A + 3K + 7, after every
+collar has sent the fail bit of its last operation. RELEASE begins on edge A + 3K + 16.
+So every operation that left the block is executed, its fail enters the fail map and
+the FIFO or the drop count, and no fail is lost or invented by the abort. For the
+smallest, default and largest stage counts:
+
+==================================  =========  =========  =========
+edge, counted from A                K = 0      K = 2      K = 8
+==================================  =========  =========  =========
+last operation leaves               A + 1      A + 1      A + 1
+DISCARD leaves                      A + 2      A + 2      A + 2
+last fail bit sampled               A + 6      A + 10     A + 22
+last fail-map bit set               A + 7      A + 11     A + 23
+last FIFO entry written             A + 9      A + 13     A + 25
+active levels fall at the ports     A + 7      A + 11     A + 23
+RELEASE begins                      A + 16     A + 22     A + 40
+==================================  =========  =========  =========
+
+These edges hold for ``CTRL.ABORT``. An abort from the pin or a low ``pll_lock`` passes
+the two-flop synchronizer and one from a parity error passes one flop before the
+sequencer takes it, so each of its edges is two or one later. (The watchdog does not
+act from MARCH on, section "Session outcome".) When COMMIT has already left by edge
+A + 1, the abort changes nothing and the session completes, and so does an abort in
+COMMIT or RELEASE.
+
+The functional-safe state is reached within the same 192-cycle bound as for an LBIST
+session (section "Abort"), counted in the same way, at every ``MBIST_STAGES`` value from
+0 to 8. The worst MBIST case is an abort in MARCH at K = 8: RELEASE begins 40 cycles
+after the abort and drops the wrappers, the PE clock force, the macro write block and
+the request on that edge, and the accelerator's 16-cycle acknowledge rule and the
+synchronizer add 18, so the state is reached by edge A + 58. ``MBIST_STAGES`` is capped
+at 8. Each stage adds 3 cycles to the drain, so the cap leaves the MBIST case far inside
+the bound while allowing stages across the widest die. The bound checker of the block
+asserts the same 192 cycles for both session types.
 
 A core reset alone in mid-session ends it without a result, as for an LBIST session.
 Every active level and command valid bit falls at once, every collar's session state is
