@@ -13,51 +13,51 @@ module wkl_regs
 #(
     parameter bit HYBRID = 1'b0
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  reg_req_t                                 apb_regs_req,
-    output reg_rsp_t                                 regs_apb_rsp,
-    input  reg_req_t                                 tap_regs_req,
-    output reg_rsp_t                                 regs_tap_rsp,
-    input  logic                                     sync_abort_pin,
-    input  logic                                     sync_pll_lock,
-    input  logic                                     report_regs_sched_allowed,
-    input  seq_status_t                              seq_regs_status,
-    input  logic                                     seq_regs_mbist,
-    input  logic                                     seq_regs_mbist_allowed,
-    input  mbist_result_e                            seq_regs_mbist_result,
-    input  cmp_status_t                              cmp_regs_status,
-    input  report_status_t                           report_regs_status,
-    input  logic                                     report_regs_memory,
-    input  logic                                     report_regs_irq_memory,
-    input  logic             [MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched,
-    input  logic             [    COUNTER_WIDTH-1:0] report_regs_count_mbist,
-    input  logic             [    COUNTER_WIDTH-1:0] report_regs_count_repair,
-    input  logic             [    COUNTER_WIDTH-1:0] report_regs_count_transient,
-    input  mbist_status_t                            mbist_regs_status,
-    input  signature_t       [   NUM_PARTITIONS-1:0] misr_regs_signature,
-    output cfg_t                                     regs_cfg,
-    output mbist_cfg_t                               regs_mbist_cfg,
-    output regs_mbist_t                              regs_mbist,
-    output logic                                     regs_seq_start,
-    output logic                                     regs_seq_mbist,
-    output logic                                     regs_seq_abort,
-    output logic                                     regs_seq_parity_error,
-    output logic                                     regs_seq_config_ok,
-    output logic                                     regs_seq_parity_ok,
-    output logic                                     regs_seq_hist_read,
-    output logic             [ HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
-    output master_e                                  regs_seq_hist_master,
-    output logic                                     regs_cmp_fifo_pop,
-    output report_write_t                            regs_report_write,
-    output logic                                     regs_report_memory_clear,
-    output logic                                     regs_report_irq_memory,
-    output logic             [                  2:0] regs_report_mbist_counter_clear,
-    output logic                                     regs_report_mbist_sched_write,
-    output logic             [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
-    output logic                                     regs_report_parity_rise,
-    output tap_core_status_t                         regs_cdc_status,
-    output tap_mbist_status_t                        regs_cdc_mbist_status
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  reg_req_t                                  apb_regs_req,
+    output reg_rsp_t                                  regs_apb_rsp,
+    input  reg_req_t                                  tap_regs_req,
+    output reg_rsp_t                                  regs_tap_rsp,
+    input  logic                                      sync_abort_pin,
+    input  logic                                      sync_pll_lock,
+    input  logic                                      report_regs_sched_allowed,
+    input  seq_status_t                               seq_regs_status,
+    input  logic                                      seq_regs_mbist,
+    input  logic                                      seq_regs_mbist_allowed,
+    input  mbist_result_e                             seq_regs_mbist_result,
+    input  cmp_status_t                               cmp_regs_status,
+    input  report_status_t                            report_regs_status,
+    input  logic                                      report_regs_memory,
+    input  logic                                      report_regs_irq_memory,
+    input  logic              [MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched,
+    input  logic              [    COUNTER_WIDTH-1:0] report_regs_count_mbist,
+    input  logic              [    COUNTER_WIDTH-1:0] report_regs_count_repair,
+    input  logic              [    COUNTER_WIDTH-1:0] report_regs_count_transient,
+    input  mbist_status_t                             mbist_regs_status,
+    input  signature_t        [   NUM_PARTITIONS-1:0] misr_regs_signature,
+    output cfg_t                                      regs_cfg,
+    output mbist_cfg_t                                regs_mbist_cfg,
+    output regs_mbist_t                               regs_mbist,
+    output logic                                      regs_seq_start,
+    output logic                                      regs_seq_mbist,
+    output logic                                      regs_seq_abort,
+    output logic                                      regs_seq_parity_error,
+    output logic                                      regs_seq_config_ok,
+    output logic                                      regs_seq_parity_ok,
+    output logic                                      regs_seq_hist_read,
+    output logic              [ HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
+    output master_e                                   regs_seq_hist_master,
+    output logic                                      regs_cmp_fifo_pop,
+    output report_write_t                             regs_report_write,
+    output logic                                      regs_report_memory_clear,
+    output logic                                      regs_report_irq_memory,
+    output logic              [                  2:0] regs_report_mbist_counter_clear,
+    output logic                                      regs_report_mbist_sched_write,
+    output logic              [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
+    output logic                                      regs_report_parity_rise,
+    output tap_core_status_t                          regs_cdc_status,
+    output tap_mbist_status_t                         regs_cdc_mbist_status
 );
 
   localparam int unsigned WordAddrWidth = REG_ADDR_WIDTH - 2;
@@ -488,6 +488,24 @@ module wkl_regs
   end
 
   // Core status for the TAP's STATUS register, registered ahead of the crossing
+  // The error classes are posted one edge after BUSY falls, so BUSY, PHASE and RESULT
+  // take one flop more. A snapshot that shows BUSY low then holds the whole outcome.
+  logic session_busy_q;
+  phase_e session_phase_q;
+  result_e session_result_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      session_busy_q   <= 1'b0;
+      session_phase_q  <= PHASE_IDLE;
+      session_result_q <= RESULT_NONE;
+    end else begin
+      session_busy_q   <= seq_regs_status.busy;
+      session_phase_q  <= seq_regs_status.phase;
+      session_result_q <= seq_regs_status.result;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       regs_cdc_status       <= '0;
@@ -495,9 +513,9 @@ module wkl_regs
     end else begin
       regs_cdc_status.start_allowed    <= seq_regs_status.start_allowed;
       regs_cdc_status.errors           <= report_regs_status.errors;
-      regs_cdc_status.result           <= seq_regs_status.result;
-      regs_cdc_status.phase            <= seq_regs_status.phase;
-      regs_cdc_status.busy             <= seq_regs_status.busy;
+      regs_cdc_status.result           <= session_result_q;
+      regs_cdc_status.phase            <= session_phase_q;
+      regs_cdc_status.busy             <= session_busy_q;
       regs_cdc_mbist_status.chain_busy <= mbist_regs_status.chain_busy;
       regs_cdc_mbist_status.memory     <= report_regs_memory;
     end

@@ -177,11 +177,30 @@ module wkl_regs_checker
   parity_ok_a :
   assert property (@(posedge clk) disable iff (!rst_n) regs_seq_parity_ok == (parity_status == '0));
 
-  // TAP status, one cycle behind
+  // TAP status: START_ALLOWED and the error classes one cycle behind, and BUSY, PHASE and
+  // RESULT two, so that BUSY falls in the snapshot with the outcome's classes
+  tap_core_status_t cdc_source_q1;
+  tap_core_status_t cdc_source_q2;
+  tap_core_status_t cdc_status_expected;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cdc_source_q1 <= '0;
+      cdc_source_q2 <= '0;
+    end else begin
+      cdc_source_q1 <= cdc_status_source;
+      cdc_source_q2 <= cdc_source_q1;
+    end
+  end
+
+  always_comb begin
+    cdc_status_expected = cdc_source_q2;
+    cdc_status_expected.start_allowed = cdc_source_q1.start_allowed;
+    cdc_status_expected.errors = cdc_source_q1.errors;
+  end
+
   cdc_status_a :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 regs_cdc_status == $past(
-      cdc_status_source
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) regs_cdc_status == cdc_status_expected);
 
 endmodule
 
