@@ -1430,6 +1430,15 @@ the valid bits of the collar's pipeline and its fail bit are reset by either res
 data registers of the pipeline and the spare words have no reset. A spare is free in the pending repair when both its VALID and its
 RETIRED bits are clear.
 
+The power-on reset also makes the collar *sit out* until it next takes START or
+START_FRESH, so every collar sits out from power-on to its first session. A collar that
+sits out ignores READ, WRITE, PASS2 and COMMIT, never accesses its macro for a test
+operation, and answers 1 to the UNREPAIRABLE query and 0 to every other query. It gives
+that answer also while its power-on reset is still asserted, because the answer path
+runs on the core reset alone. The first command other than START that reaches it after
+the reset has ended sets its UNREPAIRABLE status bit. Section "Abort" of this chapter
+gives what this means for a session.
+
 START copies the committed repair into the pending repair. START_FRESH does the same
 with every VALID bit cleared, so retired spares stay retired until the collar's
 power-on reset. Both clear the collar's session state: the *starting* VALID bit of every
@@ -1492,7 +1501,7 @@ collars answer at once, so each query returns one 32-bit vector per partition.
 =====  ===============  =============================================================
 code   query            answer
 =====  ===============  =============================================================
-0      UNREPAIRABLE     UNREPAIRABLE is set
+0      UNREPAIRABLE     UNREPAIRABLE is set, or the collar sits out
 1..4   KEPT k           spare k = code - 1 exists and is *kept*
 5..8   RELEASED k       spare k = code - 5 exists and is *released*
 =====  ===============  =============================================================
@@ -1718,10 +1727,36 @@ asserts the same 192 cycles for both session types.
 
 A core reset alone in mid-session ends it without a result, as for an LBIST session.
 Every active level and command valid bit falls at once, every collar's session state is
-reset, and every committed repair and every chain segment is kept. A collar's power-on
-reset alone clears its committed repair, its chain segment and its session state. In a
-running session that collar then goes on taking operations with an empty starting and
-pending repair.
+reset, and every committed repair and every chain segment is kept.
+
+A collar's power-on reset alone clears its committed repair, its chain segment and its
+session state, and the collar sits out until the next START (section "Repair state").
+When the reset is asserted in MARCH, or anywhere before the collar takes query 0 of
+COLLECT, the session goes on for every other collar, and for this one:
+
+* Every operation in the collar's own pipeline when the reset is asserted is dropped,
+  and so is the fail bit that it drives at that moment. Fail bits already on the K
+  register stages, which reset with ``rst_core_n`` only, still reach the block and
+  enter the fail map and the memory fail FIFO as usual.
+* From then on the collar accesses its macro for no operation and returns no fail bit
+  for any READ, so no fail-map bit, FIFO entry or drop count comes from it after the
+  reset, and no fail is invented from words that the reset kept it from writing.
+* It answers 1 to UNREPAIRABLE and 0 to every KEPT and RELEASED query, so the collar is
+  failed (section "Session outcome"). The session ends with result fail,
+  ``ERROR.MEMORY`` and ``COUNT_FAIL``, and the cluster that holds the collar is set in
+  ``FENCE``. A collar of the shared partition sets ``ERROR.MEMORY`` and fences nothing.
+  Its spares count in neither ``COUNT_REPAIR`` nor ``COUNT_TRANSIENT``.
+* It ignores COMMIT, so its committed repair stays empty. When the reset ended before
+  COMMIT, a chain capture after the session shows its UNREPAIRABLE bit set and FAIL
+  clear, which no other case gives, and so names the collar.
+
+A fail that the collar found before its reset stays in the fail map, and the failed
+outcome covers whatever the reset cut short, so no fail is lost to the session either.
+A reset that ends before START reaches the collar leaves it a normal session with an
+empty starting repair. One asserted after the collar has taken query 0 acts as a reset
+after the session: the outcome stands as the answers gave it, and the collar commits
+nothing and keeps an empty committed repair. Software restores a repair lost to a
+power-on reset through the repair chain (section "Repair chain").
 
 Controller
 ~~~~~~~~~~

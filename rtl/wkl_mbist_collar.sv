@@ -6,7 +6,8 @@
 // each read in the cycle after the macro returns it and sends back a registered fail bit.
 // Pass 1 allocates spares into the pending repair, pass 2 confirms them against the macro
 // word, and COMMIT copies a clean result into the committed repair, which together with the
-// repair-chain segment is reset by the power-on reset alone.
+// repair-chain segment is reset by the power-on reset alone. A collar whose power-on reset
+// falls inside a session sits out the rest of it and answers that it is unrepairable.
 module wkl_mbist_collar
   import wkl_pkg::*;
 #(
@@ -169,25 +170,46 @@ module wkl_mbist_collar
     end
   end
 
+  // Sitting out after a power-on reset
+  // The power-on reset sets lost_q and only a START clears it. A reset inside a session
+  // has cleared the repair and cut the march short, so until the next START the collar
+  // takes no operation, commits nothing and answers UNREPAIRABLE, rather than inventing
+  // fails from words it never wrote or passing with a repair it has lost.
+  logic lost_q;
+  logic start_seen;
+
+  always_ff @(posedge clk or negedge rst_por_n) begin
+    if (!rst_por_n) begin
+      lost_q <= 1'b1;
+    end else if (start_seen) begin
+      lost_q <= 1'b0;
+    end
+  end
+
   // Command decode
   logic  in_range;
+  logic  taking;
   logic  test_read;
   logic  test_write;
   logic  start_command;
   logic  pass2_command;
   logic  query_command;
   logic  commit_command;
+  logic  orphan_command;
   addr_t test_addr;
   word_t test_data;
 
   assign in_range = {1'b0, command_q.addr} < DepthLimit;
-  assign test_read = command_valid_q && command_q.op == MEM_OP_READ && in_range;
-  assign test_write = command_valid_q && command_q.op == MEM_OP_WRITE && in_range;
-  assign start_command = command_valid_q
+  assign start_seen = command_valid_q
       && (command_q.op == MEM_OP_START || command_q.op == MEM_OP_START_FRESH);
-  assign pass2_command = command_valid_q && command_q.op == MEM_OP_PASS2;
-  assign query_command = command_valid_q && command_q.op == MEM_OP_QUERY;
-  assign commit_command = command_valid_q && command_q.op == MEM_OP_COMMIT;
+  assign taking = command_valid_q && !lost_q;
+  assign test_read = taking && command_q.op == MEM_OP_READ && in_range;
+  assign test_write = taking && command_q.op == MEM_OP_WRITE && in_range;
+  assign start_command = start_seen;
+  assign pass2_command = taking && command_q.op == MEM_OP_PASS2;
+  assign query_command = taking && command_q.op == MEM_OP_QUERY;
+  assign commit_command = taking && command_q.op == MEM_OP_COMMIT;
+  assign orphan_command = command_valid_q && lost_q && !start_seen;
   assign test_addr = command_q.addr[AddrWidth-1:0];
   assign test_data = background_word(command_q.background, command_q.addr, command_q.invert);
 
@@ -400,7 +422,30 @@ module wkl_mbist_collar
     end
   end
 
-  assign mem_lbist_fail = fail_q;
+  // UNREPAIRABLE answer of a collar that sits out
+  // This line runs on the core reset alone and keeps the timing of the answer pipeline,
+  // so the answer is given also while the power-on reset is still held.
+  logic lost_query_q;
+  logic lost_answer_2_q;
+  logic lost_answer_3_q;
+  logic lost_fail_q;
+
+  always_ff @(posedge clk or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      lost_query_q    <= 1'b0;
+      lost_answer_2_q <= 1'b0;
+      lost_answer_3_q <= 1'b0;
+      lost_fail_q     <= 1'b0;
+    end else begin
+      lost_query_q <= lbist_mem_active && lbist_mem_cmd.valid && lbist_mem_cmd.op == MEM_OP_QUERY
+          && lbist_mem_cmd.addr[3:0] == MEM_QUERY_UNREPAIRABLE;
+      lost_answer_2_q <= lost_query_q && lost_q;
+      lost_answer_3_q <= lost_answer_2_q;
+      lost_fail_q <= lost_answer_3_q;
+    end
+  end
+
+  assign mem_lbist_fail = fail_q || lost_fail_q;
 
   // Pending repair
   // START loads the pending repair from the committed one (without valid spares for
@@ -476,7 +521,7 @@ module wkl_mbist_collar
         fail_seen_q  <= 1'b1;
         first_bits_q <= difference;
       end
-      if (mismatch && tag_3_q.pass2) begin
+      if ((mismatch && tag_3_q.pass2) || orphan_command) begin
         unrepairable_q <= 1'b1;
       end
     end

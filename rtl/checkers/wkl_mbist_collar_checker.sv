@@ -35,7 +35,8 @@ module wkl_mbist_collar_checker
     input logic [           Slots-1:0] new_q,
     input logic [           Slots-1:0] confirmed_q,
     input logic                        tag_2_read,
-    input logic                        tag_3_read
+    input logic                        tag_3_read,
+    input logic                        lost_q
 );
 
   // Repair entries, laid out as address, retired and valid from the top
@@ -203,6 +204,16 @@ module wkl_mbist_collar_checker
       committed_retired
   ));
 
+  // A collar that sits out after its power-on reset touches no macro word and no repair
+  lost_no_test_access_a :
+  assert property (@(posedge clk) disable iff (!session_rst_n)
+      lost_q && active_q |-> !mem_macro_rd_en && !mem_macro_wr_en);
+
+  lost_no_commit_a :
+  assert property (@(posedge clk) disable iff (!rst_por_n) lost_q && !chain_update |=> $stable(
+      committed
+  ));
+
   pending_keeps_committed_retired_a :
   assert property (@(posedge clk) disable iff (!session_rst_n)
       start_command |=> (pending_retired & $past(
@@ -245,5 +256,6 @@ bind wkl_mbist_collar wkl_mbist_collar_checker #(
     .new_q           (new_q),
     .confirmed_q     (confirmed_q),
     .tag_2_read      (read_2_q),
-    .tag_3_read      (read_3_q)
+    .tag_3_read      (read_3_q),
+    .lost_q          (lost_q)
 );

@@ -108,6 +108,11 @@ module wkl_mbist_collar_ref
   logic rst_n;
   assign rst_n = rst_core_n && rst_por_n;
 
+  // From its power-on reset to the next START the collar sits out: it ignores every
+  // other command, commits nothing and answers 1 to the UNREPAIRABLE query, also while
+  // the power-on reset is held
+  logic lost_q;
+
   // Applied repair of an address: the starting repair in pass 1, pending in pass 2
   function automatic logic [SpareSlots-1:0] applied(input mem_addr_t address, input logic pass2);
     logic [SpareSlots-1:0] hit;
@@ -162,7 +167,8 @@ module wkl_mbist_collar_ref
   always_comb begin
     stage1_served = applied(stage1_q.addr, stage1_q.pass2);
     stage1_served_one = lowest(stage1_served);
-    stage1_write = stage1_q.valid && stage1_q.op == MEM_OP_WRITE && in_range(stage1_q.addr);
+    stage1_write = stage1_q.valid && !lost_q && stage1_q.op == MEM_OP_WRITE &&
+        in_range(stage1_q.addr);
     for (int unsigned k = 0; k < SpareSlots; k++) begin
       stage1_new_held[k] = spare_new[k] && pending_valid[k] &&
           (32'(pending_addr[k]) == 32'(stage1_q.addr));
@@ -204,7 +210,7 @@ module wkl_mbist_collar_ref
     end else begin
       active_q <= lbist_mem_active;
       stage1_q <= (lbist_mem_active && lbist_mem_cmd.valid) ? lbist_mem_cmd : '0;
-      stage2_q <= stage1_q;
+      stage2_q <= lost_q ? '0 : stage1_q;
       stage3_q <= stage2_q;
       data3_q <= macro_mem_rd_data;
       served2_q <= stage1_served_one;
@@ -318,7 +324,36 @@ module wkl_mbist_collar_ref
           end
         end
       end
-      if (stage1_q.valid && stage1_q.op == MEM_OP_PASS2) pass2_mark <= 1'b1;
+      if (stage1_q.valid && !lost_q && stage1_q.op == MEM_OP_PASS2) pass2_mark <= 1'b1;
+      if (stage1_q.valid && lost_q && !(stage1_q.op inside {MEM_OP_START, MEM_OP_START_FRESH})) begin
+        status_unrepairable <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_por_n) begin
+    if (!rst_por_n) begin
+      lost_q <= 1'b1;
+    end else if (stage1_q.valid && stage1_q.op inside {MEM_OP_START, MEM_OP_START_FRESH}) begin
+      lost_q <= 1'b0;
+    end
+  end
+
+  // The UNREPAIRABLE answer of a collar that sits out, on the core reset alone
+  logic lost_query1_q, lost_answer2_q, lost_answer3_q, lost_out_q;
+
+  always_ff @(posedge clk or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      lost_query1_q <= 1'b0;
+      lost_answer2_q <= 1'b0;
+      lost_answer3_q <= 1'b0;
+      lost_out_q <= 1'b0;
+    end else begin
+      lost_query1_q <= lbist_mem_active && lbist_mem_cmd.valid && lbist_mem_cmd.op == MEM_OP_QUERY &&
+          lbist_mem_cmd.addr[3:0] == MEM_QUERY_UNREPAIRABLE;
+      lost_answer2_q <= lost_query1_q && lost_q;
+      lost_answer3_q <= lost_answer2_q;
+      lost_out_q <= lost_answer3_q;
     end
   end
 
@@ -327,7 +362,7 @@ module wkl_mbist_collar_ref
   logic [SpareSlots-1:0] commit_valid;
 
   always_comb begin
-    commit_now   = stage1_q.valid && stage1_q.op == MEM_OP_COMMIT && !status_unrepairable;
+    commit_now   = stage1_q.valid && !lost_q && stage1_q.op == MEM_OP_COMMIT && !status_unrepairable;
     commit_valid = pending_valid & ~(spare_new & ~kept);
   end
 
@@ -417,7 +452,7 @@ module wkl_mbist_collar_ref
 
   // Predictions
   always_comb begin
-    fail_expected = out_fail_q;
+    fail_expected = out_fail_q || lost_out_q;
     fail_known = out_known_q;
     chain_expected = segment_q[SegmentLength-1];
     rd_check = func_valid_q && !active_q && (!func_hit_q || func_known_q);
@@ -427,7 +462,7 @@ module wkl_mbist_collar_ref
     test_wr_en = stage1_write;
     test_wr_addr = AddrWidth'(stage1_q.addr);
     test_wr_data = pattern(stage1_q.background, stage1_q.addr, stage1_q.invert);
-    test_rd_needed = stage1_q.valid && stage1_q.op == MEM_OP_READ && in_range(stage1_q.addr) &&
+    test_rd_needed = stage1_q.valid && !lost_q && stage1_q.op == MEM_OP_READ && in_range(stage1_q.addr) &&
         (!(|stage1_served) || (stage1_q.pass2 && |stage1_new_held));
     test_rd_addr = AddrWidth'(stage1_q.addr);
 

@@ -574,17 +574,45 @@ module wkl_mbist_collar_tb
                   "core reset lost the committed spare");
       expect_true(bits[1:0] == 2'b00, "core reset kept the session status");
 
-      // Power-on reset alone in pass 1 clears the repair, and the session goes on
+      // Power-on reset alone in pass 1 clears the repair, and the collar sits out the rest
+      // of the session: no macro access and no fail bit, only UNREPAIRABLE answered and
+      // nothing committed. Its segment shows UNREPAIRABLE without FAIL.
       begin_session();
       for (int a = 0; a < DEPTH; a++) write_op(a, 1'b0);
       pulse_reset(1'b0, 1'b1, 2);
-      lbist_mem_active = 1'b1;
-      for (int a = 0; a < DEPTH; a++) read_op(a, 1'b0);
+      for (int a = 0; a < DEPTH; a++) begin
+        read_op(a, 1'b0);
+        expect_true(!mem_macro_rd_en && !mem_macro_wr_en,
+                    "collar reset in a session accessed the macro");
+      end
       wait_quiet(last_rw, SessionGap);
       command(MEM_OP_PASS2);
       simple_pass(1'b1);
       query_all(answers);
+      expect_true(answers == MBIST_QUERIES'(1) << MEM_QUERY_UNREPAIRABLE,
+                  $sformatf("collar reset in a session answered %b", answers));
       end_session(1'b1);
+      chain_read(bits);
+      expect_true(!bits[0] && bits[1] && !seg_valid(bits, 0),
+                  "segment after a power-on reset in a session");
+
+      // A power-on reset still held at the queries gives the same answers
+      begin_session();
+      simple_pass(1'b0);
+      #2;
+      rst_por_n = 1'b0;
+      query_all(answers);
+      expect_true(answers == MBIST_QUERIES'(1) << MEM_QUERY_UNREPAIRABLE,
+                  $sformatf("collar in power-on reset answered %b", answers));
+      end_session(1'b1);
+      #2;
+      rst_por_n = 1'b1;
+      step();
+      chain_read(bits);
+      expect_true(bits == '0, "commit or status of a collar in power-on reset");
+
+      // The next session repairs the stuck address again
+      simple_session(1'b0, 1'b1, answers);
       chain_read(bits);
       expect_true(seg_valid(bits, 0) && seg_addr(bits, 0) == address_a,
                   "session after a power-on reset did not repair the stuck address");
