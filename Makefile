@@ -309,17 +309,20 @@ test:
 # The flow runs from a clean synthesis stage every time, so that a change to
 # the configuration or the SDC is never missed. Negative slack is printed, and
 # a failed run, a missing report section or a merged stimulus register, MBIST
-# command register or clock controller output stage copy fails the target.
+# command register, clock controller output stage or quiesce output copy fails the
+# target.
 SYN_DIR := $(BUILD_DIR)/syn
 SYN_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR)/$*) WKL_TOP=$*
 SYN_SECTIONS := "Cell count:" "Area:" "Worst setup slack (WC):" \
   "Worst hold slack (BC):" "Ten worst setup paths (WC):" \
   "Ten worst setup paths between flops (WC):" "Stimulus register copies:" \
-  "MBIST command register copies:" "Clock controller output stage copies:"
+  "MBIST command register copies:" "Clock controller output stage copies:" \
+  "Quiesce output copies:"
 SYN_STIMULUS_COPIES := 17
 SYN_COMMAND_COPIES := 17
 SYN_OCC_COPIES := 17
+SYN_QUIESCE_COPIES := 17
 
 synth: $(addprefix synth-,$(BUILDS))
 
@@ -346,7 +349,7 @@ synth-%:
 	    || { echo "FAIL synth $*: section '$$section' missing from $(SYN_DIR)/$*/report.txt"; exit 1; }; done
 	@grep -qE '^ +-?[0-9.]+  \S+ -> \S+$$' $(SYN_DIR)/$*/report.txt \
 	  || { echo "FAIL synth $*: no timed setup path in $(SYN_DIR)/$*/report.txt"; exit 1; }
-	@sed -n '1,5p;/^Stimulus register copies:/p;/^MBIST command register copies:/p;/^Clock controller output stage copies:/p' \
+	@sed -n '1,5p;/^Stimulus register copies:/p;/^MBIST command register copies:/p;/^Clock controller output stage copies:/p;/^Quiesce output copies:/p' \
 	  $(SYN_DIR)/$*/report.txt
 	@grep -qx "Stimulus register copies: $(SYN_STIMULUS_COPIES) of $(SYN_STIMULUS_COPIES) intact" $(SYN_DIR)/$*/report.txt \
 	  || { echo "FAIL synth $*: stimulus register copies were merged"; exit 1; }
@@ -354,6 +357,8 @@ synth-%:
 	  || { echo "FAIL synth $*: MBIST command register copies were merged"; exit 1; }
 	@grep -qx "Clock controller output stage copies: $(SYN_OCC_COPIES) of $(SYN_OCC_COPIES) intact" $(SYN_DIR)/$*/report.txt \
 	  || { echo "FAIL synth $*: clock controller output stage copies were merged"; exit 1; }
+	@grep -qx "Quiesce output copies: $(SYN_QUIESCE_COPIES) of $(SYN_QUIESCE_COPIES) intact" $(SYN_DIR)/$*/report.txt \
+	  || { echo "FAIL synth $*: quiesce output copies were merged"; exit 1; }
 	@awk '/^Worst (setup|hold) slack/ && $$(NF-1) < 0 \
 	  { print "NEGATIVE SLACK: " $$0 }' $(SYN_DIR)/$*/report.txt
 	@echo "DONE synth $*, report in $(SYN_DIR)/$*/report.txt"

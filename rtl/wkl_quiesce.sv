@@ -115,19 +115,10 @@ module wkl_quiesce
   // Isolation follows the wrappers. The configuration is locked for the session, so the
   // choice made at HOLD entry stands until the release.
   logic iso_off;
-  logic iso_q;
+  logic iso_next;
 
-  assign iso_off = regs_quiesce_compressed && regs_quiesce_iso_off;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      iso_q <= 1'b0;
-    end else if (wrapper_enable) begin
-      iso_q <= hold_entry && !iso_off && !seq_quiesce_mbist;
-    end
-  end
-
-  assign lbist_part_iso = {NUM_PARTITIONS{iso_q}};
+  assign iso_off  = regs_quiesce_compressed && regs_quiesce_iso_off;
+  assign iso_next = hold_entry && !iso_off && !seq_quiesce_mbist;
 
   // PE clock force of an MBIST session, engaged and dropped with the wrappers, so that no
   // idle PE's data-gating clock gate stops a register file under test
@@ -156,6 +147,7 @@ module wkl_quiesce
   partition_mask_t part_rst_n_q;
   logic wblock_q;
   logic wblock_next;
+  logic wblock_enable;
 
   assign restore_counting = phase_restore && occ_functional;
 
@@ -193,16 +185,45 @@ module wkl_quiesce
 
   assign wblock_next = hold_entry ||
       (wblock_q && phase_held && !restore_counting && !seq_quiesce_release);
+  assign wblock_enable = (wblock_next != wblock_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wblock_q <= 1'b0;
-    end else if (wblock_next != wblock_q) begin
+    end else if (wblock_enable) begin
       wblock_q <= wblock_next;
     end
   end
 
-  assign lbist_part_macro_wblock = {NUM_PARTITIONS{wblock_q}};
+  // Isolation and write block copies
+  // Every partition takes both levels from flops of its own, so that no level crosses the
+  // die from one flop. The copies hold the same value and synthesis would merge them, so
+  // every copy carries keep.
+  for (genvar partition = 0; partition < NUM_PARTITIONS; partition++) begin : g_partition_copy
+    logic iso_copy_q;
+    logic wblock_copy_q;
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        iso_copy_q <= 1'b0;
+      end else if (wrapper_enable) begin
+        iso_copy_q <= iso_next;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wblock_copy_q <= 1'b0;
+      end else if (wblock_enable) begin
+        wblock_copy_q <= wblock_next;
+      end
+    end
+
+    assign lbist_part_iso[partition] = iso_copy_q;
+    assign lbist_part_macro_wblock[partition] = wblock_copy_q;
+  end
 
   // Sequencer status
   logic acked_q;

@@ -302,6 +302,45 @@ puts $report "Clock controller output stage copies: $intact of $partitions intac
 puts $report [join $copy_rows "\n"]
 puts $report ""
 
+# Replicated quiesce outputs
+# Every partition takes its isolation and macro write block from flops of its own in
+# the quiesce unit, kept apart like the copies above. A bit counts for its partition
+# when a flop drives it and no bit of another partition.
+array set quiesce_driver {}
+array set quiesce_partitions {}
+for {set partition 0} {$partition < $partitions} {incr partition} {
+  foreach name [list "lbist_part_iso\[$partition\]" "lbist_part_macro_wblock\[$partition\]"] {
+    set quiesce_driver($partition,$name) ""
+    set net [get_nets -quiet $name]
+    if {[llength $net] == 0} {
+      continue
+    }
+    set driver [driving_flop $net]
+    if {$driver ne ""} {
+      set quiesce_driver($partition,$name) $driver
+      lappend quiesce_partitions($driver) $partition
+    }
+  }
+}
+set intact 0
+set copy_rows {}
+for {set partition 0} {$partition < $partitions} {incr partition} {
+  set own 0
+  foreach key [array names quiesce_driver "$partition,*"] {
+    set driver $quiesce_driver($key)
+    if {$driver ne "" && [llength [lsort -unique $quiesce_partitions($driver)]] == 1} {
+      incr own
+    }
+  }
+  if {$own == 2} {
+    incr intact
+  }
+  lappend copy_rows [format "  partition %2d: %3d of %3d flops" $partition $own 2]
+}
+puts $report "Quiesce output copies: $intact of $partitions intact"
+puts $report [join $copy_rows "\n"]
+puts $report ""
+
 worst_paths $report "Ten worst setup paths (WC)"
 worst_paths $report "Ten worst setup paths between flops (WC)" \
   -from [all_registers -clock_pins] -to [all_registers -data_pins]

@@ -107,9 +107,14 @@ module wkl_quiesce_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_quiesce_mbist |-> lbist_part_macro_wblock == {NUM_PARTITIONS{wrapper_hold_q}});
 
+  // Every partition has its own copy of both levels, and the copies always agree
   iso_all_or_none_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       lbist_part_iso == '0 || lbist_part_iso == '1);
+
+  wblock_all_or_none_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lbist_part_macro_wblock == '0 || lbist_part_macro_wblock == '1);
 
   // From SWITCH to RESTORE, SYNC included, the wrappers hold
   hold_through_test_phases_a :
