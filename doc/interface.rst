@@ -506,7 +506,8 @@ then waits until the acknowledge is low. The result is then posted, ``BUSY`` fal
 (An MBIST session drops all of them on edge B, section "Phases of an MBIST session".)
 Let F_a be the edge on which the acknowledge falls, or R when it is already low. The
 block first samples it low on edge L = max(R, F_a) + 1, and the session ends on edge
-L + 1 (section "Session end"). For example, with
+L + 1 (section "Session end"). So ``BUSY`` falls exactly two edges after the acknowledge
+when the acknowledge falls on R or later, and on R + 2 when it was already low. For example, with
 RELEASE beginning on edge 100 and an acknowledge that falls on edge 104, the wrappers
 are released on 101, the request falls on 102, the acknowledge is sampled low on 105
 and ``BUSY`` falls on 106.
