@@ -187,6 +187,9 @@ module wkl_quiesce
       (wblock_q && phase_held && !restore_counting && !seq_quiesce_release);
   assign wblock_enable = (wblock_next != wblock_q);
 
+  // This flop carries keep too. Synthesis would otherwise merge it into one of the
+  // copies below, whose flop would then drive the next-value logic as well as its port.
+  (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wblock_q <= 1'b0;
