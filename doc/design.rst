@@ -255,9 +255,22 @@ The quiesce unit follows ``seq_phase``:
 
 An abort in QUIESCE or HOLD sends the sequencer straight to RELEASE.
 
-Isolation has its own flop beside the wrapper hold. It is set with the wrappers at HOLD
-entry unless the session is compressed with ``ISO_OFF``, and cleared with them, so the
-locked configuration decides it once per session. ``ack_stale`` is the acknowledge high
+Isolation follows the wrapper hold's enable. It is set with the wrappers at HOLD entry
+unless the session is compressed with ``ISO_OFF``, and cleared with them, so the locked
+configuration decides it once per session. Isolation and the macro write block leave the
+unit from a flop per partition (``g_partition_copy``), so that the last flop of each
+level can sit beside its partition and no level crosses the die from one flop. The 17
+copies of each hold the same value, and synthesis would merge them, so they carry
+``keep`` like the stimulus registers and the clock controller's output stages. Each
+copy takes the same next value and enable as the unit's own write-block flop
+(``wblock_q``), which the next-value logic reads, so the copies change on the same edges
+as a single flop would and nothing changes at the ports. ``wblock_q`` carries ``keep``
+too. Without it synthesis merged it into one partition's copy, whose flop then also
+drove the next-value logic, and the check below counted 16 of 17. ``make synth`` follows every
+bit of ``lbist_part_iso`` and ``lbist_part_macro_wblock`` to the flop that drives it and
+fails unless each partition has two flops that drive no other partition's bit (the
+line ``Quiesce output copies: 17 of 17 intact``). The quiesce checker asserts that the
+copies of each level always agree. ``ack_stale`` is the acknowledge high
 while the request is low, registered. The request is low whenever the wrappers are
 transparent, so a session that leaves RELEASE on ``ack_stale`` has already released the
 wrappers, isolation and request.
@@ -328,7 +341,11 @@ these copies reduce to the single-master behaviour.
 The register file compares ``PARITY_STATUS`` with its value one cycle earlier and pulses
 ``regs_report_parity_rise`` when a bit rises. The reporting unit ORs it into
 ``ERROR.PARITY`` beside the session result. ``regs_cdc_status`` is a register of the
-STATUS TDR's core fields, so the crossing samples a flop and not the read mux.
+STATUS TDR's core fields, so the crossing samples a flop and not the read mux. The
+reporting unit posts the error classes one edge after ``BUSY`` falls, so ``BUSY``,
+``PHASE`` and ``RESULT`` pass one more flop than ``START_ALLOWED`` and the classes on
+their way into it. A snapshot that shows ``BUSY`` low then always holds the classes of
+the session that has just ended.
 
 MBIST sessions in the core
 --------------------------
@@ -919,7 +936,7 @@ stage    what happens
 2        ``tag_2_q`` waits for the macro, which returns the data in this cycle
 3        ``macro_data_3_q`` and ``spare_data_3_q`` hold the two words; the compare,
          the allocation and the pass-2 confirmation run from them and the state
-4        ``fail_q`` drives ``mem_lbist_fail``
+4        ``fail_q`` drives ``mem_lbist_fail`` (ORed with ``lost_fail_q``, below)
 =======  ===============================================================================
 
 Functional accesses share the stage-1 match logic, with the committed repair in place
@@ -936,6 +953,18 @@ without a second address copy: an allocation only takes a spare that is neither 
 nor retired, and a starting spare is retired rather than freed, so the address of a
 starting spare never changes within a session. ``new_q`` marks the spares allocated in
 this session and ``confirmed_q`` those whose macro word failed again in pass 2.
+
+``lost_q`` is set by the power-on reset and cleared only by START or START_FRESH. While
+it is set the collar takes no READ, WRITE, PASS2 or COMMIT, and the first other command
+after the reset sets ``unrepairable_q``. We need it because a power-on reset inside a
+session clears the repair and skips the writes that the march makes meanwhile, and a
+collar that simply went on would report fails at words it never wrote, or pass with a
+repair it had lost. The UNREPAIRABLE answer of a lost collar runs through four flops of
+its own (``lost_query_q`` to ``lost_fail_q``) on ``rst_core_n`` alone, with the timing of
+the answer pipeline, so the answer is given also while the power-on reset is held, when
+the rest of the pipeline and ``fail_q`` are in reset. ``mem_lbist_fail`` is the OR of
+``fail_q`` and ``lost_fail_q``, two flops, so it still leaves the collar without a path
+from its inputs.
 
 All decisions that read and write the pending repair happen in stage 3, one read per
 cycle, so two failing reads of one address on consecutive cycles see each other's
@@ -965,3 +994,6 @@ setup slack of +610.9 ps at the slow corner before placement.
 776.7 um2 at 29.1% utilization, every net routed with no DRC violation, setup slack
 +498.4 ps at the slow corner and +627.1 ps at the fast one, and hold slack +57.6 ps and
 +21.4 ps.
+
+Both sets of figures are of the collar before the sit-out after a power-on reset was
+added (four flops and a few gates). They have not been measured again.

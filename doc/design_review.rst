@@ -348,6 +348,51 @@ test or run that covers it. Test names refer to the tests of ``make test``.
      - ``make pnr-seq``, ``make pnr-regs``, ``make pnr-quiesce``,
        ``mbist_edge_phase_every_cycle``, ``mbist_register_edges``, the sequencer
        checker's ``port_follows_status_a`` and ``march_only_after_start_a``
+   * - V-13
+     - ``lbist_part_iso`` and ``lbist_part_macro_wblock`` each left the quiesce unit
+       from one flop that drove all 17 partitions, so in layout one level crossed the
+       die in one cycle, where the architecture asks for a flop per partition as for
+       the stimulus and clock controller outputs. ``make synth`` checked no quiesce
+       output, so nothing failed.
+     - medium
+     - Each partition takes both levels from flops of its own, which carry ``keep``
+       and take the same next value and enable as the unit's write-block flop. Nothing
+       changes at the ports in any cycle. The names and widths of the ports are
+       unchanged.
+     - ``make synth``, whose report follows each bit of the two ports to its flop and
+       fails unless every partition has two flops of its own (the line ``Quiesce output
+       copies: 17 of 17 intact``). Its one run on the in-system build read 16 of 17,
+       because the unit's own write-block flop had been merged into partition 4's
+       copy. That flop now carries ``keep`` as well, and the run has not been repeated.
+       ``unit_quiesce``, ``unit_quiesce_seed3``, proof ``quiesce``, and the quiesce
+       checker's ``iso_all_or_none_a`` and ``wblock_all_or_none_a``
+   * - V-14
+     - A collar's power-on reset in MARCH cleared its repair and session state, and
+       the collar went on with the march. The writes it missed during the reset made
+       later reads fail, so the fail map and FIFO showed fails at good words, and such
+       a fail in pass 2 made the collar unrepairable and fenced a good cluster. A
+       reset in pass 2 after the last read of a word that a spare had served let the
+       session pass with the repair lost and the word unrepaired.
+     - high
+     - The collar sits out until the next START. It takes no READ, WRITE, PASS2 or
+       COMMIT, and answers UNREPAIRABLE through flops on the core reset alone, also
+       while the reset is held. The session fails the collar and fences its cluster,
+       and no fail comes from it after the reset.
+     - ``unit_collar`` and the other collar unit tests (the reset released in pass 1,
+       and held over the queries), the collar proofs, the collar checker's
+       ``lost_no_test_access_a`` and ``lost_no_commit_a``. The top-level
+       ``mbist_collar_power_on_reset_in_session`` still predicts the earlier rule and
+       is on the known-issues list until the model follows the specification.
+   * - V-15
+     - The TAP's STATUS snapshot took ``BUSY`` from the same edge as the error classes,
+       which the reporting unit posts one edge after ``BUSY`` falls. A capture from
+       that edge showed ``BUSY`` low beside the previous session's classes.
+     - low
+     - ``BUSY``, ``PHASE`` and ``RESULT`` pass one more flop into the snapshot, so a
+       capture that shows ``BUSY`` low holds the whole outcome.
+     - Found by reading. The register checker's ``cdc_status_a`` asserts the new timing
+       in every cycle of ``unit_regs``, ``unit_regs_hybrid`` and the hybrid tests.
+       ``tap_status_snapshot_age`` passes with it. No test captures on that edge.
    * - M-01
      - Cluster 3's collar has three failing addresses and two spares, and cluster 5's
        collar fails at one address and takes a spare. An all-or-nothing commit keeps
