@@ -472,17 +472,16 @@ has been switched. With the request rising on edge Q, the acknowledge must be
 sampled high by edge Q + T - 2, where T is ``QUIESCE_TIMEOUT``, so a value below 3 times
 out every session in QUIESCE. HOLD engages the wrappers, sets ``lbist_part_iso`` and
 ``lbist_part_macro_wblock`` on every partition. SWITCH stops the functional clocks and
-raises scan enable.
-
-Let E be the first edge on which the block samples the acknowledge high while the
-request is high. HOLD begins on edge H = E + 1. The wrappers hold, and
-``lbist_part_iso`` and ``lbist_part_macro_wblock`` rise, on edge H + 1, and the next
-phase (SWITCH, or MARCH in an MBIST session) begins on edge H + 3. HOLD therefore lasts
-three cycles in both session types. For example, an acknowledge that rises on edge 84
-is sampled on edge 85, HOLD begins on 86, the wrappers hold from 87 and SWITCH begins
-on 89. SEED loads seed 0 into the PRPG and clears the MISRs, the
+raises scan enable. SEED loads seed 0 into the PRPG and clears the MISRs, the
 comparator's first-fail registers, vote results, the fail FIFO, the drop counter and the
 history.
+
+HOLD begins on edge H, one edge after the first edge on which the block samples the
+acknowledge high while the request is high. The wrappers hold, and ``lbist_part_iso``
+and ``lbist_part_macro_wblock`` rise, on edge H + 1, and the next phase (SWITCH, or
+MARCH in an MBIST session) begins on edge H + 3. HOLD therefore lasts three cycles in
+both session types. For example, an acknowledge that rises on edge 84 is sampled on
+edge 85, HOLD begins on 86, the wrappers hold from 87 and SWITCH begins on 89.
 
 Pass p (p = 0 to N) unloads the response of pattern p - 1 and loads pattern p. Pass 0
 unloads the functional state, which is not compacted into the MISRs or compared. Pass N
@@ -506,11 +505,11 @@ then waits until the acknowledge is low. The result is then posted, ``BUSY`` fal
 (An MBIST session drops all of them on edge B, section "Phases of an MBIST session".)
 Let F_a be the edge on which the acknowledge falls, or R when it is already low. The
 block first samples it low on edge L = max(R, F_a) + 1, and the session ends on edge
-L + 1 (section "Session end"). So ``BUSY`` falls exactly two edges after the acknowledge
-when the acknowledge falls on R or later, and on R + 2 when it was already low. For example, with
-RELEASE beginning on edge 100 and an acknowledge that falls on edge 104, the wrappers
-are released on 101, the request falls on 102, the acknowledge is sampled low on 105
-and ``BUSY`` falls on 106.
+L + 1 (section "Session end"). So ``BUSY`` falls exactly two edges after the
+acknowledge when the acknowledge falls on R or later, and on R + 2 when it was already
+low. For example, with RELEASE beginning on edge 100 and an acknowledge that falls on
+edge 104, the wrappers are released on 101, the request falls on 102, the acknowledge
+is sampled low on 105 and ``BUSY`` falls on 106.
 
 The wait in RELEASE is bounded too, by T_R = max(``QUIESCE_TIMEOUT``, 16) cycles. Let
 the request fall on edge R. If the acknowledge is still high in each of the T_R + 1
@@ -716,8 +715,8 @@ the last shift pulse P of every pass (section "Capture window"). In an MBIST ses
 also restarts on every edge of MARCH and COLLECT (section "Session outcome"). On every
 other edge it grows by one, so the cycle that begins at a restart is not counted. Let
 the last restart be on edge P_w and the limit be W. The count reaches W on edge
-P_w + W, which is the watchdog's abort edge A (section "Abort" counts the bound from
-it), and the sequencer takes the abort one edge later, on A + 1. A phase is therefore
+P_w + W, which is the watchdog's abort edge A (the abort bound below counts from it),
+and the sequencer takes the abort one edge later, on A + 1. A phase is therefore
 aborted exactly when no restart comes on any of the edges P_w + 1 to P_w + W. For
 example, HOLD runs from edge H to H + 3 (section "Phases"). With W = 1 the abort edge is
 H + 1 and RELEASE begins on H + 2, with W = 2 they are H + 2 and H + 3, and with
@@ -1186,7 +1185,8 @@ An MBIST session walks through QUIESCE, HOLD, MARCH, COLLECT, COMMIT and RELEASE
   ``lbist_part_macro_hold`` and ``lbist_part_se`` stay low, and the partition clocks and
   resets stay functional for the whole session. The PE clock force stays on until
   RELEASE, so that an idle PE's data-gating clock gate never stops a register file.
-* MARCH begins on edge M. From edge M, ``lbist_mem_active[p][j]`` is high for every
+* MARCH begins on edge M = H + 3, where H is the edge on which HOLD began (section
+  "Phases"). From edge M, ``lbist_mem_active[p][j]`` is high for every
   position set in the position mask of its class, and START (START_FRESH when
   ``MBIST_CFG.FRESH`` is set) is on ``lbist_mem_cmd`` of every partition for one cycle.
   Pass 1 runs, then pass 2 when pass 1 saw a fail (section "Command schedule").
