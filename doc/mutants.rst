@@ -168,7 +168,7 @@ M05   wkl_cmp_vote.sv:146       control   replace 1'b0 with 1'b1    unit_cmp    
 M06   wkl_occ.sv:558            control   swap == and !=            unit_occ                      killed
 M07   wkl_cmp_vote.sv:130       control   replace 1'b1 with 1'b0    unit_cmp                      killed
 M08   wkl_cmp.sv:182            control   invert if condition       unit_cmp                      killed
-M09   wkl_quiesce.sv:223        control   swap == and !=            unit_quiesce                  killed
+M09   wkl_quiesce.sv:247        control   swap == and !=            unit_quiesce                  killed
 M10   wkl_cmp.sv:104            control   swap == and !=            unit_cmp                      killed
 M11   wkl_fifo.sv:43            control   swap && and ||            unit_fifo_64x8                killed
 M12   wkl_regs.sv:283           control   swap == and !=            unit_regs                     killed
@@ -177,7 +177,7 @@ M14   wkl_report.sv:185         control   remove !                  unit_regs   
 M15   wkl_seq_history.sv:87     control   swap && and ||            unit_seq                      killed
 M16   wkl_regs.sv:434           datapath  swap - and +              unit_regs                     killed
 M17   wkl_regs.sv:352           datapath  index + 1                 unit_regs                     does not build
-M18   wkl_quiesce.sv:219        datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
+M18   wkl_quiesce.sv:243        datapath  replace 1'b0 with 1'b1    unit_quiesce                  killed
 M19   wkl_apb.sv:100            datapath  swap && and ||            unit_regs                     killed
 M20   wkl_cmp.sv:107            datapath  swap || and &&            unit_cmp                      killed
 M21   wkl_pkg.sv:431            datapath  index + 1                 unit_cmp_directed_icarus      killed
@@ -208,10 +208,10 @@ M45   wkl_mbist.sv:142          datapath  replace 1'b0 with 1'b1    unit_mbist  
 M46   wkl_mbist.sv:356          datapath  swap == and !=            unit_mbist                    killed
 M47   wkl_mbist_march.sv:158    datapath  invert if condition       unit_mbist                    killed
 M48   wkl_mbist_log.sv:269      datapath  index + 1                 unit_mbist                    killed
-M49   wkl_mbist_collar.sv:424   control   replace 1'b0 with 1'b1    unit_collar                   killed
-M50   wkl_mbist_collar.sv:155   control   replace 1'b0 with 1'b1    unit_collar                   killed
-M51   wkl_mbist_collar.sv:258   datapath  replace 1'b0 with 1'b1    unit_collar_icarus            killed
-M52   wkl_mbist_collar.sv:516   datapath  index + 1                 unit_collar                   killed
+M49   wkl_mbist_collar.sv:469   control   replace 1'b0 with 1'b1    unit_collar                   killed
+M50   wkl_mbist_collar.sv:156   control   replace 1'b0 with 1'b1    unit_collar                   killed
+M51   wkl_mbist_collar.sv:280   datapath  replace 1'b0 with 1'b1    unit_collar_icarus            killed
+M52   wkl_mbist_collar.sv:561   datapath  index + 1                 unit_collar                   killed
 ====  ========================  ========  ========================  ============================  ===============
 
 M51 sets the reset value of the collar's registered spare match, which selects the
