@@ -476,6 +476,13 @@ raises scan enable. SEED loads seed 0 into the PRPG and clears the MISRs, the
 comparator's first-fail registers, vote results, the fail FIFO, the drop counter and the
 history.
 
+HOLD begins on edge H, one edge after the first edge on which the block samples the
+acknowledge high while the request is high. The wrappers hold, and ``lbist_part_iso``
+and ``lbist_part_macro_wblock`` rise, on edge H + 1, and the next phase (SWITCH, or
+MARCH in an MBIST session) begins on edge H + 3. HOLD therefore lasts three cycles in
+both session types. For example, an acknowledge that rises on edge 84 is sampled on
+edge 85, HOLD begins on 86, the wrappers hold from 87 and SWITCH begins on 89.
+
 Pass p (p = 0 to N) unloads the response of pattern p - 1 and loads pattern p. Pass 0
 unloads the functional state, which is not compacted into the MISRs or compared. Pass N
 loads stimulus that is never captured.
@@ -493,7 +500,16 @@ E is never the edge on which scan enable falls, also at S = 1.
 
 RELEASE releases the wrappers, clears ``lbist_part_iso`` and drops the quiesce request,
 then waits until the acknowledge is low. The result is then posted, ``BUSY`` falls, and
-``IRQ_STATUS.DONE`` is set.
+``IRQ_STATUS.DONE`` is set. Let RELEASE begin on edge B. The wrappers and
+``lbist_part_iso`` are released on edge B + 1, and the request falls on edge R = B + 2.
+(An MBIST session drops all of them on edge B, section "Phases of an MBIST session".)
+Let F_a be the edge on which the acknowledge falls, or R when it is already low. The
+block first samples it low on edge L = max(R, F_a) + 1, and the session ends on edge
+L + 1 (section "Session end"). So ``BUSY`` falls exactly two edges after the
+acknowledge when the acknowledge falls on R or later, and on R + 2 when it was already
+low. For example, with RELEASE beginning on edge 100 and an acknowledge that falls on
+edge 104, the wrappers are released on 101, the request falls on 102, the acknowledge
+is sampled low on 105 and ``BUSY`` falls on 106.
 
 The wait in RELEASE is bounded too, by T_R = max(``QUIESCE_TIMEOUT``, 16) cycles. Let
 the request fall on edge R. If the acknowledge is still high in each of the T_R + 1
@@ -653,6 +669,35 @@ failed session sets ``ERROR.SIGNATURE`` and increments ``COUNT_FAIL``. Every clu
 that failed is set in ``FENCE``, also when the session is aborted after the failure was
 seen. ``FENCE`` drives ``lbist_soc_fence`` and is cleared only by software.
 
+Session end
+~~~~~~~~~~~
+
+A session of either type ends on edge D, which is L + 1 after an ordinary RELEASE
+(section "Phases") or R + T_R + 2 after a release timeout. The outcome is posted on two
+consecutive edges:
+
+===========  =================================================================
+edge         what changes
+===========  =================================================================
+D            ``STATUS.PHASE`` shows IDLE, ``STATUS.BUSY`` and ``lbist_soc_busy``
+             fall, ``STATUS.RESULT`` and (MBIST sessions) ``MBIST_STATUS.RESULT``
+             show the new result, and ``STATUS.START_ALLOWED`` can rise
+D + 1        the ``ERROR`` classes (``MEMORY`` included) and ``lbist_soc_alarm``,
+             ``FENCE`` and ``lbist_soc_fence``, ``IRQ_STATUS.DONE``,
+             ``lbist_soc_irq``, ``COUNT_FAIL`` and ``COUNT_ABORT``
+===========  =================================================================
+
+``COUNT_RUN`` and ``COUNT_MBIST`` count at the start, and ``COUNT_REPAIR`` and
+``COUNT_TRANSIENT`` on the edge that begins RELEASE (section "Session outcome"). An APB
+read served in the cycle that ends on D + 1 sees ``BUSY`` low and the registers of the
+second row still as the previous session left them. Because APB accesses are served at
+least three cycles apart (section "APB slave"), a read issued straight after the read
+that saw ``BUSY`` low returns the whole outcome. The same holds through the TAP's
+REG_ACCESS register, whose accesses are served further apart still, and for a mix of
+the two masters. The TAP's STATUS register takes ``BUSY``, ``PHASE`` and ``RESULT`` one
+edge later than the ``ERROR`` and ``MEMORY`` bits, so a STATUS capture that shows
+``BUSY`` low also shows the whole set of error classes.
+
 Abort
 -----
 
@@ -665,10 +710,38 @@ act in QUIESCE, whose wait is bounded by ``QUIESCE_TIMEOUT`` alone, nor in RESTO
 RELEASE. RESTORE has a fixed length, and RELEASE is bounded by the release timeout of
 section "Phases".
 
+The count restarts at 0 on every edge on which the phase changes, and on edge P - 3 of
+the last shift pulse P of every pass (section "Capture window"). In an MBIST session it
+also restarts on every edge of MARCH and COLLECT (section "Session outcome"). On every
+other edge it grows by one, so the cycle that begins at a restart is not counted. Let
+the last restart be on edge P_w and the limit be W. The count reaches W on edge
+P_w + W, which is the watchdog's abort edge A (the abort bound below counts from it),
+and the sequencer takes the abort one edge later, on A + 1. A phase is therefore
+aborted exactly when no restart comes on any of the edges P_w + 1 to P_w + W. For
+example, HOLD runs from edge H to H + 3 (section "Phases"). With W = 1 the abort edge is
+H + 1 and RELEASE begins on H + 2, with W = 2 they are H + 2 and H + 3, and with
+W = 3 the count restarts on H + 3, where the next phase begins, and the session goes
+on. So a limit of 1 or 2 aborts every session in HOLD.
+
 An abort is accepted in every phase from QUIESCE to CHECK. In QUIESCE and HOLD the
 steps are undone in reverse order: the wrappers are released and the request is
 withdrawn at once, and the session waits in RELEASE until the acknowledge is low. From
-SWITCH on, the session goes through RESTORE. In a capture window whose launch pulse has
+SWITCH on, the session goes through RESTORE.
+
+The sequencer takes an abort on edge A_s, which is the abort edge A of the bound below
+for a ``CTRL.ABORT`` write from APB or the TAP, A + 2 for the abort pin and
+``pll_lock``, which pass a two-flop synchronizer, and A + 1 for the watchdog and a
+parity error. The next phase begins on A_s. After an abort in QUIESCE, RELEASE begins on
+A_s and the request is low from edge A_s + 1. The wrappers were never engaged. After an
+abort in HOLD, RELEASE begins on A_s, the wrappers, ``lbist_part_iso`` and
+``lbist_part_macro_wblock`` (in an MBIST session also ``lbist_clu_pe_clk_force``) are
+released on edge A_s + 1, and the request falls on A_s + 2. In both cases the session
+then ends as after any RELEASE (section "Phases"), on edge L + 1, with R the edge on
+which the request fell. An abort taken on edge H, where HOLD would begin, is one in
+QUIESCE, and one taken on edge H + 3, where the next phase would begin, is one in HOLD.
+For example, a ``CTRL.ABORT`` write served in the cycle that ends on edge H + 3, with
+the acknowledge falling on edge H + 12, releases the wrappers on H + 4 and the request
+on H + 5, and the session ends on edge H + 14. In a capture window whose launch pulse has
 been committed, the capture pulse follows first. An abort in RESTORE or RELEASE changes
 nothing.
 
@@ -1112,7 +1185,8 @@ An MBIST session walks through QUIESCE, HOLD, MARCH, COLLECT, COMMIT and RELEASE
   ``lbist_part_macro_hold`` and ``lbist_part_se`` stay low, and the partition clocks and
   resets stay functional for the whole session. The PE clock force stays on until
   RELEASE, so that an idle PE's data-gating clock gate never stops a register file.
-* MARCH begins on edge M. From edge M, ``lbist_mem_active[p][j]`` is high for every
+* MARCH begins on edge M = H + 3, where H is the edge on which HOLD began (section
+  "Phases"). From edge M, ``lbist_mem_active[p][j]`` is high for every
   position set in the position mask of its class, and START (START_FRESH when
   ``MBIST_CFG.FRESH`` is set) is on ``lbist_mem_cmd`` of every partition for one cycle.
   Pass 1 runs, then pass 2 when pass 1 saw a fail (section "Command schedule").
@@ -1274,7 +1348,11 @@ the macro in that cycle. The macro returns read data from edge T + K + 2 (read l
 one), the collar registers the data on edge T + K + 3, compares it with the expected word in
 the cycle that follows, and registers the fail bit on edge T + K + 4. The fail bit is on
 ``mem_lbist_fail`` from edge T + 2K + 4 for one cycle, and the block samples it on edge
-T + 2K + 5. A QUERY's answer follows the same timing. So the round trip from a command
+T + 2K + 5. A QUERY's answer follows the same timing. The fail of a READ sampled on edge
+T + 2K + 5 sets its fail-map bit on edge T + 2K + 6, its memory fail FIFO entry is
+written on edge T + 2K + 8 (``MEM_FAIL_STATUS`` counts it and, at the head,
+``MEM_FAIL_ENTRY`` shows it from then on), and a fail that is dropped instead is added
+to the drop count on edge T + 2K + 9. So the round trip from a command
 leaving the block to its fail bit entering it is 2K + 5 edges, 5 at K = 0 and 21 at the
 largest K of 8. The controller delays each operation's tag (element, operation, address,
 background, pass) by the same count.
@@ -1353,6 +1431,15 @@ the valid bits of the collar's pipeline and its fail bit are reset by either res
 data registers of the pipeline and the spare words have no reset. A spare is free in the pending repair when both its VALID and its
 RETIRED bits are clear.
 
+The power-on reset also makes the collar *sit out* until it next takes START or
+START_FRESH, so every collar sits out from power-on to its first session. A collar that
+sits out ignores READ, WRITE, PASS2 and COMMIT, never accesses its macro for a test
+operation, and answers 1 to the UNREPAIRABLE query and 0 to every other query. It gives
+that answer also while its power-on reset is still asserted, because the answer path
+runs on the core reset alone. The first command other than START that reaches it after
+the reset has ended sets its UNREPAIRABLE status bit. Section "Abort" of this chapter
+gives what this means for a session.
+
 START copies the committed repair into the pending repair. START_FRESH does the same
 with every VALID bit cleared, so retired spares stay retired until the collar's
 power-on reset. Both clear the collar's session state: the *starting* VALID bit of every
@@ -1415,7 +1502,7 @@ collars answer at once, so each query returns one 32-bit vector per partition.
 =====  ===============  =============================================================
 code   query            answer
 =====  ===============  =============================================================
-0      UNREPAIRABLE     UNREPAIRABLE is set
+0      UNREPAIRABLE     UNREPAIRABLE is set, or the collar sits out
 1..4   KEPT k           spare k = code - 1 exists and is *kept*
 5..8   RELEASED k       spare k = code - 5 exists and is *released*
 =====  ===============  =============================================================
@@ -1462,9 +1549,25 @@ committed repairs stand and the repair and transient counters count them. The se
 follows the LBIST rule: result aborted, ``ERROR.WATCHDOG`` and ``ERROR.ABORT``, and
 ``COUNT_ABORT``. The fence and ``ERROR.MEMORY`` are set as for the completed outcome.
 
-The watchdog restarts in every cycle of MARCH and COLLECT in which a command leaves, a
-pause runs or the session waits for fail bits, so in an MBIST session it fires only
-when the controller stops making progress. It does not act in COMMIT.
+The watchdog restarts on every edge from M + 1 to the edge F on which COMMIT or DISCARD
+leaves, because in every cycle of MARCH and COLLECT a command leaves, a pause runs or
+the session waits for fail bits. It does not act from F on. So in an MBIST session the
+watchdog can fire only in HOLD (section "Abort"). With ``WATCHDOG_LIMIT`` at 1 or 2 it
+fires on edge H + 1 or H + 2, and the session is aborted in HOLD on edge H + 2 or H + 3
+and ends as in section "Abort". Its outcome is:
+
+* ``STATUS.RESULT`` aborted (3) and ``MBIST_STATUS.RESULT`` aborted (4),
+* ``ERROR.WATCHDOG`` and ``ERROR.ABORT`` set, and no other class, so no
+  ``ERROR.MEMORY``,
+* ``COUNT_RUN``, ``COUNT_MBIST`` and ``COUNT_ABORT`` one higher, and ``COUNT_FAIL``,
+  ``COUNT_SKIP``, ``COUNT_REPAIR`` and ``COUNT_TRANSIENT`` unchanged,
+* ``FENCE`` unchanged, and ``IRQ_STATUS.DONE`` set,
+* no START leaves and no active level rises, so every collar and its committed repair
+  are untouched, and the fail map, the memory fail FIFO, its drop count and
+  ``MBIST_STATUS.PASS2`` stay as the previous session left them.
+
+With a limit of 0 or of 3 or more the session reaches MARCH on edge H + 3 and the
+watchdog never ends it.
 
 Fail map
 ~~~~~~~~
@@ -1534,6 +1637,18 @@ On update every segment copies its spare fields into the committed repair, and t
 status bits are ignored. A chain that is part way through a shift never changes a live
 repair. Chain controls act whatever the active level.
 
+The spare fields are the VALID, RETIRED and ADDR bits of every spare, so an update
+rewrites the RETIRED bits as well, in either direction. A RETIRED bit shifted in as 1
+retires that spare, and one shifted in as 0 returns it to use: with VALID also 0 the
+spare is free again from the next START, and with VALID 1 it serves its address at
+once. RETIRED never takes a spare out of service by itself. A spare with VALID set
+serves its address whatever its RETIRED bit, and a spare is free for allocation only
+when both bits are clear. This is how software restores the retired spares with the
+rest of a repair after a power-on reset, and how it can deliberately give a retired
+spare back. Apart from an update, a committed RETIRED bit is set only by a COMMIT that
+carries a spare retired in the session (section "Compare and allocation") and cleared
+only by the collar's power-on reset. START_FRESH and core resets keep it.
+
 Let W_a be the edge that serves a ``CHAIN_CTRL`` or ``CHAIN_DATA`` write, at the end of
 its wait cycle (one edge before the transfer completes).
 
@@ -1567,30 +1682,82 @@ An abort of an MBIST session is requested and counted from edge A as in section
 "Abort". In QUIESCE and HOLD the steps are undone as in an LBIST session: the wrappers,
 PE clock force and macro write block are released and the request withdrawn at once.
 An abort on edge M, where MARCH would begin, is taken as one in HOLD, so no START leaves
-and no active level rises. In MARCH and COLLECT the command stream stops: no operation or query leaves after edge
-A + 1, DISCARD leaves on edge F = A + 2, the active levels fall on edge A + 2K + 7
-after every operation in flight has drained, and RELEASE begins on edge A + 3K + 16.
-These edges hold for ``CTRL.ABORT``. An abort from the pin or a low ``pll_lock`` passes
-the two-flop synchronizer and one from the watchdog or a parity error passes one flop
-before the sequencer takes it, so each of its edges is two or one later.
-Fail bits that return before the active levels fall still enter the fail map and the
-FIFO. When COMMIT has already left by edge A + 1, the abort changes nothing and the session
-completes, and so does an abort in COMMIT or RELEASE.
+and no active level rises.
 
-The functional-safe state is reached within the 192-cycle bound of section "Abort",
-counted in the same way. The worst MBIST case is an abort in MARCH at K = 8: RELEASE
-begins 40 cycles after the abort, and the release of the wrappers and the request, the
-accelerator's 16-cycle acknowledge rule and the synchronizer add the same few cycles as
-for an LBIST session. ``MBIST_STAGES`` is capped at 8. Each stage adds 3 cycles to the
-drain, so the cap leaves the MBIST case far inside the bound while allowing stages
-across the widest die.
+In MARCH and COLLECT the command stream stops. Each class sends its commands as
+scheduled (operations, PASS2 and queries) up to and including the one on the port from
+edge A + 1, and nothing after it. DISCARD leaves on edge F = A + 2. The last operation
+in flight is therefore the one of edge A + 1, and its collar executes it like any
+other (section "Round trip"). When it is a failing READ, its fail bit is sampled on edge
+A + 2K + 6, it sets its fail-map bit on A + 2K + 7 and writes its FIFO entry on
+A + 2K + 9, or is added to the drop count on A + 2K + 10. The active levels fall on the
+ports on edge A + 2K + 7 and reach the collars K edges later, on A + 3K + 7, after every
+collar has sent the fail bit of its last operation. RELEASE begins on edge A + 3K + 16.
+So every operation that left the block is executed, its fail enters the fail map and
+the FIFO or the drop count, and no fail is lost or invented by the abort. For the
+smallest, default and largest stage counts:
+
+==================================  =========  =========  =========
+edge, counted from A                K = 0      K = 2      K = 8
+==================================  =========  =========  =========
+last operation leaves               A + 1      A + 1      A + 1
+DISCARD leaves                      A + 2      A + 2      A + 2
+last fail bit sampled               A + 6      A + 10     A + 22
+last fail-map bit set               A + 7      A + 11     A + 23
+last FIFO entry written             A + 9      A + 13     A + 25
+active levels fall at the ports     A + 7      A + 11     A + 23
+RELEASE begins                      A + 16     A + 22     A + 40
+==================================  =========  =========  =========
+
+These edges hold for ``CTRL.ABORT``. An abort from the pin or a low ``pll_lock`` passes
+the two-flop synchronizer and one from a parity error passes one flop before the
+sequencer takes it, so each of its edges is two or one later. (The watchdog does not
+act from MARCH on, section "Session outcome".) When COMMIT has already left by edge
+A + 1, the abort changes nothing and the session completes, and so does an abort in
+COMMIT or RELEASE.
+
+The functional-safe state is reached within the same 192-cycle bound as for an LBIST
+session (section "Abort"), counted in the same way, at every ``MBIST_STAGES`` value from
+0 to 8. The worst MBIST case is an abort in MARCH at K = 8: RELEASE begins 40 cycles
+after the abort and drops the wrappers, the PE clock force, the macro write block and
+the request on that edge, and the accelerator's 16-cycle acknowledge rule and the
+synchronizer add 18, so the state is reached by edge A + 58. ``MBIST_STAGES`` is capped
+at 8. Each stage adds 3 cycles to the drain, so the cap leaves the MBIST case far inside
+the bound while allowing stages across the widest die. The bound checker of the block
+asserts the same 192 cycles for both session types.
 
 A core reset alone in mid-session ends it without a result, as for an LBIST session.
 Every active level and command valid bit falls at once, every collar's session state is
-reset, and every committed repair and every chain segment is kept. A collar's power-on
-reset alone clears its committed repair, its chain segment and its session state. In a
-running session that collar then goes on taking operations with an empty starting and
-pending repair.
+reset, and every committed repair and every chain segment is kept.
+
+A collar's power-on reset alone clears its committed repair, its chain segment and its
+session state, and the collar sits out until the next START (section "Repair state").
+When the reset is asserted in MARCH, or anywhere before the collar takes query 0 of
+COLLECT, the session goes on for every other collar, and for this one:
+
+* Every operation in the collar's own pipeline when the reset is asserted is dropped,
+  and so is the fail bit that it drives at that moment. Fail bits already on the K
+  register stages, which reset with ``rst_core_n`` only, still reach the block and
+  enter the fail map and the memory fail FIFO as usual.
+* From then on the collar accesses its macro for no operation and returns no fail bit
+  for any READ, so no fail-map bit, FIFO entry or drop count comes from it after the
+  reset, and no fail is invented from words that the reset kept it from writing.
+* It answers 1 to UNREPAIRABLE and 0 to every KEPT and RELEASED query, so the collar is
+  failed (section "Session outcome"). The session ends with result fail,
+  ``ERROR.MEMORY`` and ``COUNT_FAIL``, and the cluster that holds the collar is set in
+  ``FENCE``. A collar of the shared partition sets ``ERROR.MEMORY`` and fences nothing.
+  Its spares count in neither ``COUNT_REPAIR`` nor ``COUNT_TRANSIENT``.
+* It ignores COMMIT, so its committed repair stays empty. When the reset ended before
+  COMMIT, a chain capture after the session shows its UNREPAIRABLE bit set and FAIL
+  clear, which no other case gives, and so names the collar.
+
+A fail that the collar found before its reset stays in the fail map, and the failed
+outcome covers whatever the reset cut short, so no fail is lost to the session either.
+A reset that ends before START reaches the collar leaves it a normal session with an
+empty starting repair. One asserted after the collar has taken query 0 acts as a reset
+after the session: the outcome stands as the answers gave it, and the collar commits
+nothing and keeps an empty committed repair. Software restores a repair lost to a
+power-on reset through the repair chain (section "Repair chain").
 
 Controller
 ~~~~~~~~~~
