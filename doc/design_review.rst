@@ -380,9 +380,11 @@ test or run that covers it. Test names refer to the tests of ``make test``.
        and no fail comes from it after the reset.
      - ``unit_collar`` and the other collar unit tests (the reset released in pass 1,
        and held over the queries), the collar proofs, the collar checker's
-       ``lost_no_test_access_a`` and ``lost_no_commit_a``. The top-level
-       ``mbist_collar_power_on_reset_in_session`` still predicts the earlier rule and
-       is on the known-issues list until the model follows the specification.
+       ``lost_no_test_access_a`` and ``lost_no_commit_a``. At the top level
+       ``mbist_end_collar_reset_in_march`` (a reset before START, around the first
+       failing READ, in pass 2, before query 0 and after the last answer, in a cluster
+       and in the shared partition) and ``mbist_collar_power_on_reset_in_session`` (in a
+       retention pause)
    * - V-15
      - The TAP's STATUS snapshot took ``BUSY`` from the same edge as the error classes,
        which the reporting unit posts one edge after ``BUSY`` falls. A capture from
@@ -392,7 +394,10 @@ test or run that covers it. Test names refer to the tests of ``make test``.
        capture that shows ``BUSY`` low holds the whole outcome.
      - Found by reading. The register checker's ``cdc_status_a`` asserts the new timing
        in every cycle of ``unit_regs``, ``unit_regs_hybrid`` and the hybrid tests.
-       ``tap_status_snapshot_age`` passes with it. No test captures on that edge.
+       ``tap_status_snapshot_age`` passes with it. ``mbist_hybrid_end_status_tdr``
+       captures STATUS at 120 offsets after the end of aborted sessions, but no test
+       can place a capture on that edge, because the snapshot runs on the crossing's
+       own schedule.
    * - M-01
      - Cluster 3's collar has three failing addresses and two spares, and cluster 5's
        collar fails at one address and takes a spare. An all-or-nothing commit keeps
