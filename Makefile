@@ -361,9 +361,15 @@ synth-%:
 # Synthesis of the memory collar alone at its largest size (4,096 words of 64 bits,
 # four spares) through the layout unit collar of syn/config.mk, with the same
 # checks as a build except those of the replicated copies, which it has none of.
-SYN_COLLAR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_DIR)/collar) WKL_UNIT=collar
+# make gls runs the same recipe at the harness's collar sizes, each in a folder of its
+# own, by setting the four SYN_COLLAR variables.
 SYN_COLLAR_DIR := $(SYN_DIR)/collar
+SYN_COLLAR_UNIT := collar
+SYN_COLLAR_TOP := wkl_pnr_collar
+SYN_COLLAR_PARAMS :=
+SYN_COLLAR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYN_COLLAR_DIR)) WKL_UNIT=$(SYN_COLLAR_UNIT) \
+  WKL_COLLAR_PARAMS="$(SYN_COLLAR_PARAMS)"
 
 synth-collar:
 	@test -n "$${FLOW_HOME:-}" && test -f "$${FLOW_HOME}/Makefile" \
@@ -376,8 +382,8 @@ synth-collar:
 	  || { tail -n 30 $(SYN_COLLAR_DIR)/flow.log; echo "FAIL synth collar: flow, log in $(SYN_COLLAR_DIR)/flow.log"; exit 1; }
 	WC_LIB_FILES="$$($(SYN_COLLAR_FLOW) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	BC_LIB_FILES="$$($(SYN_COLLAR_FLOW) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
-	SYN_NETLIST=$(SYN_COLLAR_DIR)/results/asap7/wkl_pnr_collar/base/1_2_yosys.v SYN_SDC=syn/constraints.sdc \
-	SYN_REPORT=$(SYN_COLLAR_DIR)/report.txt SYN_TOP=wkl_pnr_collar \
+	SYN_NETLIST=$(SYN_COLLAR_DIR)/results/asap7/$(SYN_COLLAR_TOP)/base/1_2_yosys.v SYN_SDC=syn/constraints.sdc \
+	SYN_REPORT=$(SYN_COLLAR_DIR)/report.txt SYN_TOP=$(SYN_COLLAR_TOP) \
 	  sta -no_init -exit syn/report.tcl > $(SYN_COLLAR_DIR)/sta.log 2>&1 \
 	  || { tail -n 30 $(SYN_COLLAR_DIR)/sta.log; echo "FAIL synth collar: timing run, log in $(SYN_COLLAR_DIR)/sta.log"; exit 1; }
 	@if grep -E '^(Warning|Error)' $(SYN_COLLAR_DIR)/sta.log | grep -vE '^Warning (1111|1212)\b'; then \

@@ -25,6 +25,12 @@ WKL_UNIT_TOP_mbist := wkl_mbist
 WKL_UNIT_FILELIST_collar := rtl/wkl_mbist_collar.f
 WKL_UNIT_FILES_collar := syn/pnr/wkl_pnr_collar.sv
 
+# The collar at any other size, for the netlist simulations, with its parameters in
+# WKL_COLLAR_PARAMS as name and value pairs
+WKL_UNIT_TOP_collar_sized := wkl_mbist_collar
+WKL_UNIT_FILELIST_collar_sized := rtl/wkl_mbist_collar.f
+WKL_UNIT_PARAMS_collar_sized = $(WKL_COLLAR_PARAMS)
+
 # The shared partition's slice is the same wrapper around the 64-chain compactor
 WKL_UNIT_PARAMS_slice_shared := SHARED 1
 
@@ -32,9 +38,12 @@ ifneq ($(WKL_UNIT),)
   ifeq ($(WKL_UNIT_TOP_$(WKL_UNIT)),)
     $(error WKL_UNIT '$(WKL_UNIT)' is not a layout unit)
   endif
+  ifeq ($(WKL_UNIT)$(WKL_COLLAR_PARAMS),collar_sized)
+    $(error WKL_UNIT collar_sized needs the collar parameters in WKL_COLLAR_PARAMS)
+  endif
   WKL_DESIGN := $(WKL_UNIT_TOP_$(WKL_UNIT))
   WKL_FILELIST ?= $(WKL_ROOT)/$(or $(WKL_UNIT_FILELIST_$(WKL_UNIT)),$(WKL_FILELIST_wkl_lbist_hybrid))
-  ifneq ($(WKL_UNIT_FILES_$(WKL_UNIT)),)
+  ifneq ($(WKL_UNIT_FILELIST_$(WKL_UNIT)),)
     WKL_EXTRA_FILES := $(addprefix $(WKL_ROOT)/,$(WKL_UNIT_FILES_$(WKL_UNIT)))
   else
     WKL_EXTRA_FILES := $(filter-out $(WKL_ROOT)/$(WKL_UNIT_FILES_collar),$(wildcard $(WKL_ROOT)/syn/pnr/*.sv))
