@@ -1,11 +1,13 @@
-// Reset from unknown values on the synthesized netlist of either build
+// Reset from unknown values on the synthesized netlist of either build and its collars
 //
-// Icarus starts every net of the netlist at X. The testbench drives defined values on
-// every input, holds rst_core_n (and trst_n in the hybrid build) low for a few cycles of
-// running clocks, then releases it. Every output must show its reset value at the end of
-// reset and stay known afterwards, sampled in both phases of clk_core. A partition clock
-// counts as known when it equals clk_core or 0. A read of ID then checks the three-cycle
-// APB access on the netlist.
+// Icarus starts every net of the netlists at X. The block's collar ports go to collar
+// netlists placed as the harness places them, behind the register stages, and every
+// other input is driven to a defined value. rst_por_n of the collars and rst_core_n (and
+// trst_n in the hybrid build) are held low for a few cycles of running clocks and then
+// released, rst_por_n first. Every output of the block must show its reset value at the
+// end of reset and stay known afterwards, sampled in both phases of clk_core, and so must
+// the control outputs of every collar. A partition clock counts as known when it equals
+// clk_core or 0. A read of ID then checks the three-cycle APB access on the netlist.
 `timescale 1ns / 1ps
 
 `ifdef WKL_GLS_HYBRID
@@ -18,6 +20,8 @@
 
 module wkl_gls_reset_tb;
 
+  import wkl_pkg::*;
+
   localparam string BuildName = `WKL_GLS_NAME;
   localparam int NumChains = 1024;
   localparam int NumPartitions = 17;
@@ -29,11 +33,13 @@ module wkl_gls_reset_tb;
   localparam int MemCmdWidth = 20;
   localparam int MemCmdBits = NumPartitions * MemCmdWidth;
   localparam int MemChainBits = NumPartitions * 4;
+  localparam int Positions = 32;
 
   localparam realtime CoreHalfPeriod = 1.042ns;
   localparam realtime TckHalfPeriod = 10ns;
   localparam realtime TckOffset = 3.3ns;
   localparam int ResetCycles = 12;
+  localparam int PorLeadCycles = 2;
   localparam int CheckCycles = 64;
   localparam int MaxMessages = 20;
   localparam logic [11:0] IdOffset = 12'h000;
@@ -78,9 +84,9 @@ module wkl_gls_reset_tb;
   logic [ErrorClasses-1:0] lbist_soc_alarm;
   logic [MemBits-1:0] lbist_mem_active;
   logic [MemCmdBits-1:0] lbist_mem_cmd;
-  logic [MemBits-1:0] mem_lbist_fail;
+  wire [MemBits-1:0] mem_lbist_fail;
   logic [MemChainBits-1:0] lbist_mem_chain;
-  logic [NumPartitions-1:0] mem_lbist_chain;
+  wire [NumPartitions-1:0] mem_lbist_chain;
   logic tck;
   logic trst_n;
   logic tms;
@@ -90,6 +96,13 @@ module wkl_gls_reset_tb;
   logic [NumChannels-1:0] tester_lbist_chan;
   logic [NumChannels-1:0] lbist_tester_chan;
   logic lbist_tester_strobe;
+  logic collar_por_n;
+  logic acc_collar_rd_en;
+  logic acc_collar_wr_en;
+  logic [NumPartitions-1:0][Positions-1:0] collar_fail;
+  logic [NumPartitions-1:0][Positions-1:0] collar_chain;
+  logic [NumPartitions-1:0][Positions-1:0] collar_macro_rd_en;
+  logic [NumPartitions-1:0][Positions-1:0] collar_macro_wr_en;
 
   `WKL_GLS_TOP dut (
       .clk_core               (clk_core),
@@ -151,6 +164,143 @@ module wkl_gls_reset_tb;
   assign lbist_tester_strobe = 1'b0;
 `endif
 
+  // Collar sizes per class and position as in the harness, depth 0 for none
+  function automatic int unsigned collar_depth(bit shared, int position);
+    if (shared) begin
+      case (position)
+        0: return 64;
+        3: return 48;
+        default: return 0;
+      endcase
+    end
+    case (position)
+      0: return 32;
+      1: return 12;
+      2: return 24;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned collar_width(bit shared, int position);
+    if (shared) return 64;
+    return position == 2 ? 32 : 16;
+  endfunction
+
+  function automatic int unsigned collar_words_per_row(bit shared, int position);
+    if (shared) return position == 0 ? 4 : 8;
+    case (position)
+      0: return 2;
+      2: return 4;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic int unsigned collar_spares(bit shared, int position);
+    if (shared) return position == 0 ? 2 : 3;
+    case (position)
+      0: return 2;
+      2: return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  // Collars of every partition behind the block's register stages. The accelerator is
+  // idle and the macros return a fixed word, so that the collar's own flops are the only
+  // unknowns.
+  for (genvar partition = 0; partition < NumPartitions; partition++) begin : g_partition
+    localparam bit Shared = partition == NumPartitions - 1;
+
+    logic       [Positions-1:0] active;
+    mem_cmd_t                   command;
+    mem_chain_t                 chain_control;
+    logic       [  Positions:0] chain;
+    logic       [Positions-1:0] fails;
+
+    wkl_tb_stages #(
+        .WIDTH ($bits(mem_cmd_t) + Positions + $bits(mem_chain_t)),
+        .STAGES(MBIST_STAGES_DEFAULT)
+    ) u_out_stages (
+        .clk(lbist_part_clk[partition]),
+        .rst_n(rst_core_n),
+        .data_in({
+          lbist_mem_cmd[partition*MemCmdWidth+:MemCmdWidth],
+          lbist_mem_active[partition*Positions+:Positions],
+          lbist_mem_chain[partition*4+:4]
+        }),
+        .data_out({command, active, chain_control})
+    );
+
+    wkl_tb_stages #(
+        .WIDTH (Positions + 1),
+        .STAGES(MBIST_STAGES_DEFAULT)
+    ) u_back_stages (
+        .clk     (lbist_part_clk[partition]),
+        .rst_n   (rst_core_n),
+        .data_in ({fails, chain[Positions]}),
+        .data_out({mem_lbist_fail[partition*Positions+:Positions], mem_lbist_chain[partition]})
+    );
+
+    assign chain[0] = chain_control.data;
+
+    for (genvar position = 0; position < Positions; position++) begin : g_position
+      localparam int unsigned Depth = collar_depth(Shared, position);
+
+      if (Depth == 0) begin : g_empty
+        assign fails[position] = 1'b0;
+        assign chain[position+1] = chain[position];
+        assign collar_fail[partition][position] = 1'b0;
+        assign collar_chain[partition][position] = 1'b0;
+        assign collar_macro_rd_en[partition][position] = 1'b0;
+        assign collar_macro_wr_en[partition][position] = 1'b0;
+      end else begin : g_collar
+        localparam int unsigned Width = collar_width(Shared, position);
+        localparam int unsigned AddrWidth = $clog2(Depth);
+
+        mem_chain_t                 collar_chain_control;
+        logic       [    Width-1:0] acc_rd_data;
+        logic       [AddrWidth-1:0] macro_rd_addr;
+        logic       [AddrWidth-1:0] macro_wr_addr;
+        logic       [    Width-1:0] macro_wr_data;
+
+        assign collar_chain_control = {
+          chain_control.capture, chain_control.update, chain_control.shift, chain[position]
+        };
+        assign collar_fail[partition][position] = fails[position];
+        assign collar_chain[partition][position] = chain[position+1];
+
+        wkl_mbist_collar #(
+            .DEPTH        (Depth),
+            .WIDTH        (Width),
+            .SINGLE_PORT  (Shared),
+            .WORDS_PER_ROW(collar_words_per_row(Shared, position)),
+            .SPARES       (collar_spares(Shared, position)),
+            .POSITION     (position)
+        ) u_collar (
+            .clk              (lbist_part_clk[partition]),
+            .rst_core_n       (rst_core_n),
+            .rst_por_n        (collar_por_n),
+            .lbist_mem_active (active[position]),
+            .lbist_mem_cmd    (command),
+            .mem_lbist_fail   (fails[position]),
+            .lbist_mem_chain  (collar_chain_control),
+            .mem_lbist_chain  (chain[position+1]),
+            .acc_mem_rd_en    (acc_collar_rd_en),
+            .acc_mem_rd_addr  (AddrWidth'(position)),
+            .mem_acc_rd_data  (acc_rd_data),
+            .acc_mem_wr_en    (acc_collar_wr_en),
+            .acc_mem_wr_addr  (AddrWidth'(partition)),
+            .acc_mem_wr_data  (Width'(64'h96E1_3C5A_0F96_A5C3)),
+            .mem_macro_rd_en  (collar_macro_rd_en[partition][position]),
+            .mem_macro_rd_addr(macro_rd_addr),
+            .macro_mem_rd_data(Width'(64'h5A3C_E196_A5C3_0F96)),
+            .mem_macro_wr_en  (collar_macro_wr_en[partition][position]),
+            .mem_macro_wr_addr(macro_wr_addr),
+            .mem_macro_wr_data(macro_wr_data)
+        );
+      end
+    end
+  end
+
   int errors;
   int samples;
 
@@ -185,6 +335,10 @@ module wkl_gls_reset_tb;
     if ($isunknown(tdo_en)) fail({"tdo_en unknown ", phase});
     if ($isunknown(lbist_tester_chan)) fail({"lbist_tester_chan unknown ", phase});
     if ($isunknown(lbist_tester_strobe)) fail({"lbist_tester_strobe unknown ", phase});
+    if ($isunknown(collar_fail)) fail({"collar mem_lbist_fail unknown ", phase});
+    if ($isunknown(collar_chain)) fail({"collar mem_lbist_chain unknown ", phase});
+    if ($isunknown(collar_macro_rd_en)) fail({"collar mem_macro_rd_en unknown ", phase});
+    if ($isunknown(collar_macro_wr_en)) fail({"collar mem_macro_wr_en unknown ", phase});
     for (int partition = 0; partition < NumPartitions; partition++) begin
       if (lbist_part_clk[partition] !== 1'b0 && lbist_part_clk[partition] !== clk_core)
         fail($sformatf("lbist_part_clk[%0d] is %b with clk_core %b %s", partition,
@@ -229,6 +383,9 @@ module wkl_gls_reset_tb;
     if (tdo_en !== 1'b0) fail({"tdo_en not 0 ", phase});
     if (lbist_tester_chan !== '0) fail({"lbist_tester_chan not 0 ", phase});
     if (lbist_tester_strobe !== 1'b0) fail({"lbist_tester_strobe not 0 ", phase});
+    if (collar_fail !== '0) fail({"collar mem_lbist_fail not 0 ", phase});
+    if (collar_macro_rd_en !== '0) fail({"collar mem_macro_rd_en not 0 ", phase});
+    if (collar_macro_wr_en !== '0) fail({"collar mem_macro_wr_en not 0 ", phase});
   endtask
 
   // Clocks start low and stopped
@@ -252,13 +409,15 @@ module wkl_gls_reset_tb;
     samples = 0;
     clocks_on = 1'b0;
 
-    // Inputs at defined values, APB idle, TAP held in Test-Logic-Reset by TMS
+    // Inputs at defined values, APB and accelerator idle, TAP held in Test-Logic-Reset
+    // by TMS
     rst_core_n = 1'b0;
     trst_n = 1'b0;
+    collar_por_n = 1'b0;
     pll_lock = 1'b1;
     soc_lbist_abort = 1'b0;
-    mem_lbist_fail = '0;
-    mem_lbist_chain = '0;
+    acc_collar_rd_en = 1'b0;
+    acc_collar_wr_en = 1'b0;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_pwrite = 1'b0;
@@ -292,10 +451,13 @@ module wkl_gls_reset_tb;
       check_values("in reset, clk_core low");
     end
 
-    // Release both resets in the low phase of their clocks
+    // Release the resets in the low phase of their clocks, the collars' power-on reset
+    // first
     @(negedge tck);
     trst_n = 1'b1;
     @(negedge clk_core);
+    collar_por_n = 1'b1;
+    repeat (PorLeadCycles) @(negedge clk_core);
     rst_core_n = 1'b1;
 
     // Known outputs and functional values after reset
@@ -328,8 +490,8 @@ module wkl_gls_reset_tb;
     if (apb_pready !== 1'b0 || apb_prdata !== '0) fail("APB response not 0 after the ID read");
 
     if (errors == 0) begin
-      $display("PASS gls_reset %s: every output known and at its reset value in %0d samples", BuildName,
-               samples);
+      $display("PASS gls_reset %s: every block and collar output checked known and at its reset value in %0d samples",
+               BuildName, samples);
       $finish;
     end else begin
       $display("FAIL gls_reset %s: %0d errors in %0d samples", BuildName, errors, samples);
@@ -339,7 +501,7 @@ module wkl_gls_reset_tb;
 
   // Cycle watchdog
   initial begin
-    #(10ns + 2 * CoreHalfPeriod * (ResetCycles + 2 * CheckCycles + 64) + 8 * TckHalfPeriod);
+    #(10ns + 2 * CoreHalfPeriod * (ResetCycles + PorLeadCycles + 2 * CheckCycles + 64) + 8 * TckHalfPeriod);
     $display("FAIL gls_reset %s: watchdog", BuildName);
     $fatal(1);
   end

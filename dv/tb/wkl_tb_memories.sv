@@ -224,6 +224,9 @@ module wkl_tb_memories
 
         // Spare stuck-at hooks. Slot 0 is the bit that moves with the partition and the
         // spare, slots 1 and 2 the lowest and highest bits when slot 0 is not on them.
+        // A collar netlist (make gls) has no spare array to force, so it gets no hooks
+        // and no spare fault can be set on it.
+`ifndef WKL_GLS_COLLARS
         for (genvar spare = 0; spare < Spares; spare++) begin : g_spare
           localparam int MovingBit = (partition + 3 * spare) % Width;
 
@@ -244,6 +247,7 @@ module wkl_tb_memories
             end
           end
         end
+`endif
 
         if (Shared) begin : g_bank
           wkl_tb_sram_1p #(
