@@ -961,6 +961,25 @@ The collar is synthesized alone at its largest size (4,096 words of 64 bits, fou
 ``syn/config.mk`` and the block's SDC. It gives 4,753 cells and 670.5 um2, with a worst
 setup slack of +610.9 ps at the slow corner before placement.
 
+``make gls`` synthesizes the collar again at the five sizes of the harness's memories,
+with the same recipe, liberty files and SDC, through the layout unit ``collar_sized``,
+which takes the parameters from the command line. Its netlist simulations place these
+netlists beside the block's netlist, so that memory BIST runs on gates at both ends of
+the collar paths. The hold slacks are before clock-tree synthesis, as for the builds.
+
+==========  =========================================  =====  ========  ======  =======
+size        parameters                                 cells  area um2  setup   hold
+                                                                        ps      ps
+==========  =========================================  =====  ========  ======  =======
+32 x 16     1R1W, 2 words per row, 2 spares            1,223  167.7     +604.8  -1.5
+12 x 16     1R1W, 1 word per row, no spare             428    62.8      +701.1  -1.5
+24 x 32     1R1W, 4 words per row, 4 spares            2,502  353.8     +622.1  -1.5
+64 x 64     single-port, 4 words per row, 2 spares     3,077  436.5     +577.3  -1.5
+48 x 64     single-port, 8 words per row, 3 spares     3,491  505.5     +586.0  -1.5
+==========  =========================================  =====  ========  ======  =======
+
+These figures were measured by ``make gls-collars``.
+
 ``make pnr-collar`` lays the same unit out (part of ``make pnr``): 6,052 cells and
 776.7 um2 at 29.1% utilization, every net routed with no DRC violation, setup slack
 +498.4 ps at the slow corner and +627.1 ps at the fast one, and hold slack +57.6 ps and

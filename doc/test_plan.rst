@@ -1113,21 +1113,36 @@ drawn faults give sessions with and without it.
 Synthesized netlist
 -------------------
 
-``make gls`` (outside CI) synthesizes both builds as ``make synth`` does and runs three
-checks on each netlist with the ASAP7 cell models and the register-file macro model.
-``gls_reset_wkl_lbist_insys`` and ``gls_reset_wkl_lbist_hybrid`` start the netlist
-from unknown values in Icarus with the collar inputs idle, and require every output at
-its reset value at the end of reset and known in both clock phases for 64 cycles after
-it, with each partition clock equal to ``clk_core``. Among them are the MBIST-active
-levels and the command valid bits, which must be 0, and the repair-chain controls.
+``make gls`` (outside CI) synthesizes both builds as ``make synth`` does, and the
+collar at each of the five sizes that the harness places (``make gls-collars``, with the
+recipe and layout configuration of ``make synth-collar``). It then runs three checks on
+each build's netlist, with the five collar netlists, the ASAP7 cell models and the
+register-file macro model. Each collar netlist is renamed after its size (for example
+``wkl_gls_collar_32x16``), and ``dv/gls/wkl_gls_collar.sv`` stands in for
+``wkl_mbist_collar`` and places the netlist whose parameters match, so the harness
+sources are the ones that ``make test`` builds. A collar with any other parameter set
+stops the build.
+
+``gls_reset_wkl_lbist_insys`` and ``gls_reset_wkl_lbist_hybrid`` start the block and
+collar netlists from unknown values in Icarus. Every partition gets the collars of the
+harness behind the harness's register stages, and the accelerator side of every collar
+is idle. The collars' power-on reset is released two cycles before ``rst_core_n``. Every
+block output must be at its reset value at the end of reset and known in both clock
+phases for 64 cycles after it, with each partition clock equal to ``clk_core``. Among
+them are the MBIST-active levels and the command valid bits, which must be 0, and the
+repair-chain controls. Every collar's fail bit and macro enables must be known and 0,
+and its chain output known, over the same samples.
+
 ``gls_sim_wkl_lbist_insys`` and ``gls_sim_wkl_lbist_hybrid`` run ``compare_one_fault``
 of the harness on the netlist in Verilator, and ``gls_mbist_wkl_lbist_insys`` and
-``gls_mbist_wkl_lbist_hybrid`` run ``mbist_stuck_at``. The netlist sits in the harness
-top in place of the RTL, with RTL collars and behavioural macros on every partition,
-since the collar is synthesized at its largest size only. There the flops and clock
-gates use the project's functional models (``dv/gls/asap7_seq_models.v``) and the
-combinational cells the library's models, because Verilator turns the library's flop
-tables into blocking updates in no fixed order, so flop-to-flop paths would race.
+``gls_mbist_wkl_lbist_hybrid`` run ``mbist_stuck_at``. The block netlist sits in the
+harness top in place of the RTL, with the collar netlists and behavioural macros on
+every partition. There the flops and clock gates use the project's functional models
+(``dv/gls/asap7_seq_models.v``) and the combinational cells the library's models,
+because Verilator turns the library's flop tables into blocking updates in no fixed
+order, so flop-to-flop paths would race. A collar netlist has no spare array for the
+harness to force, so these builds have no spare-word fault hooks, and no test that sets
+a spare fault can run on them.
 
 Cases for the hybrid build
 --------------------------
