@@ -52,6 +52,9 @@ The block relies on these properties of the accelerator and its integration.
 * A session destroys every scan cell. The functional reset at the end of the session
   restores the flops to their reset values, and the driver must reload the
   accelerator's configuration before the next job. Macro contents are kept.
+* ``rst_axi_n`` is asserted whenever the interconnect behind the AXI4 read master is
+  reset, and only then. It is never tied to ``rst_core_n``, because a core reset must
+  leave the count of read beats still owed in place (section "AXI4 read master").
 
 Ports
 -----
@@ -68,6 +71,8 @@ wrapper cells. ``ACC_OUT_CONTROL_MASK`` marks the accelerator outputs that are c
 bits, ``ACC_OUT_SAFE_VALUE`` gives their value while held, and ``ACC_IN_IDLE_VALUE``
 gives the values forced on the accelerator's inputs while held. ``MBIST_STAGES`` (0 to 8,
 default 2) is the number of register stages on each collar path (section "Round trip").
+``AXI_ADDR_WIDTH`` (32 to 64, default 40) is the address width of the AXI4 read master,
+written ADDR in the table.
 
 ================================  =====  ======  ===============  ==============================================
 port                              dir    width   reset value      meaning
@@ -104,13 +109,33 @@ wrap_acc_in                       out    IN      soc_wrap_in      wrapped inputs
 lbist_soc_busy                    out    1       0                a session is in progress
 lbist_soc_fence                   out    16      0                cluster fence mask (register FENCE)
 lbist_soc_irq                     out    1       0                interrupt, level
-lbist_soc_alarm                   out    5       0                one per error class, bit order as ERROR
+lbist_soc_alarm                   out    6       0                one per error class, bit order as ERROR
 lbist_mem_active                  out    17x32   0                MBIST-active level, bit [p][j] to the collar at position j of partition p
 lbist_mem_cmd                     out    17x20   0                collar command per partition, ``mem_cmd_t``
 mem_lbist_fail                    in     17x32                    collar fail bits per partition, bit j from position j
 lbist_mem_chain                   out    17x4    0                repair-chain control per partition, ``mem_chain_t``
 mem_lbist_chain                   in     17                       repair-chain output per partition
+rst_axi_n                         in     1                        bus reset, asynchronous assert, synchronized release
+lbist_axi_arvalid                 out    1       0                AXI4 read address valid
+lbist_axi_araddr                  out    ADDR    0                byte address of the burst's first beat
+lbist_axi_arlen                   out    8       0                beats of the burst minus 1, 0 to 15
+lbist_axi_arsize                  out    3       3                always 3 (8 bytes a beat)
+lbist_axi_arburst                 out    2       1                always 1 (INCR)
+lbist_axi_arid                    out    4       0                always 0
+lbist_axi_arcache                 out    4       0                ``IMAGE_CFG.ARCACHE``
+lbist_axi_arprot                  out    3       0                ``IMAGE_CFG.ARPROT``
+axi_lbist_arready                 in     1                        AXI4 read address ready
+axi_lbist_rvalid                  in     1                        AXI4 read data valid
+axi_lbist_rdata                   in     64                       one memory word of the image
+axi_lbist_rresp                   in     2                        2 (SLVERR) and 3 (DECERR) are errors
+axi_lbist_rlast                   in     1                        not used by the block
+axi_lbist_rid                     in     4                        not used by the block
+lbist_axi_rready                  out    1       0                high in every cycle outside the bus reset
 ================================  =====  ======  ===============  ==============================================
+
+The AXI4 read master ports (``rst_axi_n`` to ``lbist_axi_rready``) are in the core clock
+domain, but their outputs take the reset values above while the bus reset is asserted,
+not the core reset (section "Resets").
 
 The partition clocks leave through latch-based clock gates on ``clk_core``. A rising
 edge of ``lbist_part_clk[p]`` always coincides with a rising edge of ``clk_core``. Every
@@ -121,7 +146,8 @@ request low).
 wkl_lbist_hybrid
 ~~~~~~~~~~~~~~~~
 
-The hybrid build has every port of the in-system build and these in addition.
+The hybrid build has every port of the in-system build, the AXI4 read master included,
+and these in addition.
 
 ====================  =====  ======  ===========  ===========================================
 port                  dir    width   reset value  meaning
@@ -137,7 +163,8 @@ lbist_tester_chan     out    16      0            tester output channels
 lbist_tester_strobe   out    1       0            marks the core cycle that samples the inputs
 ====================  =====  ======  ===========  ===========================================
 
-The hybrid top has the parameters of the in-system top and ``TAP_IDCODE``. Its
+The hybrid top has the parameters of the in-system top (``AXI_ADDR_WIDTH`` included) and
+``TAP_IDCODE``. Its
 behaviour beyond the in-system build is specified in section "Hybrid build".
 
 Resets
@@ -152,6 +179,22 @@ fourth edge to complete it. A core reset in any session phase ends the session w
 a result: no counter, error class or fence bit changes, and every partition-facing
 output returns at once to its reset value (the accelerator is reset by the same
 signal). Registers return to their reset values.
+
+``rst_axi_n`` resets the read master's drain stage alone (section "AXI4 read master").
+Its release is synchronized in the same way, so the drain stage leaves reset at the
+second rising edge of ``clk_core`` after ``rst_axi_n`` rises. While the drain stage is in
+reset, ``lbist_axi_arvalid`` and ``lbist_axi_rready`` are low, so the block neither offers
+an address nor accepts a beat. A bus reset alone clears the count of beats owed, which
+is right because the interconnect is reset with it and owes nothing afterwards. It
+aborts a stored-pattern session that is running (section "Image errors") and changes
+nothing else. A core reset alone leaves the drain stage as it is: an address already
+offered stays offered until its handshake, and the beats still owed are accepted and
+dropped, so ``IMAGE_STATUS.DRAIN`` can read 1 in the first cycle after a core reset.
+
+No port accepts a transfer while the logic behind it is in reset. APB and the core's
+side of the TAP crossing wait for the core reset, and the read channels wait for the
+bus reset. The drain stage is the logic behind the read channels, and it is not reset
+by ``rst_core_n``.
 
 In the hybrid build, ``trst_n`` or the Test-Logic-Reset state resets the TAP alone. A
 TAP reset never changes a core register or a running session. A core reset alone leaves
@@ -1618,3 +1661,191 @@ mem_lbist_chain     in     17                  as at the tops
 ==================  =====  ==================  ============================================
 
 The controller's parameter is ``MBIST_STAGES``, passed down from the top.
+
+Stored-pattern sessions
+-----------------------
+
+A stored-pattern session applies compressed deterministic patterns that are stored in
+system memory, so that the faults that pseudo-random patterns miss are reached in the
+field too. Both builds have it. The patterns are an *image*: exactly the channel words
+that a tester would drive in a compressed session (mask, init and shift words, 16 bits
+each), packed four to a 64-bit memory word, with a header, a check word per pattern and
+a trailer. The block reads the image through an AXI4 read master into a 128-word
+prefetch buffer, and the ring generator, the phase shifter and the mask stream take the
+words from the buffer instead of the tester channels. Unlike a compressed session, a
+stored-pattern session runs the response path as an LBIST session does: MISRs,
+comparator, interval vote, history, golden check and fence.
+
+AXI4 read master
+~~~~~~~~~~~~~~~~
+
+The read master runs on ``clk_core`` with 64-bit data. Every burst is INCR, with
+``lbist_axi_arsize`` 3 and ``lbist_axi_arid`` 0, has 1 to 16 beats and never crosses a
+4 KB boundary. ``lbist_axi_arcache`` and ``lbist_axi_arprot`` carry the fields of
+``IMAGE_CFG``, which is locked during a session.
+
+In a stored-pattern session the block reads every memory word of the image exactly once,
+in ascending address order, and no other address. It first reads the header (words 0 to
+15). From the cycle after the header is accepted (section "Header check") it reads
+words 16 to the last trailer word. Each burst starts at the first word not yet requested
+and has as many beats as the smallest of 16, the words left before the next 4 KB
+boundary, and the words left in the part being read (header, or the rest of the
+image). So the header is one burst, or two when it crosses a 4 KB boundary, and the data
+bursts follow at once while the accelerator is still being quiesced.
+
+An address is offered only when fewer than 8 bursts are owed and the prefetch buffer has
+room for its beats beside the words it holds and every beat owed (128 words in all). A
+burst is owed from its address handshake until its last beat has been accepted. So at
+most 8 bursts and 128 beats are owed at any time, and ``lbist_axi_rready``, which is high
+in every cycle outside the bus reset, never holds a beat back.
+
+The address handshake and the count of beats owed sit in a *drain stage* that
+``rst_axi_n`` resets and ``rst_core_n`` does not. Once ``lbist_axi_arvalid`` has risen, it
+stays high with ``lbist_axi_araddr``, ``lbist_axi_arlen``, ``lbist_axi_arcache`` and
+``lbist_axi_arprot`` unchanged until the handshake, also across an abort and a core
+reset. The count goes up by ``arlen`` + 1 on every address handshake and down by one on
+every beat accepted, in every cycle, including the cycle of an abort and the cycles of a
+core reset. ``IMAGE_STATUS.DRAIN`` is high while an address is offered or the count is
+not 0.
+
+An abort, from any source, stops new bursts: no address is offered after the edge on
+which the abort is taken, but an address already offered stays until its handshake.
+AXI cannot cancel a read, so the beats of every burst in flight are still accepted. A
+beat that arrives after the session was aborted or ended, or while the core is in reset,
+is accepted and dropped together with its response. A beat that arrives while no beat is
+owed is accepted and ignored. The block counts beats itself and does not use
+``axi_lbist_rlast`` or ``axi_lbist_rid``, but a slave must drive them as AXI4 requires.
+``axi_lbist_rresp`` of 0 (OKAY) or 1 (EXOKAY) accepts the beat's word, and 2 (SLVERR)
+or 3 (DECERR) is an image error (section "Image errors").
+
+A stored-pattern start is refused while ``IMAGE_STATUS.DRAIN`` is high, so every beat
+that a session receives belongs to its own reads. LBIST and MBIST starts do not wait
+for the drain, so a memory that never answers holds back only stored-pattern sessions.
+
+The words leave the prefetch buffer in address order. The block is sized so that a
+memory with a read latency of up to 1,024 core cycles, counted from the address
+handshake to the first beat, and one beat per core cycle after it, keeps every period
+of a session supplied (no skipped period). A slower memory costs skipped periods
+(section "Skipped periods") but changes no result.
+
+Image format
+~~~~~~~~~~~~
+
+The image lies at ``IMAGE_BASE`` (a byte address, 8-byte aligned) and occupies whole
+64-bit memory words. Memory word w is at byte address ``IMAGE_BASE`` + 8w and is
+little-endian: bits 7 to 0 are byte 0. A channel word (16 bits, bit c for channel c)
+takes a quarter of a memory word. Channel word j of a record is bits
+[16 (j mod 4) + 15 : 16 (j mod 4)] of the record's memory word floor(j / 4), so four
+channel words share a memory word with the first in the low bits.
+
+The image is, in address order: the header (16 words), records 0 to N - 1 (one per
+pattern), record N (the mask-only record of the final unload), and the trailer (2
+words). The header is:
+
+======  =========  ==================================================================
+word    bits       field
+======  =========  ==================================================================
+0       [31:0]     identifier, 0x574B5350
+0       [47:32]    format version, 1
+0       [63:48]    0
+1       [15:0]     N - 1, patterns (N from 1 to 65,536)
+1       [23:16]    L - 1, shift length (L from 1 to 256)
+1       [27:24]    I, init words per pattern, 4 to 15
+1       [30:28]    E, mask-stream entries per pattern, 0 to 4
+1       [31]       0
+1       [32]       SINGLE_PULSE, as ``CLOCK_CFG.SINGLE_PULSE``
+1       [33]       PE_FORCE_CAPTURE, as ``CLOCK_CFG.PE_FORCE_CAPTURE``
+1       [63:34]    0
+2       [16:0]     CAPTURE_ENABLE, as the register
+2       [31:17]    0
+2       [48:32]    MACRO_BOUND, as the register
+2       [63:49]    0
+3       [59:0]     static mask of the cluster-class chains, as ``STATIC_MASK_CLU1`` and
+                   ``STATIC_MASK_CLU0`` (chain k in bit k)
+3       [63:60]    0
+4       [63:0]     static mask of the shared chains, as ``STATIC_MASK_SHR1`` and
+                   ``STATIC_MASK_SHR0``
+5 + k   [31:0]     window entry 2k, as ``WINDOW(2k)`` (k = 0 to 7), bits [31:24] 0
+5 + k   [63:32]    window entry 2k + 1, as ``WINDOW(2k+1)``, bits [63:56] 0
+13-15   [63:0]     0
+======  =========  ==================================================================
+
+N, L, I and E set the frame of the session in place of ``PATTERNS``, ``SHIFT_LENGTH`` and
+the compressed configuration. The other fields are the settings that shape the response
+and that the trailer's golden signatures assume. The header check compares them with the
+registers (section "Header check").
+
+Each record has the same stride of R = ceil((2 + 2E + I + L) / 4) memory words, and
+record p (p = 0 to N) starts at memory word 16 + p R. Its channel words, in order, are:
+
+1. the pattern number, p mod 65,536,
+2. the 2E mask words (section "Mask stream"),
+3. the check word,
+4. the I init words,
+5. the L shift words,
+6. zero padding up to the stride.
+
+The init and shift words of record N should be 0. The block does not use or test them,
+but the CRC covers them.
+
+The check word is the CRC-16/CCITT (polynomial 0x1021, initial value 0xFFFF, not
+reflected, no final XOR, also known as CRC-16/IBM-3740, whose check value for the ASCII
+string "123456789" is 0x29B1) over the pattern number and the 2E mask words, each word
+taken most significant bit first. It is the CRC of the bytes of those words in big-endian
+order. With E = 0 it covers the pattern number alone.
+
+The trailer starts at memory word T = 16 + (N + 1) R. Word T holds the golden cluster
+signature in bits [31:0] and the golden shared signature in bits [63:32]. Word T + 1 holds
+the image CRC in bits [31:0] and 0 in bits [63:32]. The image CRC is the usual reflected
+CRC-32 (polynomial 0x04C11DB7, reflected 0xEDB88320, initial value 0xFFFFFFFF, final XOR
+0xFFFFFFFF, as zlib's ``crc32``) over the bytes of memory words 0 to T in order, each
+word byte 0 first. The block computes it on the words as they leave the prefetch
+buffer, so it covers the buffer as well as the bus.
+
+The image occupies 8 (16 + (N + 1) R + 2) bytes. For example, with N = 4,096, L = 256,
+I = 4 and E = 2 the stride is 67 words and the image takes 2,196,136 bytes.
+
+Worked example
+~~~~~~~~~~~~~~
+
+Take N = 2, L = 4, I = 4 and E = 1, so R = ceil(12 / 4) = 3 with no padding, and the
+image has 16 + 3 * 3 + 2 = 27 words (216 bytes). The registers hold their reset values
+except ``WINDOW0`` = 0x0003021D (cluster-class chain 7, shift cycles 2 and 3), so
+SINGLE_PULSE is 0, PE_FORCE_CAPTURE is 1 and both partition masks are 0x1FFFF. Record 1
+carries the mask-stream entry 0x00020115 (cluster-class chain 5, shift cycles 1 and 2)
+for the unload of pattern 0, and record 2 carries 0x0003000F (shared chain 3, shift
+cycles 0 to 3) for the final unload. Record 0's mask words are 0, since pass 0's unload
+is not compacted. The init words are 0xA001 to 0xA004 for pattern 0 and 0xA101 to 0xA104
+for pattern 1, and the shift words 0xB001 to 0xB004 and 0xB101 to 0xB104. The trailer's
+golden signatures 0x89ABCDEF (cluster) and 0x01234567 (shared) are placeholders, not
+the signatures of these patterns.
+
+=====  ======  ====================  =============================================
+word   offset  value                 content
+=====  ======  ====================  =============================================
+0      0x000   0x00000001574B5350    identifier, version 1
+1      0x008   0x0000000214030001    N - 1 = 1, L - 1 = 3, I = 4, E = 1, PE_FORCE_CAPTURE
+2      0x010   0x0001FFFF0001FFFF    CAPTURE_ENABLE, MACRO_BOUND
+3      0x018   0x0000000000000000    cluster-class static mask
+4      0x020   0x0000000000000000    shared static mask
+5      0x028   0x000000000003021D    WINDOW0, WINDOW1
+6-15   0x030   0x0000000000000000    WINDOW2 to WINDOW15, reserved words
+16     0x080   0x0E10000000000000    record 0: number 0, masks 0 and 0, check 0x0E10
+17     0x088   0xA004A003A002A001    record 0: init words
+18     0x090   0xB004B003B002B001    record 0: shift words
+19     0x098   0x5A24000201150001    record 1: number 1, masks 0x0115 and 0x0002, check 0x5A24
+20     0x0A0   0xA104A103A102A101    record 1: init words
+21     0x0A8   0xB104B103B102B101    record 1: shift words
+22     0x0B0   0x56C10003000F0002    record 2: number 2, masks 0x000F and 0x0003, check 0x56C1
+23     0x0B8   0x0000000000000000    record 2: init words, not used
+24     0x0C0   0x0000000000000000    record 2: shift words, not used
+25     0x0C8   0x0123456789ABCDEF    trailer: golden shared, golden cluster
+26     0x0D0   0x00000000596097C8    trailer: CRC-32 of words 0 to 25
+=====  ======  ====================  =============================================
+
+Word 6 to 15 each hold 0 (offsets 0x030 to 0x078). Record 0's check word is the CRC-16
+of the words 0x0000, 0x0000 and 0x0000, record 1's of 0x0001, 0x0115 and 0x0002, and
+record 2's of 0x0002, 0x000F and 0x0003. The CRC-32 is taken over the 208 bytes at
+offsets 0x000 to 0x0CF, starting 0x50, 0x53, 0x4B, 0x57, 0x01, 0x00.
+With L = 5 instead, the record has 13 channel words and a stride of 4, and three
+padding words follow the shift words of every record.

@@ -103,7 +103,9 @@ package wkl_pkg;
     PHASE_SYNC    = 4'd10,
     PHASE_MARCH   = 4'd11,
     PHASE_COLLECT = 4'd12,
-    PHASE_COMMIT  = 4'd13
+    PHASE_COMMIT  = 4'd13,
+    PHASE_HEADER  = 4'd14,
+    PHASE_FILL    = 4'd15
   } phase_e;
 
   typedef enum logic [1:0] {
@@ -637,13 +639,157 @@ package wkl_pkg;
 
   // Operation tag, carried beside each collar command until its fail bit returns
   typedef struct packed {
-    logic                                 read;   // a READ left, its fail bit is an entry candidate
-    logic                                 query;  // a QUERY left, its code is in addr[3:0]
-    logic                                 pass2;
-    background_e                          background;
+    logic read;  // a READ left, its fail bit is an entry candidate
+    logic query;  // a QUERY left, its code is in addr[3:0]
+    logic pass2;
+    background_e background;
     logic [MARCH_ELEMENT_INDEX_WIDTH-1:0] element;
-    logic [MARCH_OP_INDEX_WIDTH-1:0]      operation;
-    mem_addr_t                            addr;
+    logic [MARCH_OP_INDEX_WIDTH-1:0] operation;
+    mem_addr_t addr;
   } mbist_tag_t;
+
+  // Stored-pattern sessions: AXI4 read master
+  localparam int unsigned AXI_ADDR_WIDTH_MAX = 64;
+  localparam int unsigned AXI_ADDR_WIDTH_DEFAULT = 40;
+  localparam int unsigned AXI_DATA_WIDTH = 64;
+  localparam int unsigned AXI_ID_WIDTH = 4;
+  localparam int unsigned AXI_LEN_WIDTH = 8;
+  localparam int unsigned AXI_CACHE_WIDTH = 4;
+  localparam int unsigned AXI_PROT_WIDTH = 3;
+  localparam int unsigned AXI_BEAT_BYTES = AXI_DATA_WIDTH / 8;
+  localparam int unsigned AXI_BURST_BEATS_MAX = 16;
+  localparam int unsigned AXI_BURSTS_OWED_MAX = 8;
+  localparam int unsigned AXI_BOUNDARY_BYTES = 4096;
+  localparam logic [2:0] AXI_SIZE_BEAT = 3'd3;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [AXI_ID_WIDTH-1:0] AXI_READ_ID = '0;
+
+  typedef logic [AXI_ADDR_WIDTH_MAX-1:0] axi_addr_t;
+  typedef logic [AXI_DATA_WIDTH-1:0] axi_data_t;
+
+  typedef enum logic [1:0] {
+    AXI_RESP_OKAY   = 2'b00,
+    AXI_RESP_EXOKAY = 2'b01,
+    AXI_RESP_SLVERR = 2'b10,
+    AXI_RESP_DECERR = 2'b11
+  } axi_resp_e;
+
+  // AR channel, master to slave; the address is cut to AXI_ADDR_WIDTH at the tops
+  typedef struct packed {
+    logic                       valid;
+    axi_addr_t                  addr;
+    logic [AXI_LEN_WIDTH-1:0]   len;
+    logic [2:0]                 size;
+    logic [1:0]                 burst;
+    logic [AXI_ID_WIDTH-1:0]    id;
+    logic [AXI_CACHE_WIDTH-1:0] cache;
+    logic [AXI_PROT_WIDTH-1:0]  prot;
+  } axi_ar_t;
+
+  // R channel, slave to master
+  typedef struct packed {
+    logic                    valid;
+    axi_data_t               data;
+    axi_resp_e               resp;
+    logic                    last;
+    logic [AXI_ID_WIDTH-1:0] id;
+  } axi_r_t;
+
+  // Stored-pattern sessions: prefetch buffer and image format
+  localparam int unsigned PREFETCH_DEPTH = 128;
+  localparam int unsigned PREFETCH_INDEX_WIDTH = $clog2(PREFETCH_DEPTH);
+  localparam int unsigned PREFETCH_COUNT_WIDTH = $clog2(PREFETCH_DEPTH + 1);
+  localparam int unsigned CHANNEL_WORDS_PER_BEAT = AXI_DATA_WIDTH / NUM_CHANNELS;
+  localparam int unsigned IMAGE_HEADER_WORDS = 16;
+  localparam int unsigned IMAGE_TRAILER_WORDS = 2;
+  localparam int unsigned IMAGE_HEADER_BYTES = IMAGE_HEADER_WORDS * AXI_BEAT_BYTES;
+  localparam logic [31:0] IMAGE_IDENT = 32'h574B_5350;
+  localparam logic [15:0] IMAGE_VERSION = 16'd1;
+  localparam int unsigned IMAGE_SIZE_WIDTH = 32;
+  localparam int unsigned SKIP_COUNT_WIDTH = 32;
+  // Record check word: CRC-16/CCITT, most significant bit first
+  localparam logic [15:0] RECORD_CHECK_POLY = 16'h1021;
+  localparam logic [15:0] RECORD_CHECK_INIT = 16'hFFFF;
+  // Image CRC-32, reflected, as zlib's crc32
+  localparam logic [31:0] IMAGE_CRC_POLY_REFLECTED = 32'hEDB8_8320;
+  localparam logic [31:0] IMAGE_CRC_INIT = 32'hFFFF_FFFF;
+  localparam logic [31:0] IMAGE_CRC_FINAL_XOR = 32'hFFFF_FFFF;
+  // Longest record stride, ceil((2 + 2*4 + 15 + 256) / 4) memory words
+  localparam int unsigned RECORD_STRIDE_MAX = 71;
+  localparam int unsigned RECORD_STRIDE_WIDTH = $clog2(RECORD_STRIDE_MAX + 1);
+
+  // Window entry as the header carries it, bits [31:24] reserved
+  typedef struct packed {
+    logic [7:0] reserved;
+    window_t    entry;
+  } image_window_t;
+
+  // Image header, memory words 15 down to 0, word 0 in the low bits
+  typedef struct packed {
+    logic [3*AXI_DATA_WIDTH-1:0]     reserved_tail;        // words 13 to 15
+    image_window_t [NUM_WINDOWS-1:0] windows;              // words 5 to 12, two a word
+    shared_chains_t                  static_mask_shared;   // word 4
+    logic [3:0]                      reserved_mask;        // word 3 [63:60]
+    cluster_chains_t                 static_mask_cluster;  // word 3 [59:0]
+    logic [14:0]                     reserved_bound;       // word 2 [63:49]
+    partition_mask_t                 macro_bound;          // word 2 [48:32]
+    logic [14:0]                     reserved_capture;     // word 2 [31:17]
+    partition_mask_t                 capture_enable;       // word 2 [16:0]
+    logic [29:0]                     reserved_mode;        // word 1 [63:34]
+    logic                            pe_force_capture;     // word 1 [33]
+    logic                            single_pulse;         // word 1 [32]
+    logic                            reserved_frame;       // word 1 [31]
+    logic [2:0]                      mask_entries;         // word 1 [30:28], E
+    logic [INIT_CYCLES_WIDTH-1:0]    init_cycles;          // word 1 [27:24], I
+    shift_t                          shift_length_m1;      // word 1 [23:16], L - 1
+    pattern_t                        patterns_m1;          // word 1 [15:0], N - 1
+    logic [15:0]                     reserved_version;     // word 0 [63:48]
+    logic [15:0]                     version;              // word 0 [47:32]
+    logic [31:0]                     ident;                // word 0 [31:0]
+  } image_header_t;
+
+  // Frame of a stored-pattern session, taken from an accepted header
+  typedef struct packed {
+    pattern_t                      patterns_m1;
+    shift_t                        shift_length_m1;
+    logic [INIT_CYCLES_WIDTH-1:0]  init_cycles;
+    logic [MASK_ENTRIES_WIDTH-1:0] mask_entries;
+  } image_frame_t;
+
+  // Trailer word 0
+  typedef struct packed {
+    signature_t golden_shared;
+    signature_t golden_cluster;
+  } image_goldens_t;
+
+  // Cause of the first image error of a session, as read in IMAGE_STATUS.CAUSE
+  typedef enum logic [3:0] {
+    IMAGE_CAUSE_NONE      = 4'd0,
+    IMAGE_CAUSE_WINDOW    = 4'd1,
+    IMAGE_CAUSE_IDENT     = 4'd2,
+    IMAGE_CAUSE_VERSION   = 4'd3,
+    IMAGE_CAUSE_FORMAT    = 4'd4,
+    IMAGE_CAUSE_SIZE      = 4'd5,
+    IMAGE_CAUSE_SETTINGS  = 4'd6,
+    IMAGE_CAUSE_SLVERR    = 4'd7,
+    IMAGE_CAUSE_DECERR    = 4'd8,
+    IMAGE_CAUSE_NUMBER    = 4'd9,
+    IMAGE_CAUSE_CHECK     = 4'd10,
+    IMAGE_CAUSE_CRC       = 4'd11,
+    IMAGE_CAUSE_BUS_RESET = 4'd12
+  } image_cause_e;
+
+  // Image configuration, locked during a session
+  typedef struct packed {
+    axi_addr_t                   base;
+    logic [IMAGE_SIZE_WIDTH-1:0] size;
+    logic [AXI_CACHE_WIDTH-1:0]  cache;
+    logic [AXI_PROT_WIDTH-1:0]   prot;
+  } image_cfg_t;
+
+  // Image error class, bit position in ERROR and lbist_soc_alarm
+  localparam int unsigned ERROR_IMAGE = 5;
+  localparam int unsigned STORED_ERROR_CLASSES = 6;
+  localparam int unsigned STORED_SCHED_WIDTH = 8;
 
 endpackage
