@@ -257,11 +257,12 @@ offset   name                  access  L    reset          fields
 =======  ====================  ======  ===  =============  ================================================
 0x000    ID                    RO           0x574B4C01     block identifier
 0x004    BUILD                 RO           see fields     [0] hybrid build, [15:8] partitions (17), [31:16] chains (1024)
-0x008    CTRL                  WO                          [0] START, [1] ABORT, [2] MBIST_START
+0x008    CTRL                  WO                          [0] START, [1] ABORT, [2] MBIST_START, [3] STORED_START
 0x00C    STATUS                RO           0x0            see below
-0x010    ERROR                 W1C          0x0            [0] SIGNATURE, [1] PARITY, [2] WATCHDOG, [3] ABORT, [4] MEMORY
+0x010    ERROR                 W1C          0x0            [0] SIGNATURE, [1] PARITY, [2] WATCHDOG, [3] ABORT, [4] MEMORY,
+                                                           [5] IMAGE
 0x014    IRQ_STATUS            W1C          0x0            [0] DONE
-0x018    IRQ_ENABLE            RW           0x0            [3:0] error classes as ERROR, [4] DONE, [5] MEMORY
+0x018    IRQ_ENABLE            RW           0x0            [3:0] error classes as ERROR, [4] DONE, [5] MEMORY, [6] IMAGE
 0x01C    FENCE                 W1C          0x0            [15:0] fenced clusters
 0x020    PATTERNS              RW      L    0x00000FFF     [15:0] number of patterns N minus 1
 0x024    SHIFT_LENGTH          RW      L    0x000000FF     [7:0] shift length L minus 1
@@ -318,10 +319,21 @@ offset   name                  access  L    reset          fields
 0x4A0    CHAIN_SELECT          RW           0x0            [4:0] partition of the repair-chain accesses
 0x4A4    CHAIN_CTRL            WO                          [0] CAPTURE, [1] UPDATE
 0x4A8    CHAIN_DATA            RW           0x0            a write shifts 32 bits, a read returns the bits shifted out
+0x4C0    IMAGE_BASE_LO         RW      L    0x0            [31:3] image base address bits 31 to 3
+0x4C4    IMAGE_BASE_HI         RW      L    0x0            [ADDR-33:0] image base address bits ADDR-1 to 32
+0x4C8    IMAGE_SIZE            RW      L    0x0            [31:3] image window size in bytes, bits 31 to 3
+0x4CC    IMAGE_CFG             RW      L    0x0            [3:0] ARCACHE, [6:4] ARPROT
+0x4D0    IMAGE_STATUS          RO           0x0            [3:0] CAUSE, [8] DRAIN, [9] BUS_RESET, [10] HEADER_OK
+0x4D4    IMAGE_BAD_ADDR_LO     RO           0x0            byte address of the first image error, bits 31 to 0
+0x4D8    IMAGE_BAD_ADDR_HI     RO           0x0            [ADDR-33:0] byte address of the first image error, bits ADDR-1 to 32
+0x4DC    SKIP_PERIODS          RO           0x0            skipped periods of the current or last stored-pattern session
+0x4E0    STORED_SCHED          RW           0x0            [7:0] EVERY, scheduler session type
 =======  ====================  ======  ===  =============  ================================================
 
 The hybrid build adds ``COMP_CFG`` at 0x0A0 and ``CHAN_CLUSTER_ENABLE`` at 0x0A4 (section
-"Compressed configuration"). Every other offset is unmapped. Bits not named in a field read as 0 and ignore writes.
+"Compressed configuration"). Every other offset is unmapped. ADDR is the parameter
+``AXI_ADDR_WIDTH``. At ``AXI_ADDR_WIDTH`` = 32, ``IMAGE_BASE_HI`` and ``IMAGE_BAD_ADDR_HI``
+have no bits. The image registers are described in section "Image registers". Bits not named in a field read as 0 and ignore writes.
 
 STATUS
 ~~~~~~
@@ -338,9 +350,11 @@ bits     field             meaning
 [11]     FIFO_OVERFLOW     a fail entry was dropped in the current or last session
 [12]     NO_MAJORITY       a no-majority cycle or interval occurred in the current or last session
 [13]     UNRECORDED        an interval of 128 or more occurred in the current or last session
-[14]     START_ALLOWED     a start would be accepted now
+[14]     START_ALLOWED     an LBIST start would be accepted now
 [15]     MBIST             the current or last session is an MBIST session
 [16]     CHAIN_BUSY        a repair-chain operation is running (section "Repair chain")
+[17]     STORED            the current or last session is a stored-pattern session
+[18]     STORED_ALLOWED    a stored-pattern start would be accepted now
 =======  ================  ==============================================================
 
 ``pll_lock`` and ``soc_lbist_abort`` pass two-flop synchronizers that restart low with a
@@ -372,6 +386,8 @@ code   phase     what happens
 11     MARCH     MBIST session, march passes and their drain
 12     COLLECT   MBIST session, status queries to the collars
 13     COMMIT    MBIST session, COMMIT or DISCARD sent, waiting for the MBIST-active level to fall
+14     HEADER    stored-pattern session, header read and checked, before QUIESCE
+15     FILL      stored-pattern session, after SEED, waiting for the prefetch buffer to fill
 =====  ========  ===================================================================
 
 Fail entry
@@ -478,12 +494,13 @@ by a TAP register write. A start is accepted only when all of these hold, and
   "Protected words and parity"),
 * ``acc_lbist_quiesce_ack`` was low in the cycle before,
 * ``CHECK_CFG.GOLDEN_ENABLE`` is set or at least three clusters are set in
-  ``COMPARE_ENABLE`` (LBIST sessions only),
+  ``COMPARE_ENABLE`` (LBIST and stored-pattern sessions),
 * no repair-chain operation is running (``STATUS.CHAIN_BUSY`` low).
 
 A start is decided on the register values at its own cycle, so a start in the cycle
-right after a write to ``COMPARE_ENABLE``, ``CHECK_CFG``, ``COMP_CFG``, a protected word
-or ``ERR_INJECT`` already sees the values and the parity that the write leaves.
+right after a write to ``COMPARE_ENABLE``, ``CHECK_CFG``, ``COMP_CFG``, ``IMAGE_SIZE``, a
+protected word or ``ERR_INJECT`` already sees the values and the parity that the write
+leaves.
 
 The acknowledge condition only matters when the accelerator holds its acknowledge high
 outside the handshake, for example after a release timeout (section "Phases"). A
@@ -496,10 +513,13 @@ increments ``COUNT_RUN``. When a TAP or APB start and a scheduler start meet in 
 the session starts once and the scheduler's attempt counts as skipped.
 
 ``CTRL.MBIST_START`` starts an MBIST session under the same rules (section "Memory
-BIST"). A write with both ``START`` and ``MBIST_START`` set fails and starts nothing.
-``CTRL.ABORT`` while idle does nothing. ``CTRL.START`` while busy (including during
-RESTORE and RELEASE) fails and changes nothing, except that the ``ABORT`` bit of the same
-write still aborts the running session.
+BIST"), and ``CTRL.STORED_START`` starts a stored-pattern session under the rules of
+section "Starting a stored-pattern session". A write with more than one of ``START``,
+``MBIST_START`` and ``STORED_START`` set fails and starts nothing. ``CTRL.ABORT`` while
+idle does nothing. A start bit while busy (including during RESTORE and RELEASE) fails
+and changes nothing, except that the ``ABORT`` bit of the same write still aborts the
+running session, and so does the ``ABORT`` bit of a write that sets more than one start
+bit.
 
 Phases
 ~~~~~~
@@ -760,15 +780,40 @@ Scheduler
 While ``SCHED_PERIOD`` is nonzero the scheduler counts core cycles and attempts a start
 every ``SCHED_PERIOD`` cycles. A write to ``SCHED_PERIOD`` restarts the count, so the
 first attempt comes ``SCHED_PERIOD`` cycles after the write. An attempt that is not
-accepted (section "Starting a session") increments ``COUNT_SKIP``. The type of the
-session an attempt starts is set by ``MBIST_SCHED`` (section "Memory BIST").
+accepted (section "Starting a session") increments ``COUNT_SKIP``.
+
+The type of the session an attempt starts is set by ``MBIST_SCHED.EVERY`` (E_m) and
+``STORED_SCHED.EVERY`` (E_s). Every attempt belongs to a slot k (k = 1, 2, ... since the
+last write to ``MBIST_SCHED`` or ``STORED_SCHED`` or the last core reset). Slot k is an
+MBIST slot when E_m is not 0 and k is a multiple of E_m. A stored-pattern session
+becomes *due* at slot k when E_s is not 0 and k is a multiple of E_s, and it stays due
+until a slot has been used for it. A slot that is not an MBIST slot is a stored-pattern
+slot while a stored-pattern session is due, and an LBIST slot otherwise. So when an
+MBIST and a stored-pattern session are due at the same slot, the MBIST session runs
+first and the stored-pattern session takes the next slot that is not an MBIST slot, in
+place of an LBIST session. Two stored-pattern sessions that are due at once run once.
+
+An accepted start uses its slot, and the next attempt belongs to slot k + 1. An attempt
+refused by a rule that also holds for an LBIST session (for example a standing parity
+error, or a session already running) does not use its slot, so the next attempt tries
+the same type again. An attempt at a stored-pattern slot that is refused only by a rule
+of stored-pattern sessions (section "Starting a stored-pattern session") uses its slot,
+and the stored-pattern session is no longer due. So a memory that never answers holds
+back stored-pattern sessions alone. Both kinds of refused attempt increment
+``COUNT_SKIP``.
+
+For example, with E_m = 2 and E_s = 4 the slots run LBIST, MBIST, LBIST, MBIST,
+stored-pattern, MBIST, LBIST, MBIST, stored-pattern, MBIST and so on. E_m = 1 runs MBIST
+sessions alone and never a stored-pattern session, and E_s = 1 with E_m = 0 runs
+stored-pattern sessions alone. A write to either register or a core reset also clears a
+due stored-pattern session.
 
 Counters
 --------
 
 ``COUNT_RUN``, ``COUNT_FAIL``, ``COUNT_ABORT``, ``COUNT_SKIP``, ``COUNT_MBIST``,
 ``COUNT_REPAIR`` and ``COUNT_TRANSIENT`` are 32 bits and wrap. ``COUNT_RUN`` counts
-sessions of both types.
+sessions of every type.
 ``COUNTER_CLEAR`` sets the counters whose bit is written 1 to 0. A clear in the same
 cycle as an increment clears.
 
@@ -991,10 +1036,12 @@ bits       field             meaning
 [13]       ACCESS_PENDING    a register access is outstanding
 [14]       MEMORY            as ``ERROR.MEMORY``
 [15]       CHAIN_BUSY        as ``STATUS.CHAIN_BUSY``
-[31:16]                      0
+[16]       IMAGE             as ``ERROR.IMAGE``
+[17]       STORED_ALLOWED    as ``STATUS.STORED_ALLOWED``
+[31:18]                      0
 =========  ================  ====================================================
 
-Bits 11 to 0, 14 and 15 come from a snapshot that the crossing refreshes continuously. At
+Bits 11 to 0 and 14 to 17 come from a snapshot that the crossing refreshes continuously. At
 Capture-DR the snapshot is no older than 8 TCK periods, and it reads 0 while the core is
 in reset.
 
@@ -1135,14 +1182,12 @@ the scheduler. The start rules of section "Starting a session" apply, without th
 on ``GOLDEN_ENABLE`` and ``COMPARE_ENABLE``, and a start from any source is refused
 while a repair-chain operation runs. ``COMP_CFG.COMPRESSED`` has no effect on an MBIST
 session. An accepted start increments ``COUNT_RUN`` and ``COUNT_MBIST`` and sets
-``STATUS.MBIST``, which stays set until an LBIST session starts. The registers marked L
+``STATUS.MBIST``, which stays set until an LBIST or a stored-pattern session starts. The registers marked L
 are locked during an MBIST session as during an LBIST session.
 
-``MBIST_SCHED.EVERY`` (E_s) sets the type of the sessions the scheduler starts. With
-E_s = 0 every scheduled session is an LBIST session. Otherwise the scheduler counts its
-accepted starts, and start number k (k = 1, 2, ... since the last write to
-``MBIST_SCHED`` or core reset) is an MBIST session when k is a multiple of E_s, so
-E_s = 1 runs MBIST sessions alone. A skipped attempt does not advance the count.
+``MBIST_SCHED.EVERY`` and ``STORED_SCHED.EVERY`` set the type of the sessions the
+scheduler starts (section "Scheduler"). With both at 0 every scheduled session is an
+LBIST session.
 
 Phases of an MBIST session
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1675,6 +1720,71 @@ prefetch buffer, and the ring generator, the phase shifter and the mask stream t
 words from the buffer instead of the tester channels. Unlike a compressed session, a
 stored-pattern session runs the response path as an LBIST session does: MISRs,
 comparator, interval vote, history, golden check and fence.
+
+Starting a stored-pattern session
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stored-pattern session is started by a ``CTRL.STORED_START`` write from APB or the TAP,
+or by the scheduler (section "Scheduler"). A start is accepted only when every rule of
+section "Starting a session" holds, the rule on ``GOLDEN_ENABLE`` and ``COMPARE_ENABLE``
+included, and also these rules of stored-pattern sessions:
+
+* ``IMAGE_STATUS.DRAIN`` is low, so no address is offered and no beat is owed,
+* ``IMAGE_STATUS.BUS_RESET`` is low, so the drain stage is out of bus reset,
+* ``IMAGE_SIZE`` is at least 128, the size of the header,
+* in the hybrid build, ``COMP_CFG.ISO_OFF`` is clear, because the comparator needs
+  clusters that capture alike.
+
+``STATUS.STORED_ALLOWED`` shows the conjunction. Like the other rules, these are decided
+on the values of the start's own cycle: a start in the cycle whose ending edge accepts
+the last beat owed is refused, and one in the next cycle is accepted. A ``CTRL`` write
+whose stored-pattern start is refused fails with ``apb_pslverr`` (TAP status ERROR).
+
+A start accepted in cycle t shows ``BUSY`` and the phase HEADER from cycle t + 1,
+increments ``COUNT_RUN`` and sets ``STATUS.STORED``, which stays set until an LBIST or an
+MBIST session starts. On the same edge it clears ``IMAGE_STATUS.CAUSE``,
+``IMAGE_STATUS.HEADER_OK``, ``IMAGE_BAD_ADDR_LO``, ``IMAGE_BAD_ADDR_HI`` and
+``SKIP_PERIODS``. The registers marked L are locked as in any session.
+
+The header sets the frame in place of ``PATTERNS``, ``SHIFT_LENGTH``,
+``COMP_CFG.MASK_ENTRIES`` and ``COMP_CFG.INIT_CYCLES``, and the trailer holds the golden
+signatures in place of ``GOLDEN_CLUSTER`` and ``GOLDEN_SHARED``. ``COMP_CFG.COMPRESSED``,
+``CHAN_CLUSTER_ENABLE``, ``LOW_TOGGLE``, ``RESEED_CFG`` and the seeds have no effect on a
+stored-pattern session. ``SETTLE``, ``COMPARE_ENABLE``, ``CHECK_CFG``,
+``QUIESCE_TIMEOUT`` and ``WATCHDOG_LIMIT`` apply as in an LBIST session, and so do the
+response settings (``SINGLE_PULSE``, ``PE_FORCE_CAPTURE``, ``CAPTURE_ENABLE``,
+``MACRO_BOUND``, the static masks and the window table), which the header must repeat.
+A standing parity error refuses the start and aborts the session as for every session
+type, although the seeds and golden registers are not used.
+
+Image registers
+~~~~~~~~~~~~~~~
+
+``IMAGE_BASE_LO`` and ``IMAGE_BASE_HI`` hold the byte address of the image's first
+memory word, with bits 2 to 0 reading 0. ``IMAGE_SIZE`` holds the size of the window
+that software grants the image, in bytes and a multiple of 8. The window is the bytes
+from ``IMAGE_BASE`` to ``IMAGE_BASE`` + ``IMAGE_SIZE`` - 1, and the block never reads
+outside it. ``IMAGE_CFG.ARCACHE`` and ``IMAGE_CFG.ARPROT`` are driven on every burst.
+
+=======  ==========  ==================================================================
+bits     field       meaning
+=======  ==========  ==================================================================
+[3:0]    CAUSE       first image error of the current or last stored-pattern session,
+                     0 for none (section "Image errors")
+[8]      DRAIN       an address is offered or a beat is owed
+[9]      BUS_RESET   the drain stage is in bus reset
+[10]     HEADER_OK   the header of the current or last stored-pattern session was
+                     accepted
+=======  ==========  ==================================================================
+
+``IMAGE_BAD_ADDR_LO`` and ``IMAGE_BAD_ADDR_HI`` hold the byte address of the memory word
+that caused the first image error, as given for each cause in section "Image errors",
+and 0 when there was none. ``SKIP_PERIODS`` counts the skipped periods of the current or
+last stored-pattern session (section "Skipped periods") and saturates at 0xFFFFFFFF.
+``CAUSE``, ``HEADER_OK``, the bad address and ``SKIP_PERIODS`` change only in a
+stored-pattern session and are cleared when one starts. ``DRAIN`` and ``BUS_RESET``
+show the drain stage in every cycle. ``STORED_SCHED.EVERY`` sets how often the scheduler
+runs a stored-pattern session (section "Scheduler").
 
 AXI4 read master
 ~~~~~~~~~~~~~~~~
