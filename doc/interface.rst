@@ -526,7 +526,8 @@ Phases
 
 A session walks through QUIESCE, HOLD, SWITCH and SEED once. It then runs N + 1 shift
 passes (SHIFT) with a capture window (CAPTURE) between consecutive passes, then CHECK,
-RESTORE and RELEASE, and returns to IDLE.
+RESTORE and RELEASE, and returns to IDLE. A stored-pattern session adds HEADER before
+QUIESCE and FILL after SEED (section "Phases of a stored-pattern session").
 
 QUIESCE raises ``lbist_acc_quiesce_req`` and waits for ``acc_lbist_quiesce_ack``. If the
 acknowledge has not arrived after ``QUIESCE_TIMEOUT`` cycles, the request is withdrawn,
@@ -720,15 +721,18 @@ Abort
 -----
 
 An abort is requested by ``CTRL.ABORT``, by the abort pin, by ``pll_lock`` falling, by the
-watchdog, or by a standing parity error. The pin, a low ``pll_lock`` and a standing
-parity error are levels: while one is present a start is refused and a session in any
-phase aborts. The watchdog counts core cycles since the last phase change or completed
-shift pass and aborts when the count reaches a nonzero ``WATCHDOG_LIMIT``. It does not
-act in QUIESCE, whose wait is bounded by ``QUIESCE_TIMEOUT`` alone, nor in RESTORE and
-RELEASE. RESTORE has a fixed length, and RELEASE is bounded by the release timeout of
-section "Phases".
+watchdog, or by a standing parity error, and in a stored-pattern session by an image
+error (section "Image errors"). The pin, a low ``pll_lock`` and a standing parity error
+are levels: while one is present a start is refused and a session in any phase aborts.
+The watchdog counts core cycles since the last phase change or completed shift pass and
+aborts when the count reaches a nonzero ``WATCHDOG_LIMIT``. It does not act in QUIESCE,
+whose wait is bounded by ``QUIESCE_TIMEOUT`` alone, nor in RESTORE and RELEASE. RESTORE
+has a fixed length, and RELEASE is bounded by the release timeout of section "Phases".
+In a stored-pattern session the watchdog also acts in HEADER and FILL, and it restarts
+on every period that is taken (section "Phases of a stored-pattern session").
 
-An abort is accepted in every phase from QUIESCE to CHECK. In QUIESCE and HOLD the
+An abort is accepted in every phase from QUIESCE to CHECK, and in a stored-pattern
+session in HEADER and FILL too (section "Abort of a stored-pattern session"). In QUIESCE and HOLD the
 steps are undone in reverse order: the wrappers are released and the request is
 withdrawn at once, and the session waits in RELEASE until the acknowledge is low. From
 SWITCH on, the session goes through RESTORE. In a capture window whose launch pulse has
@@ -736,8 +740,8 @@ been committed, the capture pulse follows first. An abort in RESTORE or RELEASE 
 nothing.
 
 An aborted session has result aborted, sets ``ERROR.ABORT``, and increments
-``COUNT_ABORT``. A watchdog abort also sets ``ERROR.WATCHDOG`` and a parity abort
-``ERROR.PARITY``. Cluster failures seen before the abort are fenced.
+``COUNT_ABORT``. A watchdog abort also sets ``ERROR.WATCHDOG``, a parity abort
+``ERROR.PARITY`` and an image error ``ERROR.IMAGE``. Cluster failures seen before the abort are fenced.
 
 The block reaches the functional-safe state within 192 core cycles after the abort:
 every partition clock running functionally, scan enable low, isolation, macro and PE
@@ -760,7 +764,8 @@ Errors, interrupt and alarms
 write in the same cycle, it stays set. ``lbist_soc_alarm[i]`` equals ``ERROR[i]``.
 ``IRQ_STATUS.DONE`` is set when a session ends in any result.
 
-The classes are set by the result of a session (sections "Result" and "Abort") and, for
+The classes are set by the result of a session (sections "Result", "Abort" and "Image
+errors") and, for
 ``ERROR.PARITY``, also whenever a bit of ``PARITY_STATUS`` rises. ``ERROR.PARITY`` is
 set on the core edge that ends the first cycle in which ``PARITY_STATUS`` shows a bit
 that was clear in the cycle before, in any phase. For an ``ERR_INJECT`` write whose
@@ -771,7 +776,8 @@ wait cycle ends at edge E, ``PARITY_STATUS`` shows the bit from E on, and
 comes back. A session aborted by a parity error also reports ``ERROR.PARITY`` with its
 result, as any aborted session reports its classes.
 ``lbist_soc_irq`` is high while any bit of ``ERROR`` or ``IRQ_STATUS`` is set whose
-``IRQ_ENABLE`` bit is set, where ``ERROR.MEMORY`` is enabled by ``IRQ_ENABLE.MEMORY``. Fail-FIFO overflow, no majority and an unrecorded interval are
+``IRQ_ENABLE`` bit is set, where ``ERROR.MEMORY`` is enabled by ``IRQ_ENABLE.MEMORY`` and
+``ERROR.IMAGE`` by ``IRQ_ENABLE.IMAGE``. Fail-FIFO overflow, no majority and an unrecorded interval are
 status, not errors.
 
 Scheduler
@@ -1786,58 +1792,6 @@ stored-pattern session and are cleared when one starts. ``DRAIN`` and ``BUS_RESE
 show the drain stage in every cycle. ``STORED_SCHED.EVERY`` sets how often the scheduler
 runs a stored-pattern session (section "Scheduler").
 
-AXI4 read master
-~~~~~~~~~~~~~~~~
-
-The read master runs on ``clk_core`` with 64-bit data. Every burst is INCR, with
-``lbist_axi_arsize`` 3 and ``lbist_axi_arid`` 0, has 1 to 16 beats and never crosses a
-4 KB boundary. ``lbist_axi_arcache`` and ``lbist_axi_arprot`` carry the fields of
-``IMAGE_CFG``, which is locked during a session.
-
-In a stored-pattern session the block reads every memory word of the image exactly once,
-in ascending address order, and no other address. It first reads the header (words 0 to
-15). From the cycle after the header is accepted (section "Header check") it reads
-words 16 to the last trailer word. Each burst starts at the first word not yet requested
-and has as many beats as the smallest of 16, the words left before the next 4 KB
-boundary, and the words left in the part being read (header, or the rest of the
-image). So the header is one burst, or two when it crosses a 4 KB boundary, and the data
-bursts follow at once while the accelerator is still being quiesced.
-
-An address is offered only when fewer than 8 bursts are owed and the prefetch buffer has
-room for its beats beside the words it holds and every beat owed (128 words in all). A
-burst is owed from its address handshake until its last beat has been accepted. So at
-most 8 bursts and 128 beats are owed at any time, and ``lbist_axi_rready``, which is high
-in every cycle outside the bus reset, never holds a beat back.
-
-The address handshake and the count of beats owed sit in a *drain stage* that
-``rst_axi_n`` resets and ``rst_core_n`` does not. Once ``lbist_axi_arvalid`` has risen, it
-stays high with ``lbist_axi_araddr``, ``lbist_axi_arlen``, ``lbist_axi_arcache`` and
-``lbist_axi_arprot`` unchanged until the handshake, also across an abort and a core
-reset. The count goes up by ``arlen`` + 1 on every address handshake and down by one on
-every beat accepted, in every cycle, including the cycle of an abort and the cycles of a
-core reset. ``IMAGE_STATUS.DRAIN`` is high while an address is offered or the count is
-not 0.
-
-An abort, from any source, stops new bursts: no address is offered after the edge on
-which the abort is taken, but an address already offered stays until its handshake.
-AXI cannot cancel a read, so the beats of every burst in flight are still accepted. A
-beat that arrives after the session was aborted or ended, or while the core is in reset,
-is accepted and dropped together with its response. A beat that arrives while no beat is
-owed is accepted and ignored. The block counts beats itself and does not use
-``axi_lbist_rlast`` or ``axi_lbist_rid``, but a slave must drive them as AXI4 requires.
-``axi_lbist_rresp`` of 0 (OKAY) or 1 (EXOKAY) accepts the beat's word, and 2 (SLVERR)
-or 3 (DECERR) is an image error (section "Image errors").
-
-A stored-pattern start is refused while ``IMAGE_STATUS.DRAIN`` is high, so every beat
-that a session receives belongs to its own reads. LBIST and MBIST starts do not wait
-for the drain, so a memory that never answers holds back only stored-pattern sessions.
-
-The words leave the prefetch buffer in address order. The block is sized so that a
-memory with a read latency of up to 1,024 core cycles, counted from the address
-handshake to the first beat, and one beat per core cycle after it, keeps every period
-of a session supplied (no skipped period). A slower memory costs skipped periods
-(section "Skipped periods") but changes no result.
-
 Image format
 ~~~~~~~~~~~~
 
@@ -1959,3 +1913,342 @@ record 2's of 0x0002, 0x000F and 0x0003. The CRC-32 is taken over the 208 bytes 
 offsets 0x000 to 0x0CF, starting 0x50, 0x53, 0x4B, 0x57, 0x01, 0x00.
 With L = 5 instead, the record has 13 channel words and a stride of 4, and three
 padding words follow the shift words of every record.
+
+AXI4 read master
+~~~~~~~~~~~~~~~~
+
+The read master runs on ``clk_core`` with 64-bit data. Every burst is INCR, with
+``lbist_axi_arsize`` 3 and ``lbist_axi_arid`` 0, has 1 to 16 beats and never crosses a
+4 KB boundary. ``lbist_axi_arcache`` and ``lbist_axi_arprot`` carry the fields of
+``IMAGE_CFG``, which is locked during a session.
+
+In a stored-pattern session the block reads every memory word of the image exactly once,
+in ascending address order, and no other address. It first reads the header (words 0 to
+15). From the cycle after the header is accepted (section "Header check") it reads
+words 16 to the last trailer word. Each burst starts at the first word not yet requested
+and has as many beats as the smallest of 16, the words left before the next 4 KB
+boundary, and the words left in the part being read (header, or the rest of the
+image). So the header is one burst, or two when it crosses a 4 KB boundary, and the data
+bursts follow at once while the accelerator is still being quiesced.
+
+An address is offered only when fewer than 8 bursts are owed and the prefetch buffer has
+room for its beats beside the words it holds and every beat owed (128 words in all). A
+burst is owed from its address handshake until its last beat has been accepted. So at
+most 8 bursts and 128 beats are owed at any time, and ``lbist_axi_rready``, which is high
+in every cycle outside the bus reset, never holds a beat back.
+
+The address handshake and the count of beats owed sit in a *drain stage* that
+``rst_axi_n`` resets and ``rst_core_n`` does not. Once ``lbist_axi_arvalid`` has risen, it
+stays high with ``lbist_axi_araddr``, ``lbist_axi_arlen``, ``lbist_axi_arcache`` and
+``lbist_axi_arprot`` unchanged until the handshake, also across an abort and a core
+reset. The count goes up by ``arlen`` + 1 on every address handshake and down by one on
+every beat accepted, in every cycle, including the cycle of an abort and the cycles of a
+core reset. ``IMAGE_STATUS.DRAIN`` is high while an address is offered or the count is
+not 0.
+
+An abort, from any source, stops new bursts: no address is offered after the edge on
+which the abort is taken, but an address already offered stays until its handshake.
+AXI cannot cancel a read, so the beats of every burst in flight are still accepted. A
+beat that arrives after the session was aborted or ended, or while the core is in reset,
+is accepted and dropped together with its response. A beat that arrives while no beat is
+owed is accepted and ignored. The block counts beats itself and does not use
+``axi_lbist_rlast`` or ``axi_lbist_rid``, but a slave must drive them as AXI4 requires.
+``axi_lbist_rresp`` of 0 (OKAY) or 1 (EXOKAY) accepts the beat's word, and 2 (SLVERR)
+or 3 (DECERR) is an image error (section "Image errors").
+
+A stored-pattern start is refused while ``IMAGE_STATUS.DRAIN`` is high, so every beat
+that a session receives belongs to its own reads. LBIST and MBIST starts do not wait
+for the drain, so a memory that never answers holds back only stored-pattern sessions.
+
+The words leave the prefetch buffer in address order. The block is sized so that a
+memory with a read latency of up to 1,024 core cycles, counted from the address
+handshake to the first beat, and one beat per core cycle after it, keeps every period
+of a session supplied (no skipped period). A slower memory costs skipped periods
+(section "Skipped periods") but changes no result.
+
+Phases of a stored-pattern session
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stored-pattern session walks through HEADER, QUIESCE, HOLD, SWITCH, SEED and FILL
+once. It then runs N + 1 passes (SHIFT) with a capture window (CAPTURE) between
+consecutive passes, then CHECK, RESTORE and RELEASE, and returns to IDLE. QUIESCE, HOLD,
+SWITCH, RESTORE and RELEASE are as in an LBIST session. SEED clears the response path as
+there, but loads no seed.
+
+HEADER begins on the edge after the start. The block checks the window, reads the header
+and checks it (section "Header check"). When the header is accepted, the session enters
+QUIESCE, ``IMAGE_STATUS.HEADER_OK`` is set, and the data bursts begin. The quiesce
+request never rises before then, so a session whose header is refused never disturbs the
+accelerator.
+
+FILL begins after SEED and waits for the prefetch buffer. It ends when the buffer holds
+at least 113 words of the image that the block has not used yet, or when the last word
+of the image (trailer word T + 1) has been received. 113 is 128 less the longest burst
+that can be kept waiting for room, so a buffer that has stopped issuing bursts for lack
+of room always ends FILL. The first period of pass 0 begins on the edge on which FILL
+ends, and ``STATUS.PHASE`` shows SHIFT from that edge.
+
+The watchdog of section "Abort" also acts in HEADER and FILL, so a memory that never
+answers ends the session there. During the passes it also restarts on every period that
+is taken (section "Skipped periods"), so a slow memory that costs skipped periods does
+not end the session, and one that stops answering does.
+
+Header check
+~~~~~~~~~~~~
+
+Before it reads anything, the block refuses a window that runs past the top of the
+address space, that is, ``IMAGE_BASE`` + ``IMAGE_SIZE`` above 2 to the power of
+``AXI_ADDR_WIDTH`` (cause WINDOW). Otherwise it reads the 16 header words and checks
+them. The first check in this order that fails names the cause:
+
+=====  ========  ====================================================================
+order  cause     the header is refused when
+=====  ========  ====================================================================
+1      IDENT     word 0 [31:0] is not 0x574B5350
+2      VERSION   word 0 [47:32] is not 1
+3      FORMAT    I is below 4, E is above 4, or a bit that the header table gives as
+                 0 is set
+4      SIZE      the image, 8 (16 + (N + 1) R + 2) bytes, is larger than ``IMAGE_SIZE``
+5      SETTINGS  ``SINGLE_PULSE``, ``PE_FORCE_CAPTURE``, ``CAPTURE_ENABLE``,
+                 ``MACRO_BOUND``, a static mask or a window entry (bits [23:0]) differs
+                 from its locked register
+=====  ========  ====================================================================
+
+The bad address is ``IMAGE_BASE`` for WINDOW, IDENT and VERSION, the address of word 1
+for SIZE, and the address of the lowest header word that breaks the rule for FORMAT and
+SETTINGS. An error response on a header beat ends the check with cause SLVERR or DECERR
+before the words are checked. A window entry of the header is compared with all 24 bits
+of its register, a chain above 59 and LAST below FIRST included, since those are legal
+entries that mask nothing.
+
+Frame
+~~~~~
+
+The passes of a stored-pattern session follow the frame of section "Compressed session",
+with N, L, I and E from the header, but without the SYNC phase, the start word and the
+period grid:
+
+=========  ===================================================================
+pass       its frame, in order
+=========  ===================================================================
+0          2E mask periods, I init periods, L shift periods
+1 to N-1   capture window, 2E mask periods, I init periods, L shift periods
+N          capture window, 2E mask periods, L shift periods (no word taken)
+=========  ===================================================================
+
+A period is four core cycles, and the periods of a frame follow one another without a
+gap. In a shift period that begins on edge Q, ``lbist_chain_scan_in`` changes on edge
+Q + 1, scan-out is sampled on edge Q + 2 and the shift pulse falls on edge Q + 3, as in
+section "Shift period". Mask and init periods have no pulse, and scan enable stays high
+through them. The capture window has the timing of section "Capture window" and is not
+padded to whole periods. With the last shift pulse of a pass on edge P, the next frame's
+first period begins on edge P + 2S (P + 2S - 1 in single-pulse mode), so a shift pulse
+in it would fall where the first shift pulse of an LBIST session's next pass falls.
+
+Every mask, init and shift period of passes 0 to N - 1, and every mask period of pass N,
+takes the next channel word of the image in record order. The pattern number and the
+check word are taken by the block itself and have no period. The shift periods of pass N
+take no word, and the init and shift words of record N are never taken, so the periods of
+a session take 2E (N + 1) + (I + L) N words, as in a compressed session. The words reach
+the ring generator as in section "Decompressor" and the mask stream as in section "Mask
+stream", so the stimulus of pass N is 0 and mask-stream entries apply only to the pass
+whose frame carried them.
+
+For example, the image of section "Worked example" at S = 8 with no skipped period
+runs pass 0 in 10 periods. With the last shift pulse of pass 0 on edge P, pass 1's
+first mask period begins on edge P + 16, its shift pulses fall on edges P + 43, P + 47,
+P + 51 and P + 55, and pass 2's fall on edges P + 82, P + 86, P + 90 and P + 94.
+
+Skipped periods
+~~~~~~~~~~~~~~~
+
+A mask, init or shift period that needs a word that the buffer does not yet hold is
+skipped whole. It lasts four core cycles like any period, but the ring does not advance,
+no mask-stream entry changes, no shift pulse falls, scan-out is not sampled, no tag
+enters the response path and scan enable stays high. The next period then tries the
+same word again. The first shift period of a pass is also skipped while the check of
+its record is not done (section "Record check"), in pass N too. Capture windows and the
+other shift periods of pass N are never skipped. Every skipped period increments
+``SKIP_PERIODS``.
+
+Skipping is safe because only the launch and capture pulses carry timing, and a capture
+window needs no word. No signature, history entry, fail entry, first fail or vote
+depends on the skipped periods, and a session that skips gives exactly the results of
+one that does not. ``lbist_chain_scan_in`` may take the next shift cycle's stimulus in a
+skipped period, and it is still stable from two cycles before to two cycles after every
+shift pulse. Which periods are skipped depends on when the beats arrive, so the count is
+not predicted exactly. A memory within the read latency of section "AXI4 read master"
+skips none.
+
+Record check
+~~~~~~~~~~~~
+
+The block checks every record before the pass that uses its masks shifts. Record p is
+good when its pattern number is p mod 65,536 and its check word equals the CRC-16 of its
+pattern number and mask words (section "Image format"). A wrong pattern number is cause
+NUMBER, and a wrong check word with the right number is cause CHECK. The words arrive in
+record order, so the check is done during the record's init periods, and for record N
+at the end of its mask periods. The first shift period of pass p is taken only once
+record p has been found good. Record 0 is checked too, although pass 0's unload is not
+compacted.
+
+A record that is not good aborts the session with the image class no later than the
+edge on which the first shift period of its pass would begin. No shift pulse of that pass
+falls and no tag of its unload exists. So the MISRs, the comparator, the fail FIFO, the
+first-fail and vote registers, the snapshots and the history keep what the passes before
+it left, and a corrupted mask word can neither let an unknown value into a MISR nor fence
+a good cluster. The bad address is that of the memory word holding the pattern number
+(``IMAGE_BASE`` + 8 (16 + p R)) for NUMBER, and of the memory word holding the check word
+(``IMAGE_BASE`` + 8 (16 + p R + floor((2E + 1) / 4))) for CHECK.
+
+Response path
+~~~~~~~~~~~~~
+
+The response path runs as in an LBIST session (sections "Response path" to "Result"):
+pass 0's unload is not compacted, and from pass 1 on every shift cycle is compacted into
+the MISRs and compared across the clusters, with the intervals snapshotted, voted and
+written to the history, and failing clusters fenced. The tag's pattern is p - 1 in pass
+p, as there. A chain is masked in a shift cycle when its static mask bit is set, when a
+valid window entry covers it, or when a valid mask-stream entry of the current frame
+covers it. The static masks and the window table thus stay in force on top of the
+image's mask stream, so an unknown value that software has described stays masked under
+an image that forgets it. ``PROGRESS`` counts as in an LBIST session.
+
+Trailer and result
+~~~~~~~~~~~~~~~~~~
+
+After pass N the session enters CHECK, where the last interval is voted as in an LBIST
+session. The block takes the rest of the image from the buffer (the init and shift words
+of record N and the trailer) and compares the CRC-32 it has computed over words 0 to T
+with trailer word T + 1. When they match and ``GOLDEN_ENABLE`` is set, the golden check of
+section "Result" follows, with trailer word T's golden cluster and golden shared
+signatures in place of ``GOLDEN_CLUSTER`` and ``GOLDEN_SHARED``. With ``GOLDEN_ENABLE``
+clear the CRC is still checked and the golden check is skipped.
+
+A CRC mismatch is cause CRC, with trailer word T + 1 as the bad address. The golden check
+is then skipped, because the golden signatures can't be trusted. The results of the
+cycle compares and interval votes stand, because every cluster received the same
+stimulus. The session is not aborted:
+
+=========================================  ======  ================  ==========  ===================
+CRC and failures                           RESULT  ERROR             counter     FENCE gains
+=========================================  ======  ================  ==========  ===================
+match, nothing failed                      pass
+match, a cluster or the shared signature   fail    SIGNATURE         COUNT_FAIL  the failed clusters
+failed (golden check included)
+mismatch, no cluster failed                fail    IMAGE             COUNT_FAIL
+mismatch, a cluster failed                 fail    IMAGE, SIGNATURE  COUNT_FAIL  the failed clusters
+=========================================  ======  ================  ==========  ===================
+
+With a CRC mismatch a cluster fails by a cycle compare or an interval vote only, and the
+shared signature is not checked.
+
+Image errors
+~~~~~~~~~~~~
+
+An image error is one of the causes below. The first one of a session sets
+``IMAGE_STATUS.CAUSE`` and the bad address from the cycle after it is found, and later
+ones change nothing. Once a session has been aborted, from any source, or has ended,
+no beat or check changes anything.
+
+=====  =========  ============================================  ===============================
+code   cause      found when                                    bad address
+=====  =========  ============================================  ===============================
+0      none
+1      WINDOW     the window runs past the top of the           ``IMAGE_BASE``
+                  address space (HEADER)
+2      IDENT      header check                                  ``IMAGE_BASE``
+3      VERSION    header check                                  ``IMAGE_BASE``
+4      FORMAT     header check                                  the lowest failing header word
+5      SIZE       header check                                  header word 1
+6      SETTINGS   header check                                  the lowest failing header word
+7      SLVERR     a beat has ``axi_lbist_rresp`` 2              the beat's word
+8      DECERR     a beat has ``axi_lbist_rresp`` 3              the beat's word
+9      NUMBER     record check, wrong pattern number            the record's first word
+10     CHECK      record check, wrong check word                the word holding the check word
+11     CRC        trailer CRC mismatch (CHECK)                  trailer word T + 1
+12     BUS_RESET  the bus reset is asserted (section            0
+                  "Resets of a stored-pattern session")
+=====  =========  ============================================  ===============================
+
+The outcome depends on where the error is found:
+
+* In HEADER (causes 1 to 8 and 12), the session goes from HEADER straight to IDLE.
+  Nothing has been switched: the quiesce request never rises and no partition-facing
+  output changes. The result is aborted, ``ERROR.IMAGE`` and ``ERROR.ABORT`` are set,
+  ``COUNT_ABORT`` is incremented and ``IRQ_STATUS.DONE`` is set. ``FENCE`` and the
+  registers that SEED clears keep their values.
+* From QUIESCE to CHECK, an error response, a bad record or a bus reset aborts the
+  session through the abort path of section "Abort". The result is aborted,
+  ``ERROR.IMAGE`` and ``ERROR.ABORT`` are set, ``COUNT_ABORT`` is incremented, and
+  cluster failures seen before are fenced.
+* A CRC mismatch completes the session with result fail (section "Trailer and result").
+
+The functional-safe state is reached within the bound of section "Abort", counted from
+the edge that accepts a beat with an error response, the edge on which a bad record is
+taken as an abort (section "Record check"), or the first rising edge of ``clk_core``
+after ``rst_axi_n`` falls. ``ERROR.IMAGE`` drives ``lbist_soc_alarm[5]``, and
+``lbist_soc_irq`` is high while it is set and ``IRQ_ENABLE.IMAGE`` is set.
+
+Abort of a stored-pattern session
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every abort source of section "Abort" acts in a stored-pattern session, and the image
+errors above add their own. An abort taken in HEADER ends the session at once, because
+nothing has been switched: ``BUSY`` falls and the result is posted within 4 core cycles
+of the abort, with result aborted, ``ERROR.ABORT`` and the class of the cause, and
+``COUNT_ABORT`` incremented. In QUIESCE and HOLD the steps are undone as in an LBIST
+session. From SWITCH on, FILL included, the session goes through RESTORE. A skipped
+period has no pulse pending, so an abort while periods are being skipped goes to RESTORE
+as from a mask or init period, and in a capture window whose launch pulse has been
+committed the capture pulse follows first. An abort in RESTORE or RELEASE changes
+nothing. The functional-safe state is reached within the bound of section "Abort" in
+every phase, and it does not depend on the memory.
+
+An abort stops new bursts. Let A be the abort edge as defined in section "Abort". No
+address rises on ``lbist_axi_arvalid`` after edge A + 4. An address that was offered by
+then stays offered with the same payload until its handshake, however long
+``axi_lbist_arready`` stays low, and a handshake in the abort cycle makes its burst owed
+like any other (design review P-05). The beats of every owed burst are accepted and
+dropped. ``IMAGE_STATUS.DRAIN`` falls in the cycle after the last of them is accepted,
+and a stored-pattern start is accepted from that cycle on. Restore does not wait for the
+drain.
+
+Resets of a stored-pattern session
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A core reset alone ends a stored-pattern session without a result, as it ends an LBIST
+session (section "Resets"), and the image registers, ``IMAGE_STATUS.CAUSE``,
+``HEADER_OK``, the bad address and ``SKIP_PERIODS`` return to 0. The drain stage is not
+reset: an address already offered stays offered until its handshake, and the beats owed
+are accepted and dropped, in reset and after it. ``IMAGE_STATUS.DRAIN`` stays high until
+the last of them has been accepted. Until then a stored-pattern start is refused, and
+LBIST and MBIST starts are accepted. For example (design review P-01), a core reset in
+SHIFT with a memory latency of 1,024 cycles leaves 64 to 128 beats owed. They are
+dropped, and the header read of the next stored-pattern session, which can start only
+after ``DRAIN`` falls, receives its own beats only.
+
+A bus reset alone resets the drain stage. While ``rst_axi_n`` is low and until the drain
+stage leaves reset, ``lbist_axi_arvalid`` and ``lbist_axi_rready`` are low and
+``IMAGE_STATUS.BUS_RESET`` is high, so no transfer is accepted on either channel. The
+count of beats owed returns to 0, since the interconnect is reset too and owes nothing.
+An address that was offered is withdrawn, which is legal only because the interconnect
+is in reset with it. A stored-pattern session in any phase from HEADER to CHECK is
+aborted with cause BUS_RESET (section "Image errors"). An LBIST or MBIST session, the
+registers and the rest of the block are not affected, and a stored-pattern start is
+refused while ``BUS_RESET`` is high.
+
+Stored-pattern sessions in the hybrid build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The session type selects the word source: a stored-pattern session takes its words
+from the prefetch buffer and ignores ``tester_lbist_chan``, and a compressed session
+takes them from the tester channels. ``lbist_tester_chan`` stays 0 and
+``lbist_tester_strobe`` stays low for the whole of a stored-pattern session. A
+stored-pattern start is refused while ``COMP_CFG.ISO_OFF`` is set, and
+``COMP_CFG.COMPRESSED`` has no effect on it. A TAP register write to ``CTRL`` with
+``STORED_START`` set starts a stored-pattern session under the rules of section
+"Starting a stored-pattern session", and one that is refused completes with status
+ERROR. The STATUS TDR shows ``ERROR.IMAGE`` and ``STATUS.STORED_ALLOWED``. A compressed
+session before or after a stored-pattern session runs as in section "Compressed
+session", with the frame of ``COMP_CFG``.
