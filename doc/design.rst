@@ -29,6 +29,15 @@ Block diagram
                                       |
                                       +--> wkl_tester_io (hybrid) --> lbist_tester_chan
 
+Stored-pattern sessions add one unit, ``wkl_fetch``, in both builds. It holds the AXI4
+read master with its drain stage on the bus reset, the prefetch buffer behind
+``wkl_regfile_1r1w``, and the header, record and CRC checks, and it feeds channel words
+to ``wkl_decomp`` in place of the tester pins. ``wkl_decomp`` is therefore built in both
+builds. ``wkl_seq`` gains the session type and the HEADER and FILL phases, ``wkl_occ``
+skips a period that finds no word, ``wkl_xctl`` applies the mask stream in
+stored-pattern sessions, and ``wkl_regs`` and ``wkl_report`` gain the image registers,
+the image error class and the scheduler's stored-pattern slots.
+
 Shift period timing
 -------------------
 

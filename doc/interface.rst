@@ -473,7 +473,7 @@ Locking
 ~~~~~~~
 
 Registers marked L are locked from the cycle a session starts until the session is back
-in IDLE. A write to a locked register during that time fails with ``apb_pslverr`` and
+in IDLE, for every session type. A write to a locked register during that time fails with ``apb_pslverr`` and
 has no effect. A write that lands in the same cycle as a scheduler start is locked in the
 same way, so the session always uses the values that were there before it started. A scheduler attempt that is refused starts nothing and
 locks nothing.
@@ -821,7 +821,10 @@ Counters
 ``COUNT_REPAIR`` and ``COUNT_TRANSIENT`` are 32 bits and wrap. ``COUNT_RUN`` counts
 sessions of every type.
 ``COUNTER_CLEAR`` sets the counters whose bit is written 1 to 0. A clear in the same
-cycle as an increment clears.
+cycle as an increment clears. A stored-pattern session counts in ``COUNT_RUN`` and, by
+its result, in ``COUNT_FAIL`` or ``COUNT_ABORT`` (section "Image errors").
+``SKIP_PERIODS`` is not one of these counters. It saturates, and a stored-pattern start
+clears it.
 
 Hybrid build
 ------------
@@ -2237,6 +2240,40 @@ is in reset with it. A stored-pattern session in any phase from HEADER to CHECK 
 aborted with cause BUS_RESET (section "Image errors"). An LBIST or MBIST session, the
 registers and the rest of the block are not affected, and a stored-pattern start is
 refused while ``BUS_RESET`` is high.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+These outcomes complete the rules above where two requests meet on one register, phase
+or resource.
+
+* A configuration write and a stored-pattern start follow section "Locking". A write to
+  a locked register (``IMAGE_BASE_LO`` for example) served in the cycle that a scheduler
+  start is accepted fails, and the session reads the image at the old base. An APB
+  write served in the same cycle as a TAP access that starts a session is served first,
+  so the start sees the new value, and a TAP write that meets an APB start is served in
+  the next cycle and fails. A write served in the cycle before the start is seen by the
+  start rules (``IMAGE_SIZE`` for example) and by the session.
+* A write to ``MBIST_SCHED`` or ``STORED_SCHED`` served in the cycle of a scheduler attempt
+  takes effect after it: the attempt's type comes from the old values and the old slot,
+  and the next attempt belongs to slot 1.
+* An abort and a stored-pattern start in the same cycle: the abort wins and nothing
+  starts, as for every session type.
+* An abort taken on the edge on which the header would be accepted wins. The session
+  ends from HEADER, ``HEADER_OK`` stays clear and no data burst is issued.
+* Two image errors found on the same edge record the one with the lower code. An image
+  error found on the edge that takes another abort is recorded and sets ``ERROR.IMAGE``
+  beside the other classes.
+* A session whose trailer CRC has already mismatched and that is then aborted in CHECK
+  has result aborted and sets ``ERROR.IMAGE`` beside ``ERROR.ABORT``, because
+  ``ERROR.IMAGE`` is posted at the end of every session whose ``IMAGE_STATUS.CAUSE`` was
+  set.
+* An LBIST or MBIST session may start and run while beats are still owed. The drain
+  stage drops them meanwhile, and nothing of that session depends on them.
+* A stored-pattern start that is accepted while ``rst_axi_n`` is falling is aborted from
+  HEADER with cause BUS_RESET, as is every stored-pattern session that a bus reset
+  meets. A bus reset and a core reset that overlap reset both parts, each as it does
+  alone.
 
 Stored-pattern sessions in the hybrid build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
