@@ -1910,7 +1910,7 @@ word   offset  value                 content
 26     0x0D0   0x00000000596097C8    trailer: CRC-32 of words 0 to 25
 =====  ======  ====================  =============================================
 
-Word 6 to 15 each hold 0 (offsets 0x030 to 0x078). Record 0's check word is the CRC-16
+Words 6 to 15 each hold 0 (offsets 0x030 to 0x078). Record 0's check word is the CRC-16
 of the words 0x0000, 0x0000 and 0x0000, record 1's of 0x0001, 0x0115 and 0x0002, and
 record 2's of 0x0002, 0x000F and 0x0003. The CRC-32 is taken over the 208 bytes at
 offsets 0x000 to 0x0CF, starting 0x50, 0x53, 0x4B, 0x57, 0x01, 0x00.
@@ -1949,9 +1949,9 @@ every beat accepted, in every cycle, including the cycle of an abort and the cyc
 core reset. ``IMAGE_STATUS.DRAIN`` is high while an address is offered or the count is
 not 0.
 
-An abort, from any source, stops new bursts: no address is offered after the edge on
-which the abort is taken, but an address already offered stays until its handshake.
-AXI cannot cancel a read, so the beats of every burst in flight are still accepted. A
+An abort, from any source, stops new bursts, but an address already offered stays until
+its handshake (section "Abort of a stored-pattern session" gives the edges). AXI cannot
+cancel a read, so the beats of every burst in flight are still accepted. A
 beat that arrives after the session was aborted or ended, or while the core is in reset,
 is accepted and dropped together with its response. A beat that arrives while no beat is
 owed is accepted and ignored. The block counts beats itself and does not use
@@ -1963,11 +1963,10 @@ A stored-pattern start is refused while ``IMAGE_STATUS.DRAIN`` is high, so every
 that a session receives belongs to its own reads. LBIST and MBIST starts do not wait
 for the drain, so a memory that never answers holds back only stored-pattern sessions.
 
-The words leave the prefetch buffer in address order. The block is sized so that a
-memory with a read latency of up to 1,024 core cycles, counted from the address
-handshake to the first beat, and one beat per core cycle after it, keeps every period
-of a session supplied (no skipped period). A slower memory costs skipped periods
-(section "Skipped periods") but changes no result.
+The words leave the prefetch buffer in address order. With a memory whose read latency
+is at most 1,024 core cycles, counted from the address handshake to the first beat, and
+that returns one beat per core cycle after it, no period of a session is skipped. A
+slower memory costs skipped periods (section "Skipped periods") but changes no result.
 
 Phases of a stored-pattern session
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1984,11 +1983,11 @@ QUIESCE, ``IMAGE_STATUS.HEADER_OK`` is set, and the data bursts begin. The quies
 request never rises before then, so a session whose header is refused never disturbs the
 accelerator.
 
-FILL begins after SEED and waits for the prefetch buffer. It ends when the buffer holds
-at least 113 words of the image that the block has not used yet, or when the last word
-of the image (trailer word T + 1) has been received. 113 is 128 less the longest burst
-that can be kept waiting for room, so a buffer that has stopped issuing bursts for lack
-of room always ends FILL. The first period of pass 0 begins on the edge on which FILL
+FILL begins after SEED and waits for the prefetch buffer. It ends when at least 113 of
+the buffer's 128 words hold image words, or when the last word of the image (trailer
+word T + 1) has been received. 113 is 128 less the longest burst that can be kept
+waiting for room, so a buffer that has stopped issuing bursts for lack of room always
+ends FILL. The first period of pass 0 begins on the edge on which FILL
 ends, and ``STATUS.PHASE`` shows SHIFT from that edge.
 
 The watchdog of section "Abort" also acts in HEADER and FILL, so a memory that never
