@@ -182,14 +182,17 @@ signal). Registers return to their reset values.
 
 ``rst_axi_n`` resets the read master's drain stage alone (section "AXI4 read master").
 Its release is synchronized in the same way, so the drain stage leaves reset at the
-second rising edge of ``clk_core`` after ``rst_axi_n`` rises. While the drain stage is in
-reset, ``lbist_axi_arvalid`` and ``lbist_axi_rready`` are low, so the block neither offers
-an address nor accepts a beat. A bus reset alone clears the count of beats owed, which
-is right because the interconnect is reset with it and owes nothing afterwards. It
-aborts a stored-pattern session that is running (section "Image errors") and changes
-nothing else. A core reset alone leaves the drain stage as it is: an address already
-offered stays offered until its handshake, and the beats still owed are accepted and
-dropped, so ``IMAGE_STATUS.DRAIN`` can read 1 in the first cycle after a core reset.
+second rising edge of ``clk_core`` after ``rst_axi_n`` rises, and its first cycle out of
+reset begins at the third. ``lbist_axi_rready`` is high from that third edge, so a beat
+offered in the first cycle is accepted on the edge that ends it, and
+``IMAGE_STATUS.BUS_RESET`` reads 0 from that cycle on at the latest. While the drain
+stage is in reset, ``lbist_axi_arvalid`` and ``lbist_axi_rready`` are low, so the block
+neither offers an address nor accepts a beat. A bus reset alone clears the count of
+beats owed, which is right because the interconnect is reset with it and owes nothing
+afterwards. It aborts a stored-pattern session that is running (section "Image errors")
+and changes nothing else. A core reset alone leaves the drain stage as it is: an address
+already offered stays offered until its handshake, and the beats still owed are accepted
+and dropped, so ``IMAGE_STATUS.DRAIN`` can read 1 in the first cycle after a core reset.
 
 No port accepts a transfer while the logic behind it is in reset. APB and the core's
 side of the TAP crossing wait for the core reset, and the read channels wait for the
@@ -330,10 +333,11 @@ offset   name                  access  L    reset          fields
 0x4E0    STORED_SCHED          RW           0x0            [7:0] EVERY, scheduler session type
 =======  ====================  ======  ===  =============  ================================================
 
-The hybrid build adds ``COMP_CFG`` at 0x0A0 and ``CHAN_CLUSTER_ENABLE`` at 0x0A4 (section
-"Compressed configuration"). Every other offset is unmapped. ADDR is the parameter
-``AXI_ADDR_WIDTH``. At ``AXI_ADDR_WIDTH`` = 32, ``IMAGE_BASE_HI`` and ``IMAGE_BAD_ADDR_HI``
-have no bits. The image registers are described in section "Image registers". Bits not named in a field read as 0 and ignore writes.
+The hybrid build adds ``COMP_CFG`` at 0x0A0 and ``CHAN_CLUSTER_ENABLE`` at 0x0A4
+(section "Compressed configuration"). Every other offset is unmapped. ADDR is the
+parameter ``AXI_ADDR_WIDTH``. At ``AXI_ADDR_WIDTH`` = 32, ``IMAGE_BASE_HI`` and
+``IMAGE_BAD_ADDR_HI`` have no bits. The image registers are described in section "Image
+registers". Bits not named in a field read as 0 and ignore writes.
 
 STATUS
 ~~~~~~
@@ -473,9 +477,10 @@ Locking
 ~~~~~~~
 
 Registers marked L are locked from the cycle a session starts until the session is back
-in IDLE, for every session type. A write to a locked register during that time fails with ``apb_pslverr`` and
-has no effect. A write that lands in the same cycle as a scheduler start is locked in the
-same way, so the session always uses the values that were there before it started. A scheduler attempt that is refused starts nothing and
+in IDLE, for every session type. A write to a locked register during that time fails
+with ``apb_pslverr`` and has no effect. A write that lands in the same cycle as a
+scheduler start is locked in the same way, so the session always uses the values that
+were there before it started. A scheduler attempt that is refused starts nothing and
 locks nothing.
 
 Session
@@ -732,16 +737,17 @@ In a stored-pattern session the watchdog also acts in HEADER and FILL, and it re
 on every period that is taken (section "Phases of a stored-pattern session").
 
 An abort is accepted in every phase from QUIESCE to CHECK, and in a stored-pattern
-session in HEADER and FILL too (section "Abort of a stored-pattern session"). In QUIESCE and HOLD the
-steps are undone in reverse order: the wrappers are released and the request is
-withdrawn at once, and the session waits in RELEASE until the acknowledge is low. From
-SWITCH on, the session goes through RESTORE. In a capture window whose launch pulse has
-been committed, the capture pulse follows first. An abort in RESTORE or RELEASE changes
-nothing.
+session in HEADER and FILL too (section "Abort of a stored-pattern session"). In QUIESCE
+and HOLD the steps are undone in reverse order: the wrappers are released and the
+request is withdrawn at once, and the session waits in RELEASE until the acknowledge is
+low. From SWITCH on, the session goes through RESTORE. In a capture window whose launch
+pulse has been committed, the capture pulse follows first. An abort in RESTORE or
+RELEASE changes nothing.
 
 An aborted session has result aborted, sets ``ERROR.ABORT``, and increments
 ``COUNT_ABORT``. A watchdog abort also sets ``ERROR.WATCHDOG``, a parity abort
-``ERROR.PARITY`` and an image error ``ERROR.IMAGE``. Cluster failures seen before the abort are fenced.
+``ERROR.PARITY`` and an image error ``ERROR.IMAGE``. Cluster failures seen before the
+abort are fenced.
 
 The block reaches the functional-safe state within 192 core cycles after the abort:
 every partition clock running functionally, scan enable low, isolation, macro and PE
@@ -765,20 +771,19 @@ write in the same cycle, it stays set. ``lbist_soc_alarm[i]`` equals ``ERROR[i]`
 ``IRQ_STATUS.DONE`` is set when a session ends in any result.
 
 The classes are set by the result of a session (sections "Result", "Abort" and "Image
-errors") and, for
-``ERROR.PARITY``, also whenever a bit of ``PARITY_STATUS`` rises. ``ERROR.PARITY`` is
-set on the core edge that ends the first cycle in which ``PARITY_STATUS`` shows a bit
-that was clear in the cycle before, in any phase. For an ``ERR_INJECT`` write whose
-wait cycle ends at edge E, ``PARITY_STATUS`` shows the bit from E on, and
-``lbist_soc_alarm[1]`` rises at E + 1, the edge that completes the write. An error that stands after software has cleared
-``ERROR.PARITY`` does not set it again. It is set again when another bit of
-``PARITY_STATUS`` rises, or when the error goes away (``PARITY_STATUS`` bit clear) and
-comes back. A session aborted by a parity error also reports ``ERROR.PARITY`` with its
-result, as any aborted session reports its classes.
+errors") and, for ``ERROR.PARITY``, also whenever a bit of ``PARITY_STATUS`` rises.
+``ERROR.PARITY`` is set on the core edge that ends the first cycle in which
+``PARITY_STATUS`` shows a bit that was clear in the cycle before, in any phase. For an
+``ERR_INJECT`` write whose wait cycle ends at edge E, ``PARITY_STATUS`` shows the bit
+from E on, and ``lbist_soc_alarm[1]`` rises at E + 1, the edge that completes the write.
+An error that stands after software has cleared ``ERROR.PARITY`` does not set it again.
+It is set again when another bit of ``PARITY_STATUS`` rises, or when the error goes away
+(``PARITY_STATUS`` bit clear) and comes back. A session aborted by a parity error also
+reports ``ERROR.PARITY`` with its result, as any aborted session reports its classes.
 ``lbist_soc_irq`` is high while any bit of ``ERROR`` or ``IRQ_STATUS`` is set whose
-``IRQ_ENABLE`` bit is set, where ``ERROR.MEMORY`` is enabled by ``IRQ_ENABLE.MEMORY`` and
-``ERROR.IMAGE`` by ``IRQ_ENABLE.IMAGE``. Fail-FIFO overflow, no majority and an unrecorded interval are
-status, not errors.
+``IRQ_ENABLE`` bit is set, where ``ERROR.MEMORY`` is enabled by ``IRQ_ENABLE.MEMORY``
+and ``ERROR.IMAGE`` by ``IRQ_ENABLE.IMAGE``. Fail-FIFO overflow, no majority and an
+unrecorded interval are status, not errors.
 
 Scheduler
 ---------
@@ -1050,9 +1055,9 @@ bits       field             meaning
 [31:18]                      0
 =========  ================  ====================================================
 
-Bits 11 to 0 and 14 to 17 come from a snapshot that the crossing refreshes continuously. At
-Capture-DR the snapshot is no older than 8 TCK periods, and it reads 0 while the core is
-in reset.
+Bits 11 to 0 and 14 to 17 come from a snapshot that the crossing refreshes continuously.
+At Capture-DR the snapshot is no older than 8 TCK periods, and it reads 0 while the core
+is in reset.
 
 Register access from the TAP
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1191,8 +1196,8 @@ the scheduler. The start rules of section "Starting a session" apply, without th
 on ``GOLDEN_ENABLE`` and ``COMPARE_ENABLE``, and a start from any source is refused
 while a repair-chain operation runs. ``COMP_CFG.COMPRESSED`` has no effect on an MBIST
 session. An accepted start increments ``COUNT_RUN`` and ``COUNT_MBIST`` and sets
-``STATUS.MBIST``, which stays set until an LBIST or a stored-pattern session starts. The registers marked L
-are locked during an MBIST session as during an LBIST session.
+``STATUS.MBIST``, which stays set until an LBIST or a stored-pattern session starts. The
+registers marked L are locked during an MBIST session as during an LBIST session.
 
 ``MBIST_SCHED.EVERY`` and ``STORED_SCHED.EVERY`` set the type of the sessions the
 scheduler starts (section "Scheduler"). With both at 0 every scheduled session is an
@@ -2253,9 +2258,9 @@ or resource.
   so the start sees the new value, and a TAP write that meets an APB start is served in
   the next cycle and fails. A write served in the cycle before the start is seen by the
   start rules (``IMAGE_SIZE`` for example) and by the session.
-* A write to ``MBIST_SCHED`` or ``STORED_SCHED`` served in the cycle of a scheduler attempt
-  takes effect after it: the attempt's type comes from the old values and the old slot,
-  and the next attempt belongs to slot 1.
+* A write to ``MBIST_SCHED`` or ``STORED_SCHED`` served in the cycle of a scheduler
+  attempt takes effect after it: the attempt's type comes from the old values and the
+  old slot, and the next attempt belongs to slot 1.
 * An abort and a stored-pattern start in the same cycle: the abort wins and nothing
   starts, as for every session type.
 * An abort taken on the edge on which the header would be accepted wins. The session
