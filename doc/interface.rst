@@ -2047,8 +2047,9 @@ A period is four core cycles, and the periods of a frame follow one another with
 gap. In a shift period that begins on edge Q, ``lbist_chain_scan_in`` changes on edge
 Q + 1, scan-out is sampled on edge Q + 2 and the shift pulse falls on edge Q + 3, as in
 section "Shift period". Mask and init periods have no pulse, and scan enable stays high
-through them. The capture window has the timing of section "Capture window" and is not
-padded to whole periods. With the last shift pulse of a pass on edge P, the next frame's
+through them. ``STATUS.PHASE`` shows CAPTURE during a capture window and SHIFT in every
+period. The capture window has the timing of section "Capture window" and is not padded
+to whole periods. With the last shift pulse of a pass on edge P, the next frame's
 first period begins on edge P + 2S (P + 2S - 1 in single-pulse mode), so a shift pulse
 in it would fall where the first shift pulse of an LBIST session's next pass falls.
 
@@ -2075,8 +2076,8 @@ no mask-stream entry changes, no shift pulse falls, scan-out is not sampled, no 
 enters the response path and scan enable stays high. The next period then tries the
 same word again. The first shift period of a pass is also skipped while the check of
 its record is not done (section "Record check"), in pass N too. Capture windows and the
-other shift periods of pass N are never skipped. Every skipped period increments
-``SKIP_PERIODS``.
+other shift periods of pass N are never skipped. A period that is not skipped is
+*taken*. Every skipped period increments ``SKIP_PERIODS``.
 
 Skipping is safe because only the launch and capture pulses carry timing, and a capture
 window needs no word. No signature, history entry, fail entry, first fail or vote
