@@ -965,3 +965,180 @@ setup slack of +610.9 ps at the slow corner before placement.
 776.7 um2 at 29.1% utilization, every net routed with no DRC violation, setup slack
 +498.4 ps at the slow corner and +627.1 ps at the fast one, and hold slack +57.6 ps and
 +21.4 ps.
+
+Pattern fetch
+-------------
+
+``wkl_fetch`` reads the pattern image of a stored-pattern session from system memory
+and turns it into the word stream that the decompressor control injects. It is an AXI4
+read master on ``clk_core`` with one ID and 64-bit data. Bursts go into a 128-word
+prefetch buffer (``wkl_regfile_1r1w``), and every word that leaves the buffer passes
+the image checks before any part of it reaches the ring generator or the mask stream.
+The unit has three parts:
+
+* ``wkl_fetch_drain`` holds the port state, that is, the address channel register and
+  the count of beats and bursts still owed. It is the only part on the bus reset
+  ``rst_axi_n``, which it synchronizes through ``wkl_reset_sync``. It takes a burst
+  from the core side only while its address register is empty, and once ARVALID is up
+  it stays up with the same payload until ARREADY, whatever the core does.
+* ``wkl_fetch_issue`` plans the bursts on the core side: it walks the image addresses,
+  cuts each burst at 16 beats, at the 4 KB boundary and at the end of the window (later
+  of the image), and offers a burst only when the buffer has room for all of its beats
+  beside the beats already owed.
+* ``wkl_fetch_check`` checks the header against the locked registers, the pattern
+  number and check word of each record, and the image CRC-32 against the trailer.
+
+The core side (``wkl_fetch`` itself) writes the registered beats into the buffer, reads
+the buffer into a two-word queue and unpacks each record into its mask, init and shift
+words. The pattern number, the check word and the padding are used by the checks and
+never reach the decompressor.
+
+Ports
+~~~~~
+
+Every port is on ``clk_core``. A pulse is high for one cycle, and "at edge E" means that
+the flop feeding the port changes on E.
+
+===============================  =====  ====================  ===========================================
+port                             dir    type                  meaning
+===============================  =====  ====================  ===========================================
+``clk``                          in     1                     ``clk_core``
+``rst_n``                        in     1                     synchronized core reset
+``rst_axi_n``                    in     1                     bus reset pin, asynchronous assert,
+                                                              released inside through ``wkl_reset_sync``
+``lbist_axi_ar``                 out    ``axi_ar_t``          AR channel, from flops of the drain stage
+``axi_lbist_arready``            in     1                     ARREADY
+``axi_lbist_r``                  in     ``axi_r_t``           R channel, registered in the drain stage
+``lbist_axi_rready``             out    1                     RREADY, a flop that is high whenever the
+                                                              bus reset is released
+``regs_cfg``                     in     ``cfg_t``             locked configuration, for the header compare
+``regs_image_cfg``               in     ``image_cfg_t``       locked IMAGE_BASE, IMAGE_SIZE and IMAGE_CFG
+``seq_fetch_start``              in     1                     pulse, a stored-pattern session enters HEADER
+``seq_fetch_abort``              in     1                     the session is aborting (pulse or level)
+``seq_fetch_clear``              in     1                     pulse, the session has ended
+``fetch_seq_header_done``        out    1                     level, the header verdict is known
+``fetch_seq_header_ok``          out    1                     with done, the header was accepted
+``fetch_seq_frame``              out    ``image_frame_t``     N - 1, L - 1, I and E of the accepted header
+``fetch_seq_filled``             out    1                     level, the buffer is full or holds the rest
+                                                              of the image
+``fetch_seq_record_checked``     out    1                     level, the check word of the record now
+                                                              being unpacked has been tested
+``fetch_seq_record_bad``         out    1                     level, with checked, the record failed
+``fetch_seq_trailer_done``       out    1                     level, the trailer CRC has been compared
+``fetch_seq_trailer_ok``         out    1                     with trailer done, the CRC matched
+``fetch_seq_goldens``            out    ``image_goldens_t``   trailer word 0, valid with trailer done
+``fetch_seq_abort``              out    1                     pulse, an image error that aborts the
+                                                              session
+``fetch_drain_busy``             out    1                     level, ARVALID is high or a beat is owed
+``decomp_fetch_request``         in     1                     pulse, a period needs a word
+``fetch_decomp_available``       out    1                     a word is ready on ``fetch_decomp_word``
+``fetch_decomp_word``            out    16                    the next mask, init or shift word
+``fetch_regs_error``             out    1                     pulse, the first image error of the session
+``fetch_regs_cause``             out    ``image_cause_e``     cause of that error, held until the next start
+``fetch_regs_bad_addr``          out    ``axi_addr_t``        byte address of the bad beat or header word,
+                                                              held until the next start
+``fetch_regs_header_ok``         out    1                     IMAGE_STATUS header accepted, held until the
+                                                              next start
+``fetch_regs_skip_periods``      out    32                    skipped periods of the current or last
+                                                              stored-pattern session, saturating
+===============================  =====  ====================  ===========================================
+
+The unit does nothing outside a stored-pattern session. ``seq_fetch_start`` latches
+``regs_image_cfg``, empties the buffer and clears every verdict, the error flag, the
+cause and the skip count, and the header burst is offered to the drain stage from the
+next edge on. The data bursts follow without waiting for the header. Until the header
+has been accepted they are limited by the window (IMAGE_SIZE), and after it by the image
+size, so the unit never reads outside its window. The sequencer must raise the start
+only while ``fetch_drain_busy`` is low, which is the start rule on owed beats.
+
+``seq_fetch_abort`` and ``seq_fetch_clear`` both stop the unit at the edge that ends
+the cycle in which they are high: no new burst is offered, a burst already in the drain
+stage's address register stays there until its handshake, beats still owed are accepted
+at the port and dropped, ``fetch_decomp_available`` falls, and no verdict or error is
+raised after that edge. The verdicts, the cause, the bad address and the skip count keep
+their values until the next start, so the register file can show them after the
+session. The sequencer raises ``seq_fetch_clear`` when any stored-pattern session ends,
+so a completed session and one refused in HEADER stop the unit too.
+
+Word stream
+~~~~~~~~~~~
+
+``fetch_decomp_available`` and ``fetch_decomp_word`` leave flops. The word holds while
+``available`` is high, and is taken at the edge that ends a cycle with
+``decomp_fetch_request`` and ``available`` both high. The decompressor control raises the
+request once in every mask, init or shift period that needs a word, in the cycle in
+which the clock controller decides the period. A request that finds ``available`` low
+is a skipped period: it takes nothing, and the unit counts it in the skip count. The
+words arrive in image order (for each pass p the 2E mask words and, for p below N, the
+I init and L shift words of record p), and the unit does not say which kind a word is,
+because the clock controller's frame already knows.
+
+After a take the next word is on the port from the next edge, or later when the buffer
+or the two-word queue behind it is empty, so a buffer with data never makes a period
+skip. A record's pattern number, its check word and the padding are consumed at one
+channel word per cycle.
+
+Checks and verdicts
+~~~~~~~~~~~~~~~~~~~
+
+The header is checked word by word as it leaves the buffer. Each word is compared with
+the value that the locked registers give for it (the 17-bit enables, the static masks
+and the window table) and with its reserved bits, and word 1's fields are range checked.
+The compare of a word is registered in two stages so that no stage holds more than one
+64-bit compare. The image size 8 (16 + (N + 1) R + 2) is formed by a shift-and-add
+multiply of N + 1 by the stride R, one bit of R per cycle, while the later header words
+arrive. The verdict is raised after the last header word, with the cause of the first
+failing check in the order of ``image_cause_e``. On acceptance, ``fetch_seq_frame``
+holds N - 1, L - 1, I and E, and the unit starts unpacking record 0.
+
+A record's check is tested when its check word is unpacked, which is after its last mask
+word and before its first init word. ``fetch_seq_record_checked`` rises on that edge and
+falls when the last word of the record has been taken, so for pass p it refers to record
+p from the pass's first mask period to its last shift period. The hold of a pass's
+first shift period until ``fetch_seq_record_checked`` is high, and the abort on
+``fetch_seq_record_bad``, belong to the sequencer and the clock controller, because they
+own the frame. Only in pass N can the hold ever wait, since in every other pass the init
+words come after the check word. After a bad record the unit delivers no more words.
+
+The CRC-32 runs on every word that leaves the buffer, from header word 0 to trailer word
+0, in two pipeline stages: the data term of a 64-bit word is registered first, and the
+32-bit state then takes it with its own term in the next cycle. Trailer word 1 is
+compared with the result two cycles after it leaves the buffer, and
+``fetch_seq_trailer_done`` rises then. The golden check with the trailer's signatures,
+and skipping it after a CRC mismatch, belong to the sequencer.
+
+An error response on a beat that the session accepts raises ``fetch_seq_abort`` and
+``fetch_regs_error`` with the beat's byte address, one edge after the beat's handshake.
+So does a bus reset during the session, and a bad record. A refused header raises
+``fetch_regs_error`` with the address of the first failing header word, and the trailer
+CRC mismatch raises it with the address of trailer word 1, but neither raises
+``fetch_seq_abort``, because the sequencer takes the header and trailer verdicts itself.
+Only the first image error of a session is reported.
+
+Owed beats and room
+~~~~~~~~~~~~~~~~~~~
+
+The drain stage counts the beats owed (up to 8 bursts of 16, so 0 to 128) and the bursts
+owed (0 to 8). A handshake on AR adds ARLEN + 1 beats and one burst, every beat
+handshake on R takes one beat away, and a beat with RLAST takes one burst away, all in
+the same cycle, the abort cycle included. RREADY is high whenever the bus reset is
+released, so every owed beat is accepted in the cycle it arrives. A burst is taken from
+the core side only while the address register is empty and fewer than 8 bursts are
+owed.
+
+The core side reserves the beats of a burst when it plans it, and gives a reservation
+back when a word leaves the buffer. A burst is planned only when the reserved count plus
+its beats fits the buffer, so the words in the buffer plus the beats owed never exceed
+128, and every beat finds a free slot. The plan (address, beats, room) is formed in one
+cycle from registers and used in the next, so the decision to offer a burst reads only
+flops. The 4 KB cut needs no wide compare: a burst starting in the last 128 bytes of a
+4 KB page is cut to the words left in that page, 16 minus address bits [6:3], and every
+other burst is at most 16 beats. The header is therefore one burst of 16 beats unless
+the base lies in the last 120 bytes of a page.
+
+After a core reset the core side owns no reservation, while the drain stage may still
+owe beats of the lost session. Those beats are dropped, and the start rule on
+``fetch_drain_busy`` keeps the next stored-pattern session from starting before they
+have all arrived, so none can land in a new session's buffer. A bus reset alone clears
+the drain stage. If a stored-pattern session is running, it ends with the bus-reset
+image error, since its owed beats will never come.
