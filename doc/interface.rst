@@ -52,6 +52,9 @@ The block relies on these properties of the accelerator and its integration.
 * A session destroys every scan cell. The functional reset at the end of the session
   restores the flops to their reset values, and the driver must reload the
   accelerator's configuration before the next job. Macro contents are kept.
+* ``rst_axi_n`` is asserted whenever the interconnect behind the AXI4 read master is
+  reset, and only then. It is never tied to ``rst_core_n``, because a core reset must
+  leave the count of read beats still owed in place (section "AXI4 read master").
 
 Ports
 -----
@@ -68,6 +71,8 @@ wrapper cells. ``ACC_OUT_CONTROL_MASK`` marks the accelerator outputs that are c
 bits, ``ACC_OUT_SAFE_VALUE`` gives their value while held, and ``ACC_IN_IDLE_VALUE``
 gives the values forced on the accelerator's inputs while held. ``MBIST_STAGES`` (0 to 8,
 default 2) is the number of register stages on each collar path (section "Round trip").
+``AXI_ADDR_WIDTH`` (32 to 64, default 40) is the address width of the AXI4 read master,
+written ADDR in the table.
 
 ================================  =====  ======  ===============  ==============================================
 port                              dir    width   reset value      meaning
@@ -104,13 +109,33 @@ wrap_acc_in                       out    IN      soc_wrap_in      wrapped inputs
 lbist_soc_busy                    out    1       0                a session is in progress
 lbist_soc_fence                   out    16      0                cluster fence mask (register FENCE)
 lbist_soc_irq                     out    1       0                interrupt, level
-lbist_soc_alarm                   out    5       0                one per error class, bit order as ERROR
+lbist_soc_alarm                   out    6       0                one per error class, bit order as ERROR
 lbist_mem_active                  out    17x32   0                MBIST-active level, bit [p][j] to the collar at position j of partition p
 lbist_mem_cmd                     out    17x20   0                collar command per partition, ``mem_cmd_t``
 mem_lbist_fail                    in     17x32                    collar fail bits per partition, bit j from position j
 lbist_mem_chain                   out    17x4    0                repair-chain control per partition, ``mem_chain_t``
 mem_lbist_chain                   in     17                       repair-chain output per partition
+rst_axi_n                         in     1                        bus reset, asynchronous assert, synchronized release
+lbist_axi_arvalid                 out    1       0                AXI4 read address valid
+lbist_axi_araddr                  out    ADDR    0                byte address of the burst's first beat
+lbist_axi_arlen                   out    8       0                beats of the burst minus 1, 0 to 15
+lbist_axi_arsize                  out    3       3                always 3 (8 bytes a beat)
+lbist_axi_arburst                 out    2       1                always 1 (INCR)
+lbist_axi_arid                    out    4       0                always 0
+lbist_axi_arcache                 out    4       0                ``IMAGE_CFG.ARCACHE``
+lbist_axi_arprot                  out    3       0                ``IMAGE_CFG.ARPROT``
+axi_lbist_arready                 in     1                        AXI4 read address ready
+axi_lbist_rvalid                  in     1                        AXI4 read data valid
+axi_lbist_rdata                   in     64                       one memory word of the image
+axi_lbist_rresp                   in     2                        2 (SLVERR) and 3 (DECERR) are errors
+axi_lbist_rlast                   in     1                        not used by the block
+axi_lbist_rid                     in     4                        not used by the block
+lbist_axi_rready                  out    1       0                high in every cycle outside the bus reset
 ================================  =====  ======  ===============  ==============================================
+
+The AXI4 read master ports (``rst_axi_n`` to ``lbist_axi_rready``) are in the core clock
+domain, but their outputs take the reset values above while the bus reset is asserted,
+not the core reset (section "Resets").
 
 The partition clocks leave through latch-based clock gates on ``clk_core``. A rising
 edge of ``lbist_part_clk[p]`` always coincides with a rising edge of ``clk_core``. Every
@@ -121,7 +146,8 @@ request low).
 wkl_lbist_hybrid
 ~~~~~~~~~~~~~~~~
 
-The hybrid build has every port of the in-system build and these in addition.
+The hybrid build has every port of the in-system build, the AXI4 read master included,
+and these in addition.
 
 ====================  =====  ======  ===========  ===========================================
 port                  dir    width   reset value  meaning
@@ -137,7 +163,8 @@ lbist_tester_chan     out    16      0            tester output channels
 lbist_tester_strobe   out    1       0            marks the core cycle that samples the inputs
 ====================  =====  ======  ===========  ===========================================
 
-The hybrid top has the parameters of the in-system top and ``TAP_IDCODE``. Its
+The hybrid top has the parameters of the in-system top (``AXI_ADDR_WIDTH`` included) and
+``TAP_IDCODE``. Its
 behaviour beyond the in-system build is specified in section "Hybrid build".
 
 Resets
@@ -152,6 +179,22 @@ fourth edge to complete it. A core reset in any session phase ends the session w
 a result: no counter, error class or fence bit changes, and every partition-facing
 output returns at once to its reset value (the accelerator is reset by the same
 signal). Registers return to their reset values.
+
+``rst_axi_n`` resets the read master's drain stage alone (section "AXI4 read master").
+Its release is synchronized in the same way, so the drain stage leaves reset at the
+second rising edge of ``clk_core`` after ``rst_axi_n`` rises. While the drain stage is in
+reset, ``lbist_axi_arvalid`` and ``lbist_axi_rready`` are low, so the block neither offers
+an address nor accepts a beat. A bus reset alone clears the count of beats owed, which
+is right because the interconnect is reset with it and owes nothing afterwards. It
+aborts a stored-pattern session that is running (section "Image errors") and changes
+nothing else. A core reset alone leaves the drain stage as it is: an address already
+offered stays offered until its handshake, and the beats still owed are accepted and
+dropped, so ``IMAGE_STATUS.DRAIN`` can read 1 in the first cycle after a core reset.
+
+No port accepts a transfer while the logic behind it is in reset. APB and the core's
+side of the TAP crossing wait for the core reset, and the read channels wait for the
+bus reset. The drain stage is the logic behind the read channels, and it is not reset
+by ``rst_core_n``.
 
 In the hybrid build, ``trst_n`` or the Test-Logic-Reset state resets the TAP alone. A
 TAP reset never changes a core register or a running session. A core reset alone leaves
@@ -214,11 +257,12 @@ offset   name                  access  L    reset          fields
 =======  ====================  ======  ===  =============  ================================================
 0x000    ID                    RO           0x574B4C01     block identifier
 0x004    BUILD                 RO           see fields     [0] hybrid build, [15:8] partitions (17), [31:16] chains (1024)
-0x008    CTRL                  WO                          [0] START, [1] ABORT, [2] MBIST_START
+0x008    CTRL                  WO                          [0] START, [1] ABORT, [2] MBIST_START, [3] STORED_START
 0x00C    STATUS                RO           0x0            see below
-0x010    ERROR                 W1C          0x0            [0] SIGNATURE, [1] PARITY, [2] WATCHDOG, [3] ABORT, [4] MEMORY
+0x010    ERROR                 W1C          0x0            [0] SIGNATURE, [1] PARITY, [2] WATCHDOG, [3] ABORT, [4] MEMORY,
+                                                           [5] IMAGE
 0x014    IRQ_STATUS            W1C          0x0            [0] DONE
-0x018    IRQ_ENABLE            RW           0x0            [3:0] error classes as ERROR, [4] DONE, [5] MEMORY
+0x018    IRQ_ENABLE            RW           0x0            [3:0] error classes as ERROR, [4] DONE, [5] MEMORY, [6] IMAGE
 0x01C    FENCE                 W1C          0x0            [15:0] fenced clusters
 0x020    PATTERNS              RW      L    0x00000FFF     [15:0] number of patterns N minus 1
 0x024    SHIFT_LENGTH          RW      L    0x000000FF     [7:0] shift length L minus 1
@@ -275,10 +319,21 @@ offset   name                  access  L    reset          fields
 0x4A0    CHAIN_SELECT          RW           0x0            [4:0] partition of the repair-chain accesses
 0x4A4    CHAIN_CTRL            WO                          [0] CAPTURE, [1] UPDATE
 0x4A8    CHAIN_DATA            RW           0x0            a write shifts 32 bits, a read returns the bits shifted out
+0x4C0    IMAGE_BASE_LO         RW      L    0x0            [31:3] image base address bits 31 to 3
+0x4C4    IMAGE_BASE_HI         RW      L    0x0            [ADDR-33:0] image base address bits ADDR-1 to 32
+0x4C8    IMAGE_SIZE            RW      L    0x0            [31:3] image window size in bytes, bits 31 to 3
+0x4CC    IMAGE_CFG             RW      L    0x0            [3:0] ARCACHE, [6:4] ARPROT
+0x4D0    IMAGE_STATUS          RO           0x0            [3:0] CAUSE, [8] DRAIN, [9] BUS_RESET, [10] HEADER_OK
+0x4D4    IMAGE_BAD_ADDR_LO     RO           0x0            byte address of the first image error, bits 31 to 0
+0x4D8    IMAGE_BAD_ADDR_HI     RO           0x0            [ADDR-33:0] byte address of the first image error, bits ADDR-1 to 32
+0x4DC    SKIP_PERIODS          RO           0x0            skipped periods of the current or last stored-pattern session
+0x4E0    STORED_SCHED          RW           0x0            [7:0] EVERY, scheduler session type
 =======  ====================  ======  ===  =============  ================================================
 
 The hybrid build adds ``COMP_CFG`` at 0x0A0 and ``CHAN_CLUSTER_ENABLE`` at 0x0A4 (section
-"Compressed configuration"). Every other offset is unmapped. Bits not named in a field read as 0 and ignore writes.
+"Compressed configuration"). Every other offset is unmapped. ADDR is the parameter
+``AXI_ADDR_WIDTH``. At ``AXI_ADDR_WIDTH`` = 32, ``IMAGE_BASE_HI`` and ``IMAGE_BAD_ADDR_HI``
+have no bits. The image registers are described in section "Image registers". Bits not named in a field read as 0 and ignore writes.
 
 STATUS
 ~~~~~~
@@ -295,9 +350,11 @@ bits     field             meaning
 [11]     FIFO_OVERFLOW     a fail entry was dropped in the current or last session
 [12]     NO_MAJORITY       a no-majority cycle or interval occurred in the current or last session
 [13]     UNRECORDED        an interval of 128 or more occurred in the current or last session
-[14]     START_ALLOWED     a start would be accepted now
+[14]     START_ALLOWED     an LBIST start would be accepted now
 [15]     MBIST             the current or last session is an MBIST session
 [16]     CHAIN_BUSY        a repair-chain operation is running (section "Repair chain")
+[17]     STORED            the current or last session is a stored-pattern session
+[18]     STORED_ALLOWED    a stored-pattern start would be accepted now
 =======  ================  ==============================================================
 
 ``pll_lock`` and ``soc_lbist_abort`` pass two-flop synchronizers that restart low with a
@@ -329,6 +386,8 @@ code   phase     what happens
 11     MARCH     MBIST session, march passes and their drain
 12     COLLECT   MBIST session, status queries to the collars
 13     COMMIT    MBIST session, COMMIT or DISCARD sent, waiting for the MBIST-active level to fall
+14     HEADER    stored-pattern session, header read and checked, before QUIESCE
+15     FILL      stored-pattern session, after SEED, waiting for the prefetch buffer to fill
 =====  ========  ===================================================================
 
 Fail entry
@@ -435,12 +494,13 @@ by a TAP register write. A start is accepted only when all of these hold, and
   "Protected words and parity"),
 * ``acc_lbist_quiesce_ack`` was low in the cycle before,
 * ``CHECK_CFG.GOLDEN_ENABLE`` is set or at least three clusters are set in
-  ``COMPARE_ENABLE`` (LBIST sessions only),
+  ``COMPARE_ENABLE`` (LBIST and stored-pattern sessions),
 * no repair-chain operation is running (``STATUS.CHAIN_BUSY`` low).
 
 A start is decided on the register values at its own cycle, so a start in the cycle
-right after a write to ``COMPARE_ENABLE``, ``CHECK_CFG``, ``COMP_CFG``, a protected word
-or ``ERR_INJECT`` already sees the values and the parity that the write leaves.
+right after a write to ``COMPARE_ENABLE``, ``CHECK_CFG``, ``COMP_CFG``, ``IMAGE_SIZE``, a
+protected word or ``ERR_INJECT`` already sees the values and the parity that the write
+leaves.
 
 The acknowledge condition only matters when the accelerator holds its acknowledge high
 outside the handshake, for example after a release timeout (section "Phases"). A
@@ -453,10 +513,13 @@ increments ``COUNT_RUN``. When a TAP or APB start and a scheduler start meet in 
 the session starts once and the scheduler's attempt counts as skipped.
 
 ``CTRL.MBIST_START`` starts an MBIST session under the same rules (section "Memory
-BIST"). A write with both ``START`` and ``MBIST_START`` set fails and starts nothing.
-``CTRL.ABORT`` while idle does nothing. ``CTRL.START`` while busy (including during
-RESTORE and RELEASE) fails and changes nothing, except that the ``ABORT`` bit of the same
-write still aborts the running session.
+BIST"), and ``CTRL.STORED_START`` starts a stored-pattern session under the rules of
+section "Starting a stored-pattern session". A write with more than one of ``START``,
+``MBIST_START`` and ``STORED_START`` set fails and starts nothing. ``CTRL.ABORT`` while
+idle does nothing. A start bit while busy (including during RESTORE and RELEASE) fails
+and changes nothing, except that the ``ABORT`` bit of the same write still aborts the
+running session, and so does the ``ABORT`` bit of a write that sets more than one start
+bit.
 
 Phases
 ~~~~~~
@@ -717,15 +780,40 @@ Scheduler
 While ``SCHED_PERIOD`` is nonzero the scheduler counts core cycles and attempts a start
 every ``SCHED_PERIOD`` cycles. A write to ``SCHED_PERIOD`` restarts the count, so the
 first attempt comes ``SCHED_PERIOD`` cycles after the write. An attempt that is not
-accepted (section "Starting a session") increments ``COUNT_SKIP``. The type of the
-session an attempt starts is set by ``MBIST_SCHED`` (section "Memory BIST").
+accepted (section "Starting a session") increments ``COUNT_SKIP``.
+
+The type of the session an attempt starts is set by ``MBIST_SCHED.EVERY`` (E_m) and
+``STORED_SCHED.EVERY`` (E_s). Every attempt belongs to a slot k (k = 1, 2, ... since the
+last write to ``MBIST_SCHED`` or ``STORED_SCHED`` or the last core reset). Slot k is an
+MBIST slot when E_m is not 0 and k is a multiple of E_m. A stored-pattern session
+becomes *due* at slot k when E_s is not 0 and k is a multiple of E_s, and it stays due
+until a slot has been used for it. A slot that is not an MBIST slot is a stored-pattern
+slot while a stored-pattern session is due, and an LBIST slot otherwise. So when an
+MBIST and a stored-pattern session are due at the same slot, the MBIST session runs
+first and the stored-pattern session takes the next slot that is not an MBIST slot, in
+place of an LBIST session. Two stored-pattern sessions that are due at once run once.
+
+An accepted start uses its slot, and the next attempt belongs to slot k + 1. An attempt
+refused by a rule that also holds for an LBIST session (for example a standing parity
+error, or a session already running) does not use its slot, so the next attempt tries
+the same type again. An attempt at a stored-pattern slot that is refused only by a rule
+of stored-pattern sessions (section "Starting a stored-pattern session") uses its slot,
+and the stored-pattern session is no longer due. So a memory that never answers holds
+back stored-pattern sessions alone. Both kinds of refused attempt increment
+``COUNT_SKIP``.
+
+For example, with E_m = 2 and E_s = 4 the slots run LBIST, MBIST, LBIST, MBIST,
+stored-pattern, MBIST, LBIST, MBIST, stored-pattern, MBIST and so on. E_m = 1 runs MBIST
+sessions alone and never a stored-pattern session, and E_s = 1 with E_m = 0 runs
+stored-pattern sessions alone. A write to either register or a core reset also clears a
+due stored-pattern session.
 
 Counters
 --------
 
 ``COUNT_RUN``, ``COUNT_FAIL``, ``COUNT_ABORT``, ``COUNT_SKIP``, ``COUNT_MBIST``,
 ``COUNT_REPAIR`` and ``COUNT_TRANSIENT`` are 32 bits and wrap. ``COUNT_RUN`` counts
-sessions of both types.
+sessions of every type.
 ``COUNTER_CLEAR`` sets the counters whose bit is written 1 to 0. A clear in the same
 cycle as an increment clears.
 
@@ -948,10 +1036,12 @@ bits       field             meaning
 [13]       ACCESS_PENDING    a register access is outstanding
 [14]       MEMORY            as ``ERROR.MEMORY``
 [15]       CHAIN_BUSY        as ``STATUS.CHAIN_BUSY``
-[31:16]                      0
+[16]       IMAGE             as ``ERROR.IMAGE``
+[17]       STORED_ALLOWED    as ``STATUS.STORED_ALLOWED``
+[31:18]                      0
 =========  ================  ====================================================
 
-Bits 11 to 0, 14 and 15 come from a snapshot that the crossing refreshes continuously. At
+Bits 11 to 0 and 14 to 17 come from a snapshot that the crossing refreshes continuously. At
 Capture-DR the snapshot is no older than 8 TCK periods, and it reads 0 while the core is
 in reset.
 
@@ -1092,14 +1182,12 @@ the scheduler. The start rules of section "Starting a session" apply, without th
 on ``GOLDEN_ENABLE`` and ``COMPARE_ENABLE``, and a start from any source is refused
 while a repair-chain operation runs. ``COMP_CFG.COMPRESSED`` has no effect on an MBIST
 session. An accepted start increments ``COUNT_RUN`` and ``COUNT_MBIST`` and sets
-``STATUS.MBIST``, which stays set until an LBIST session starts. The registers marked L
+``STATUS.MBIST``, which stays set until an LBIST or a stored-pattern session starts. The registers marked L
 are locked during an MBIST session as during an LBIST session.
 
-``MBIST_SCHED.EVERY`` (E_s) sets the type of the sessions the scheduler starts. With
-E_s = 0 every scheduled session is an LBIST session. Otherwise the scheduler counts its
-accepted starts, and start number k (k = 1, 2, ... since the last write to
-``MBIST_SCHED`` or core reset) is an MBIST session when k is a multiple of E_s, so
-E_s = 1 runs MBIST sessions alone. A skipped attempt does not advance the count.
+``MBIST_SCHED.EVERY`` and ``STORED_SCHED.EVERY`` set the type of the sessions the
+scheduler starts (section "Scheduler"). With both at 0 every scheduled session is an
+LBIST session.
 
 Phases of an MBIST session
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1618,3 +1706,256 @@ mem_lbist_chain     in     17                  as at the tops
 ==================  =====  ==================  ============================================
 
 The controller's parameter is ``MBIST_STAGES``, passed down from the top.
+
+Stored-pattern sessions
+-----------------------
+
+A stored-pattern session applies compressed deterministic patterns that are stored in
+system memory, so that the faults that pseudo-random patterns miss are reached in the
+field too. Both builds have it. The patterns are an *image*: exactly the channel words
+that a tester would drive in a compressed session (mask, init and shift words, 16 bits
+each), packed four to a 64-bit memory word, with a header, a check word per pattern and
+a trailer. The block reads the image through an AXI4 read master into a 128-word
+prefetch buffer, and the ring generator, the phase shifter and the mask stream take the
+words from the buffer instead of the tester channels. Unlike a compressed session, a
+stored-pattern session runs the response path as an LBIST session does: MISRs,
+comparator, interval vote, history, golden check and fence.
+
+Starting a stored-pattern session
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stored-pattern session is started by a ``CTRL.STORED_START`` write from APB or the TAP,
+or by the scheduler (section "Scheduler"). A start is accepted only when every rule of
+section "Starting a session" holds, the rule on ``GOLDEN_ENABLE`` and ``COMPARE_ENABLE``
+included, and also these rules of stored-pattern sessions:
+
+* ``IMAGE_STATUS.DRAIN`` is low, so no address is offered and no beat is owed,
+* ``IMAGE_STATUS.BUS_RESET`` is low, so the drain stage is out of bus reset,
+* ``IMAGE_SIZE`` is at least 128, the size of the header,
+* in the hybrid build, ``COMP_CFG.ISO_OFF`` is clear, because the comparator needs
+  clusters that capture alike.
+
+``STATUS.STORED_ALLOWED`` shows the conjunction. Like the other rules, these are decided
+on the values of the start's own cycle: a start in the cycle whose ending edge accepts
+the last beat owed is refused, and one in the next cycle is accepted. A ``CTRL`` write
+whose stored-pattern start is refused fails with ``apb_pslverr`` (TAP status ERROR).
+
+A start accepted in cycle t shows ``BUSY`` and the phase HEADER from cycle t + 1,
+increments ``COUNT_RUN`` and sets ``STATUS.STORED``, which stays set until an LBIST or an
+MBIST session starts. On the same edge it clears ``IMAGE_STATUS.CAUSE``,
+``IMAGE_STATUS.HEADER_OK``, ``IMAGE_BAD_ADDR_LO``, ``IMAGE_BAD_ADDR_HI`` and
+``SKIP_PERIODS``. The registers marked L are locked as in any session.
+
+The header sets the frame in place of ``PATTERNS``, ``SHIFT_LENGTH``,
+``COMP_CFG.MASK_ENTRIES`` and ``COMP_CFG.INIT_CYCLES``, and the trailer holds the golden
+signatures in place of ``GOLDEN_CLUSTER`` and ``GOLDEN_SHARED``. ``COMP_CFG.COMPRESSED``,
+``CHAN_CLUSTER_ENABLE``, ``LOW_TOGGLE``, ``RESEED_CFG`` and the seeds have no effect on a
+stored-pattern session. ``SETTLE``, ``COMPARE_ENABLE``, ``CHECK_CFG``,
+``QUIESCE_TIMEOUT`` and ``WATCHDOG_LIMIT`` apply as in an LBIST session, and so do the
+response settings (``SINGLE_PULSE``, ``PE_FORCE_CAPTURE``, ``CAPTURE_ENABLE``,
+``MACRO_BOUND``, the static masks and the window table), which the header must repeat.
+A standing parity error refuses the start and aborts the session as for every session
+type, although the seeds and golden registers are not used.
+
+Image registers
+~~~~~~~~~~~~~~~
+
+``IMAGE_BASE_LO`` and ``IMAGE_BASE_HI`` hold the byte address of the image's first
+memory word, with bits 2 to 0 reading 0. ``IMAGE_SIZE`` holds the size of the window
+that software grants the image, in bytes and a multiple of 8. The window is the bytes
+from ``IMAGE_BASE`` to ``IMAGE_BASE`` + ``IMAGE_SIZE`` - 1, and the block never reads
+outside it. ``IMAGE_CFG.ARCACHE`` and ``IMAGE_CFG.ARPROT`` are driven on every burst.
+
+=======  ==========  ==================================================================
+bits     field       meaning
+=======  ==========  ==================================================================
+[3:0]    CAUSE       first image error of the current or last stored-pattern session,
+                     0 for none (section "Image errors")
+[8]      DRAIN       an address is offered or a beat is owed
+[9]      BUS_RESET   the drain stage is in bus reset
+[10]     HEADER_OK   the header of the current or last stored-pattern session was
+                     accepted
+=======  ==========  ==================================================================
+
+``IMAGE_BAD_ADDR_LO`` and ``IMAGE_BAD_ADDR_HI`` hold the byte address of the memory word
+that caused the first image error, as given for each cause in section "Image errors",
+and 0 when there was none. ``SKIP_PERIODS`` counts the skipped periods of the current or
+last stored-pattern session (section "Skipped periods") and saturates at 0xFFFFFFFF.
+``CAUSE``, ``HEADER_OK``, the bad address and ``SKIP_PERIODS`` change only in a
+stored-pattern session and are cleared when one starts. ``DRAIN`` and ``BUS_RESET``
+show the drain stage in every cycle. ``STORED_SCHED.EVERY`` sets how often the scheduler
+runs a stored-pattern session (section "Scheduler").
+
+AXI4 read master
+~~~~~~~~~~~~~~~~
+
+The read master runs on ``clk_core`` with 64-bit data. Every burst is INCR, with
+``lbist_axi_arsize`` 3 and ``lbist_axi_arid`` 0, has 1 to 16 beats and never crosses a
+4 KB boundary. ``lbist_axi_arcache`` and ``lbist_axi_arprot`` carry the fields of
+``IMAGE_CFG``, which is locked during a session.
+
+In a stored-pattern session the block reads every memory word of the image exactly once,
+in ascending address order, and no other address. It first reads the header (words 0 to
+15). From the cycle after the header is accepted (section "Header check") it reads
+words 16 to the last trailer word. Each burst starts at the first word not yet requested
+and has as many beats as the smallest of 16, the words left before the next 4 KB
+boundary, and the words left in the part being read (header, or the rest of the
+image). So the header is one burst, or two when it crosses a 4 KB boundary, and the data
+bursts follow at once while the accelerator is still being quiesced.
+
+An address is offered only when fewer than 8 bursts are owed and the prefetch buffer has
+room for its beats beside the words it holds and every beat owed (128 words in all). A
+burst is owed from its address handshake until its last beat has been accepted. So at
+most 8 bursts and 128 beats are owed at any time, and ``lbist_axi_rready``, which is high
+in every cycle outside the bus reset, never holds a beat back.
+
+The address handshake and the count of beats owed sit in a *drain stage* that
+``rst_axi_n`` resets and ``rst_core_n`` does not. Once ``lbist_axi_arvalid`` has risen, it
+stays high with ``lbist_axi_araddr``, ``lbist_axi_arlen``, ``lbist_axi_arcache`` and
+``lbist_axi_arprot`` unchanged until the handshake, also across an abort and a core
+reset. The count goes up by ``arlen`` + 1 on every address handshake and down by one on
+every beat accepted, in every cycle, including the cycle of an abort and the cycles of a
+core reset. ``IMAGE_STATUS.DRAIN`` is high while an address is offered or the count is
+not 0.
+
+An abort, from any source, stops new bursts: no address is offered after the edge on
+which the abort is taken, but an address already offered stays until its handshake.
+AXI cannot cancel a read, so the beats of every burst in flight are still accepted. A
+beat that arrives after the session was aborted or ended, or while the core is in reset,
+is accepted and dropped together with its response. A beat that arrives while no beat is
+owed is accepted and ignored. The block counts beats itself and does not use
+``axi_lbist_rlast`` or ``axi_lbist_rid``, but a slave must drive them as AXI4 requires.
+``axi_lbist_rresp`` of 0 (OKAY) or 1 (EXOKAY) accepts the beat's word, and 2 (SLVERR)
+or 3 (DECERR) is an image error (section "Image errors").
+
+A stored-pattern start is refused while ``IMAGE_STATUS.DRAIN`` is high, so every beat
+that a session receives belongs to its own reads. LBIST and MBIST starts do not wait
+for the drain, so a memory that never answers holds back only stored-pattern sessions.
+
+The words leave the prefetch buffer in address order. The block is sized so that a
+memory with a read latency of up to 1,024 core cycles, counted from the address
+handshake to the first beat, and one beat per core cycle after it, keeps every period
+of a session supplied (no skipped period). A slower memory costs skipped periods
+(section "Skipped periods") but changes no result.
+
+Image format
+~~~~~~~~~~~~
+
+The image lies at ``IMAGE_BASE`` (a byte address, 8-byte aligned) and occupies whole
+64-bit memory words. Memory word w is at byte address ``IMAGE_BASE`` + 8w and is
+little-endian: bits 7 to 0 are byte 0. A channel word (16 bits, bit c for channel c)
+takes a quarter of a memory word. Channel word j of a record is bits
+[16 (j mod 4) + 15 : 16 (j mod 4)] of the record's memory word floor(j / 4), so four
+channel words share a memory word with the first in the low bits.
+
+The image is, in address order: the header (16 words), records 0 to N - 1 (one per
+pattern), record N (the mask-only record of the final unload), and the trailer (2
+words). The header is:
+
+======  =========  ==================================================================
+word    bits       field
+======  =========  ==================================================================
+0       [31:0]     identifier, 0x574B5350
+0       [47:32]    format version, 1
+0       [63:48]    0
+1       [15:0]     N - 1, patterns (N from 1 to 65,536)
+1       [23:16]    L - 1, shift length (L from 1 to 256)
+1       [27:24]    I, init words per pattern, 4 to 15
+1       [30:28]    E, mask-stream entries per pattern, 0 to 4
+1       [31]       0
+1       [32]       SINGLE_PULSE, as ``CLOCK_CFG.SINGLE_PULSE``
+1       [33]       PE_FORCE_CAPTURE, as ``CLOCK_CFG.PE_FORCE_CAPTURE``
+1       [63:34]    0
+2       [16:0]     CAPTURE_ENABLE, as the register
+2       [31:17]    0
+2       [48:32]    MACRO_BOUND, as the register
+2       [63:49]    0
+3       [59:0]     static mask of the cluster-class chains, as ``STATIC_MASK_CLU1`` and
+                   ``STATIC_MASK_CLU0`` (chain k in bit k)
+3       [63:60]    0
+4       [63:0]     static mask of the shared chains, as ``STATIC_MASK_SHR1`` and
+                   ``STATIC_MASK_SHR0``
+5 + k   [31:0]     window entry 2k, as ``WINDOW(2k)`` (k = 0 to 7), bits [31:24] 0
+5 + k   [63:32]    window entry 2k + 1, as ``WINDOW(2k+1)``, bits [63:56] 0
+13-15   [63:0]     0
+======  =========  ==================================================================
+
+N, L, I and E set the frame of the session in place of ``PATTERNS``, ``SHIFT_LENGTH`` and
+the compressed configuration. The other fields are the settings that shape the response
+and that the trailer's golden signatures assume. The header check compares them with the
+registers (section "Header check").
+
+Each record has the same stride of R = ceil((2 + 2E + I + L) / 4) memory words, and
+record p (p = 0 to N) starts at memory word 16 + p R. Its channel words, in order, are:
+
+1. the pattern number, p mod 65,536,
+2. the 2E mask words (section "Mask stream"),
+3. the check word,
+4. the I init words,
+5. the L shift words,
+6. zero padding up to the stride.
+
+The init and shift words of record N should be 0. The block does not use or test them,
+but the CRC covers them.
+
+The check word is the CRC-16/CCITT (polynomial 0x1021, initial value 0xFFFF, not
+reflected, no final XOR, also known as CRC-16/IBM-3740, whose check value for the ASCII
+string "123456789" is 0x29B1) over the pattern number and the 2E mask words, each word
+taken most significant bit first. It is the CRC of the bytes of those words in big-endian
+order. With E = 0 it covers the pattern number alone.
+
+The trailer starts at memory word T = 16 + (N + 1) R. Word T holds the golden cluster
+signature in bits [31:0] and the golden shared signature in bits [63:32]. Word T + 1 holds
+the image CRC in bits [31:0] and 0 in bits [63:32]. The image CRC is the usual reflected
+CRC-32 (polynomial 0x04C11DB7, reflected 0xEDB88320, initial value 0xFFFFFFFF, final XOR
+0xFFFFFFFF, as zlib's ``crc32``) over the bytes of memory words 0 to T in order, each
+word byte 0 first. The block computes it on the words as they leave the prefetch
+buffer, so it covers the buffer as well as the bus.
+
+The image occupies 8 (16 + (N + 1) R + 2) bytes. For example, with N = 4,096, L = 256,
+I = 4 and E = 2 the stride is 67 words and the image takes 2,196,136 bytes.
+
+Worked example
+~~~~~~~~~~~~~~
+
+Take N = 2, L = 4, I = 4 and E = 1, so R = ceil(12 / 4) = 3 with no padding, and the
+image has 16 + 3 * 3 + 2 = 27 words (216 bytes). The registers hold their reset values
+except ``WINDOW0`` = 0x0003021D (cluster-class chain 7, shift cycles 2 and 3), so
+SINGLE_PULSE is 0, PE_FORCE_CAPTURE is 1 and both partition masks are 0x1FFFF. Record 1
+carries the mask-stream entry 0x00020115 (cluster-class chain 5, shift cycles 1 and 2)
+for the unload of pattern 0, and record 2 carries 0x0003000F (shared chain 3, shift
+cycles 0 to 3) for the final unload. Record 0's mask words are 0, since pass 0's unload
+is not compacted. The init words are 0xA001 to 0xA004 for pattern 0 and 0xA101 to 0xA104
+for pattern 1, and the shift words 0xB001 to 0xB004 and 0xB101 to 0xB104. The trailer's
+golden signatures 0x89ABCDEF (cluster) and 0x01234567 (shared) are placeholders, not
+the signatures of these patterns.
+
+=====  ======  ====================  =============================================
+word   offset  value                 content
+=====  ======  ====================  =============================================
+0      0x000   0x00000001574B5350    identifier, version 1
+1      0x008   0x0000000214030001    N - 1 = 1, L - 1 = 3, I = 4, E = 1, PE_FORCE_CAPTURE
+2      0x010   0x0001FFFF0001FFFF    CAPTURE_ENABLE, MACRO_BOUND
+3      0x018   0x0000000000000000    cluster-class static mask
+4      0x020   0x0000000000000000    shared static mask
+5      0x028   0x000000000003021D    WINDOW0, WINDOW1
+6-15   0x030   0x0000000000000000    WINDOW2 to WINDOW15, reserved words
+16     0x080   0x0E10000000000000    record 0: number 0, masks 0 and 0, check 0x0E10
+17     0x088   0xA004A003A002A001    record 0: init words
+18     0x090   0xB004B003B002B001    record 0: shift words
+19     0x098   0x5A24000201150001    record 1: number 1, masks 0x0115 and 0x0002, check 0x5A24
+20     0x0A0   0xA104A103A102A101    record 1: init words
+21     0x0A8   0xB104B103B102B101    record 1: shift words
+22     0x0B0   0x56C10003000F0002    record 2: number 2, masks 0x000F and 0x0003, check 0x56C1
+23     0x0B8   0x0000000000000000    record 2: init words, not used
+24     0x0C0   0x0000000000000000    record 2: shift words, not used
+25     0x0C8   0x0123456789ABCDEF    trailer: golden shared, golden cluster
+26     0x0D0   0x00000000596097C8    trailer: CRC-32 of words 0 to 25
+=====  ======  ====================  =============================================
+
+Word 6 to 15 each hold 0 (offsets 0x030 to 0x078). Record 0's check word is the CRC-16
+of the words 0x0000, 0x0000 and 0x0000, record 1's of 0x0001, 0x0115 and 0x0002, and
+record 2's of 0x0002, 0x000F and 0x0003. The CRC-32 is taken over the 208 bytes at
+offsets 0x000 to 0x0CF, starting 0x50, 0x53, 0x4B, 0x57, 0x01, 0x00.
+With L = 5 instead, the record has 13 channel words and a stride of 4, and three
+padding words follow the shift words of every record.
