@@ -1013,7 +1013,8 @@ port                             dir    type                  meaning
                                                               bus reset is released
 ``regs_cfg``                     in     ``cfg_t``             locked configuration, for the header compare
 ``regs_image_cfg``               in     ``image_cfg_t``       locked IMAGE_BASE, IMAGE_SIZE and IMAGE_CFG
-``seq_fetch_start``              in     1                     pulse, a stored-pattern session enters HEADER
+``seq_fetch_start``              in     1                     pulse, in the cycle in which a stored-pattern
+                                                              start is accepted
 ``seq_fetch_abort``              in     1                     the session is aborting (pulse or level)
 ``seq_fetch_clear``              in     1                     pulse, the session has ended
 ``fetch_seq_header_done``        out    1                     level, the header verdict is known
@@ -1030,6 +1031,9 @@ port                             dir    type                  meaning
 ``fetch_seq_abort``              out    1                     pulse, an image error that aborts the
                                                               session
 ``fetch_drain_busy``             out    1                     level, ARVALID is high or a beat is owed
+                                                              (``IMAGE_STATUS.DRAIN``)
+``fetch_bus_reset``              out    1                     level, the drain stage is in bus reset
+                                                              (``IMAGE_STATUS.BUS_RESET``)
 ``decomp_fetch_request``         in     1                     pulse, a period needs a word
 ``fetch_decomp_available``       out    1                     a word is ready on ``fetch_decomp_word``
 ``fetch_decomp_word``            out    16                    the next mask, init or shift word
@@ -1043,13 +1047,14 @@ port                             dir    type                  meaning
                                                               stored-pattern session, saturating
 ===============================  =====  ====================  ===========================================
 
-The unit does nothing outside a stored-pattern session. ``seq_fetch_start`` latches
-``regs_image_cfg``, empties the buffer and clears every verdict, the error flag, the
-cause and the skip count, and the header burst is offered to the drain stage from the
-next edge on. The data bursts follow without waiting for the header. Until the header
-has been accepted they are limited by the window (IMAGE_SIZE), and after it by the image
-size, so the unit never reads outside its window. The sequencer must raise the start
-only while ``fetch_drain_busy`` is low, which is the start rule on owed beats.
+The unit does nothing outside a stored-pattern session. On the edge that ends the cycle
+of ``seq_fetch_start``, which is the edge on which the phase becomes HEADER, the unit
+latches ``regs_image_cfg``, empties the buffer and clears every verdict, the error
+flag, the cause, the bad address and the skip count. The header burst is planned from
+that edge on. The data bursts are planned from the edge on which the header is
+accepted, and they end with the trailer, so the unit never reads outside the image or
+its window. The sequencer must raise the start only while ``fetch_drain_busy`` and
+``fetch_bus_reset`` are low, which are the start rules on the drain stage.
 
 ``seq_fetch_abort`` and ``seq_fetch_clear`` both stop the unit at the edge that ends
 the cycle in which they are high: no new burst is offered, a burst already in the drain

@@ -1,0 +1,220 @@
+// Burst planning of the pattern fetch
+//
+// We walk the image from its base address and plan one burst at a time: at most
+// BURST_BEATS beats, cut at the 4 KB boundary and at the words left in the window (or,
+// once the header is accepted, in the image). A burst is planned only when the buffer has
+// room for all of its beats beside the words it holds and the beats already reserved, and
+// the reservation is given back as words leave the buffer. The plan is formed over two
+// cycles from registers, so the decision to offer a burst reads only flops.
+
+module wkl_fetch_issue
+  import wkl_pkg::*;
+#(
+    parameter int unsigned ADDR_WIDTH = AXI_ADDR_WIDTH_DEFAULT,
+    parameter int unsigned BUFFER_DEPTH = PREFETCH_DEPTH,
+    parameter int unsigned BURST_BEATS = AXI_BURST_BEATS_MAX,
+    localparam int unsigned WordsWidth = IMAGE_SIZE_WIDTH - 3,
+    localparam int unsigned LenWidth = $clog2(BURST_BEATS),
+    localparam int unsigned CountWidth = $clog2(BUFFER_DEPTH + 1)
+) (
+    input  logic                  clk,
+    input  logic                  rst_n,
+    // Session control
+    input  logic                  start,
+    input  logic                  stop,
+    // Only the word address bits of the base are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [ADDR_WIDTH-1:0] base,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [WordsWidth-1:0] window_words,
+    input  logic                  limit_valid,
+    input  logic [WordsWidth-1:0] limit_words,
+    // Buffer events
+    input  logic                  beat_write,
+    input  logic                  word_pop,
+    // Burst to the drain stage
+    output logic                  issue_valid,
+    output logic [ADDR_WIDTH-1:0] issue_addr,
+    output logic [  LenWidth-1:0] issue_len,
+    input  logic                  issue_ready,
+    // State
+    output logic [CountWidth-1:0] reserved,
+    output logic [CountWidth-1:0] outstanding,
+    output logic                  filled
+);
+
+  localparam int unsigned PageWords = 512;
+  localparam int unsigned OffsetWidth = $clog2(PageWords);
+  localparam int unsigned PageWidth = ADDR_WIDTH - OffsetWidth - 3;
+  localparam int unsigned BeatsWidth = LenWidth + 1;
+
+  if (BUFFER_DEPTH < BURST_BEATS) begin : g_depth_check
+    $fatal(1, "wkl_fetch_issue: the buffer must hold one whole burst");
+  end
+
+  typedef logic [WordsWidth-1:0] words_t;
+  typedef logic [BeatsWidth-1:0] beats_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  // Session
+  logic running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else if (start || stop) begin
+      running_q <= start && !stop;
+    end
+  end
+
+  // Plan
+  // Stage 1 takes the burst length from the address and the words left, stage 2 the room
+  // from the reservation. fresh_q counts the stages since the last change of their
+  // inputs, and a burst is taken only when both are current.
+  logic [PageWidth-1:0] page_q;
+  logic [PageWidth-1:0] page_next_q;
+  logic [OffsetWidth-1:0] offset_q;
+  words_t left_q;
+  words_t issued_q;
+  count_t reserved_q;
+  count_t outstanding_q;
+  logic [1:0] fresh_q;
+  beats_t beats_q;
+  logic more_q;
+  logic room_q;
+
+  logic page_end;
+  beats_t page_beats;
+  logic left_short;
+  beats_t plan_beats;
+
+  assign page_end = &offset_q[OffsetWidth-1:LenWidth];
+  assign page_beats = page_end ? beats_t'(BURST_BEATS) - beats_t'(offset_q[LenWidth-1:0]) :
+      beats_t'(BURST_BEATS);
+  assign left_short = (left_q[WordsWidth-1:BeatsWidth] == '0) &&
+      (left_q[BeatsWidth-1:0] < page_beats);
+  assign plan_beats = left_short ? left_q[BeatsWidth-1:0] : page_beats;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_q     <= '0;
+      more_q      <= 1'b0;
+      room_q      <= 1'b0;
+      page_next_q <= '0;
+    end else begin
+      beats_q     <= plan_beats;
+      more_q      <= left_q != '0;
+      room_q      <= ({1'b0, reserved_q} + (CountWidth + 1)'(beats_q)) <=
+          (CountWidth + 1)'(BUFFER_DEPTH);
+      page_next_q <= page_q + 1'b1;
+    end
+  end
+
+  // Take a burst
+  logic request_q;
+  logic take;
+  logic changed;
+
+  assign take = running_q && !stop && !limit_valid && !request_q && (fresh_q == 2'b11) &&
+      more_q && room_q;
+  assign changed = start || take || limit_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= '0;
+    end else begin
+      fresh_q <= changed ? 2'b00 : {fresh_q[0], 1'b1};
+    end
+  end
+
+  // Address walk
+  logic [OffsetWidth:0] offset_sum;
+
+  assign offset_sum = {1'b0, offset_q} + (OffsetWidth + 1)'(beats_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_q   <= '0;
+      offset_q <= '0;
+    end else if (start) begin
+      page_q   <= base[ADDR_WIDTH-1:OffsetWidth+3];
+      offset_q <= base[OffsetWidth+2:3];
+    end else if (take) begin
+      page_q   <= offset_sum[OffsetWidth] ? page_next_q : page_q;
+      offset_q <= offset_sum[OffsetWidth-1:0];
+    end
+  end
+
+  // Words left and words planned
+  // The image limit replaces the window once the header is accepted. Bursts planned
+  // past the image end before that are still within the window.
+  logic [WordsWidth:0] limit_left;
+
+  assign limit_left = {1'b0, limit_words} - {1'b0, issued_q};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_q   <= '0;
+      issued_q <= '0;
+    end else if (start) begin
+      left_q   <= window_words;
+      issued_q <= '0;
+    end else if (limit_valid) begin
+      left_q <= limit_left[WordsWidth] ? '0 : limit_left[WordsWidth-1:0];
+    end else if (take) begin
+      left_q   <= left_q - words_t'(beats_q);
+      issued_q <= issued_q + words_t'(beats_q);
+    end
+  end
+
+  // Reservations
+  // A word is reserved from the plan until it leaves the buffer, and outstanding from
+  // the plan until its beat is written.
+  count_t added;
+
+  assign added = take ? count_t'(beats_q) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q    <= '0;
+      outstanding_q <= '0;
+    end else if (start) begin
+      reserved_q    <= '0;
+      outstanding_q <= '0;
+    end else begin
+      reserved_q    <= reserved_q + added - count_t'(word_pop);
+      outstanding_q <= outstanding_q + added - count_t'(beat_write);
+    end
+  end
+
+  // Burst offered to the drain stage
+  // The payload has no reset, since it is read only with request_q.
+  logic [ADDR_WIDTH-1:0] request_addr_q;
+  logic [LenWidth-1:0] request_len_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_q <= 1'b0;
+    end else if (take || stop || (request_q && issue_ready)) begin
+      request_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      request_addr_q <= {page_q, offset_q, 3'b000};
+      request_len_q  <= LenWidth'(beats_q - 1'b1);
+    end
+  end
+
+  assign issue_valid = request_q && !stop;
+  assign issue_addr = request_addr_q;
+  assign issue_len = request_len_q;
+
+  // Buffer filled: nothing owed to it, and no burst that could still be planned
+  assign reserved = reserved_q;
+  assign outstanding = outstanding_q;
+  assign filled = running_q && !request_q && (outstanding_q == '0) && (fresh_q == 2'b11) &&
+      (!more_q || !room_q);
+
+endmodule
