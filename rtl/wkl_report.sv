@@ -4,7 +4,8 @@
 // fence mask, and software clears them through the register file. A parity error that
 // appears sets its class at once, in any phase. The scheduler counts SCHED_PERIOD cycles
 // and attempts a start at the end of each period, and an attempt that is not accepted is
-// counted as a skip. MBIST_SCHED picks which accepted scheduler starts are MBIST sessions.
+// counted as a skip. MBIST_SCHED and STORED_SCHED pick the session type of each
+// scheduler slot.
 
 module wkl_report
   import wkl_pkg::*;
@@ -13,9 +14,11 @@ module wkl_report
     input  logic                                     rst_n,
     input  session_event_t                           seq_report_event,
     input  logic                                     seq_report_memory,
+    input  logic                                     seq_report_image,
     input  logic                                     seq_report_mbist_start,
     input  logic                                     seq_start_allowed,
     input  logic                                     seq_mbist_start_allowed,
+    input  logic                                     seq_stored_start_allowed,
     input  logic                                     regs_seq_start,
     input  logic                                     regs_seq_abort,
     input  report_write_t                            regs_report_write,
@@ -25,10 +28,15 @@ module wkl_report
     input  logic                                     regs_report_mbist_sched_write,
     input  logic           [  MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
     input  logic                                     regs_report_parity_rise,
+    input  logic                                     regs_report_image_clear,
+    input  logic                                     regs_report_irq_image,
+    input  logic                                     regs_report_stored_sched_write,
+    input  logic           [ STORED_SCHED_WIDTH-1:0] regs_report_stored_sched,
     input  mbist_count_t                             mbist_report_count,
     output logic                                     report_regs_sched_allowed,
     output logic                                     report_seq_sched_start,
     output logic                                     report_seq_sched_mbist,
+    output logic                                     report_seq_sched_stored,
     output report_status_t                           report_regs_status,
     output logic                                     report_regs_memory,
     output logic                                     report_regs_irq_memory,
@@ -36,8 +44,11 @@ module wkl_report
     output logic           [      COUNTER_WIDTH-1:0] report_regs_count_mbist,
     output logic           [      COUNTER_WIDTH-1:0] report_regs_count_repair,
     output logic           [      COUNTER_WIDTH-1:0] report_regs_count_transient,
+    output logic                                     report_regs_image,
+    output logic                                     report_regs_irq_image,
+    output logic           [ STORED_SCHED_WIDTH-1:0] report_regs_stored_sched,
     output logic                                     lbist_soc_irq,
-    output logic           [MBIST_ERROR_CLASSES-1:0] lbist_soc_alarm,
+    output logic           [STORED_ERROR_CLASSES-1:0] lbist_soc_alarm,
     output logic           [       NUM_CLUSTERS-1:0] lbist_soc_fence
 );
 
@@ -73,6 +84,10 @@ module wkl_report
   logic memory_next;
   logic irq_memory_q;
   logic irq_memory_next;
+  logic image_q;
+  logic image_next;
+  logic irq_image_q;
+  logic irq_image_next;
 
   always_comb begin
     errors_set = session_done ? seq_report_event.errors : '0;
@@ -92,15 +107,22 @@ module wkl_report
   assign irq_memory_next = regs_report_write.irq_enable_write ? regs_report_irq_memory :
       irq_memory_q;
 
+  // ERROR.IMAGE and IRQ_ENABLE.IMAGE the same way, for stored-pattern sessions
+  assign image_next = (image_q && !regs_report_image_clear) || (session_done && seq_report_image);
+  assign irq_image_next = regs_report_write.irq_enable_write ? regs_report_irq_image :
+      irq_image_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       errors_q <= '0;
       memory_q <= 1'b0;
+      image_q  <= 1'b0;
       done_q   <= 1'b0;
       fence_q  <= '0;
     end else begin
       errors_q <= errors_next;
       memory_q <= memory_next;
+      image_q  <= image_next;
       done_q   <= done_next;
       fence_q  <= fence_next;
     end
@@ -110,9 +132,11 @@ module wkl_report
     if (!rst_n) begin
       irq_enable_q <= '0;
       irq_memory_q <= 1'b0;
+      irq_image_q  <= 1'b0;
     end else if (regs_report_write.irq_enable_write) begin
       irq_enable_q <= regs_report_write.irq_enable;
       irq_memory_q <= regs_report_irq_memory;
+      irq_image_q  <= regs_report_irq_image;
     end
   end
 
@@ -123,12 +147,13 @@ module wkl_report
     if (!rst_n) begin
       irq_q <= 1'b0;
     end else begin
-      irq_q <= (|(irq_enable_next &{done_next, errors_next})) || (irq_memory_next && memory_next);
+      irq_q <= (|(irq_enable_next &{done_next, errors_next})) || (irq_memory_next && memory_next) ||
+          (irq_image_next && image_next);
     end
   end
 
   assign lbist_soc_irq   = irq_q;
-  assign lbist_soc_alarm = {memory_q, errors_q};
+  assign lbist_soc_alarm = {image_q, memory_q, errors_q};
   assign lbist_soc_fence = fence_q;
 
   // Scheduler
@@ -180,37 +205,79 @@ module wkl_report
   // An APB or TAP start or abort in the same cycle takes precedence. The register file
   // locks on the attempt before that precedence, which keeps its lock off the path from
   // its own decode, and the two differ only in a cycle that serves a CTRL write.
-  assign report_regs_sched_allowed = attempt_q &&
-      (report_seq_sched_mbist ? seq_mbist_start_allowed : seq_start_allowed);
+  logic sched_type_allowed;
+
+  assign sched_type_allowed = report_seq_sched_mbist ? seq_mbist_start_allowed :
+      report_seq_sched_stored ? seq_stored_start_allowed : seq_start_allowed;
+  assign report_regs_sched_allowed = attempt_q && sched_type_allowed;
   assign report_seq_sched_start = report_regs_sched_allowed && !regs_seq_start && !regs_seq_abort;
   assign sched_skip = attempt_q && !report_seq_sched_start;
 
-  // Session type of the scheduler's next start
-  // sched_left_q counts the accepted scheduler starts still to go before the next MBIST
-  // session, so start k is an MBIST session when k is a multiple of EVERY. A write
-  // restarts the count, also in the cycle of an accepted start.
+  // Session type of the scheduler's slots
+  // Each count holds the slots still to go before the next slot of its type, so slot k
+  // is an MBIST slot when k is a multiple of MBIST_SCHED.EVERY, and a stored-pattern
+  // session falls due when k is a multiple of STORED_SCHED.EVERY. A due stored-pattern
+  // session takes the next slot that is not an MBIST slot. A slot is used by an accepted
+  // start, and by a stored-pattern attempt that only the stored-pattern rules refuse, so
+  // that a memory that never answers holds back stored-pattern sessions alone. A write
+  // to either register restarts both counts, also in the cycle of a used slot.
   logic [MBIST_SCHED_WIDTH-1:0] mbist_every_q;
   logic [MBIST_SCHED_WIDTH-1:0] sched_left_q;
-  logic sched_left_enable;
+  logic [STORED_SCHED_WIDTH-1:0] stored_every_q;
+  logic [STORED_SCHED_WIDTH-1:0] stored_left_q;
+  logic stored_due_q;
+  logic stored_due_now;
+  logic sched_write;
+  logic slot_used;
+  logic stored_refused_alone;
 
+  assign sched_write = regs_report_mbist_sched_write || regs_report_stored_sched_write;
   assign report_seq_sched_mbist = (mbist_every_q != '0) && (sched_left_q == MBIST_SCHED_WIDTH'(1));
-  assign sched_left_enable = regs_report_mbist_sched_write ||
-      (report_seq_sched_start && (mbist_every_q != '0));
+  assign stored_due_now = stored_due_q ||
+      ((stored_every_q != '0) && (stored_left_q == STORED_SCHED_WIDTH'(1)));
+  assign report_seq_sched_stored = !report_seq_sched_mbist && stored_due_now;
+  assign stored_refused_alone = attempt_q && report_seq_sched_stored && seq_start_allowed &&
+      !seq_stored_start_allowed && !regs_seq_start && !regs_seq_abort;
+  assign slot_used = report_seq_sched_start || stored_refused_alone;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbist_every_q <= '0;
-    end else if (regs_report_mbist_sched_write) begin
-      mbist_every_q <= regs_report_mbist_sched;
+      mbist_every_q  <= '0;
+      stored_every_q <= '0;
+    end else begin
+      if (regs_report_mbist_sched_write) begin
+        mbist_every_q <= regs_report_mbist_sched;
+      end
+      if (regs_report_stored_sched_write) begin
+        stored_every_q <= regs_report_stored_sched;
+      end
     end
   end
 
+  logic [MBIST_SCHED_WIDTH-1:0] mbist_every_next;
+  logic [STORED_SCHED_WIDTH-1:0] stored_every_next;
+
+  assign mbist_every_next = regs_report_mbist_sched_write ? regs_report_mbist_sched :
+      mbist_every_q;
+  assign stored_every_next = regs_report_stored_sched_write ? regs_report_stored_sched :
+      stored_every_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_left_q <= '0;
-    end else if (sched_left_enable) begin
-      sched_left_q <= regs_report_mbist_sched_write ? regs_report_mbist_sched :
-          report_seq_sched_mbist ? mbist_every_q : sched_left_q - 1'b1;
+      sched_left_q  <= '0;
+      stored_left_q <= '0;
+      stored_due_q  <= 1'b0;
+    end else if (sched_write || slot_used) begin
+      if (sched_write) begin
+        sched_left_q  <= mbist_every_next;
+        stored_left_q <= stored_every_next;
+        stored_due_q  <= 1'b0;
+      end else begin
+        sched_left_q <= report_seq_sched_mbist ? mbist_every_q : sched_left_q - 1'b1;
+        stored_left_q <= (stored_left_q == STORED_SCHED_WIDTH'(1)) ? stored_every_q :
+            stored_left_q - 1'b1;
+        stored_due_q <= stored_due_now && !report_seq_sched_stored;
+      end
     end
   end
 
@@ -256,6 +323,9 @@ module wkl_report
   assign report_regs_memory = memory_q;
   assign report_regs_irq_memory = irq_memory_q;
   assign report_regs_mbist_sched = mbist_every_q;
+  assign report_regs_stored_sched = stored_every_q;
+  assign report_regs_image = image_q;
+  assign report_regs_irq_image = irq_image_q;
   assign report_regs_count_mbist = counter_q[CounterMbist];
   assign report_regs_count_repair = counter_q[CounterRepair];
   assign report_regs_count_transient = counter_q[CounterTransient];

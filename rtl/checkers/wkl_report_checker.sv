@@ -13,6 +13,12 @@ module wkl_report_checker
     input logic                                    memory_clear,
     input logic                                    memory,
     input logic                                    irq_memory,
+    input logic                                    event_image,
+    input logic                                    image_clear,
+    input logic                                    image,
+    input logic                                    irq_image,
+    input logic                                    seq_stored_start_allowed,
+    input logic                                    report_seq_sched_stored,
     input logic                                    report_seq_sched_mbist,
     input logic                                    regs_seq_start,
     input logic                                    regs_seq_abort,
@@ -27,7 +33,7 @@ module wkl_report_checker
     input cluster_mask_t                           fence,
     input logic          [                   31:0] sched_period,
     input logic                                    lbist_soc_irq,
-    input logic          [MBIST_ERROR_CLASSES-1:0] lbist_soc_alarm,
+    input logic          [STORED_ERROR_CLASSES-1:0] lbist_soc_alarm,
     input logic          [       NUM_CLUSTERS-1:0] lbist_soc_fence,
     input logic                                    attempt_q,
     input logic                                    period_enabled_q,
@@ -66,16 +72,23 @@ module wkl_report_checker
   sched_start_qualified_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       report_seq_sched_start |-> attempt_q &&
-      (report_seq_sched_mbist ? seq_mbist_start_allowed : seq_start_allowed) &&
+      (report_seq_sched_mbist ? seq_mbist_start_allowed :
+       report_seq_sched_stored ? seq_stored_start_allowed : seq_start_allowed) &&
       !regs_seq_start && !regs_seq_abort);
+
+  // An MBIST slot is never a stored-pattern slot
+  sched_type_one_hot_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(report_seq_sched_mbist && report_seq_sched_stored));
 
   // Outputs follow the registers
   irq_follows_status_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lbist_soc_irq == (|(irq_enable & {done, errors}) || (irq_memory && memory)));
+      lbist_soc_irq == (|(irq_enable & {done, errors}) || (irq_memory && memory) ||
+                        (irq_image && image)));
 
   alarm_is_error_a :
-  assert property (@(posedge clk) disable iff (!rst_n) lbist_soc_alarm == {memory, errors});
+  assert property (@(posedge clk) disable iff (!rst_n) lbist_soc_alarm == {image, memory, errors});
 
   fence_is_register_a :
   assert property (@(posedge clk) disable iff (!rst_n) lbist_soc_fence == fence);
@@ -83,15 +96,18 @@ module wkl_report_checker
   // Sticky bits, one step at a time: a bit falls only on a clear and a set wins
   error_t errors_expected_q;
   logic memory_expected_q;
+  logic image_expected_q;
   cluster_mask_t fence_expected_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       errors_expected_q <= '0;
       memory_expected_q <= 1'b0;
+      image_expected_q  <= 1'b0;
       fence_expected_q  <= '0;
     end else begin
       memory_expected_q <= (memory && !memory_clear) || (event_done && event_memory);
+      image_expected_q  <= (image && !image_clear) || (event_done && event_image);
       errors_expected_q <= (errors & ~error_clear) | (event_done ? event_errors : '0) |
           (parity_rise ? error_t'(1 << ERROR_PARITY) : '0);
       fence_expected_q <= (fence & ~fence_clear) | (event_done ? event_failed : '0);
@@ -106,6 +122,9 @@ module wkl_report_checker
 
   memory_sticky_a :
   assert property (@(posedge clk) disable iff (!rst_n) memory == memory_expected_q);
+
+  image_sticky_a :
+  assert property (@(posedge clk) disable iff (!rst_n) image == image_expected_q);
 
   fence_sticky_a :
   assert property (@(posedge clk) disable iff (!rst_n) fence == fence_expected_q);
@@ -124,6 +143,12 @@ bind wkl_report wkl_report_checker report_checker (
     .memory_clear           (regs_report_memory_clear),
     .memory                 (report_regs_memory),
     .irq_memory             (report_regs_irq_memory),
+    .event_image            (seq_report_image),
+    .image_clear            (regs_report_image_clear),
+    .image                  (report_regs_image),
+    .irq_image              (report_regs_irq_image),
+    .seq_stored_start_allowed(seq_stored_start_allowed),
+    .report_seq_sched_stored(report_seq_sched_stored),
     .report_seq_sched_mbist (report_seq_sched_mbist),
     .regs_seq_start         (regs_seq_start),
     .regs_seq_abort         (regs_seq_abort),
