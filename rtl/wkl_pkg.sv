@@ -304,15 +304,17 @@ package wkl_pkg;
     logic    busy;
   } tap_core_status_t;
 
-  // Memory BIST status for the STATUS TDR, snapshot beside the core status
+  // Status of the later session types for the STATUS TDR, snapshot beside the core status
   typedef struct packed {
+    logic stored_allowed;
+    logic image;
     logic chain_busy;
     logic memory;
   } tap_mbist_status_t;
 
   // STATUS TDR as captured
   typedef struct packed {
-    logic [TAP_STATUS_WIDTH-17:0] zero;
+    logic [TAP_STATUS_WIDTH-19:0] zero;
     tap_mbist_status_t            mbist;
     logic                         access_pending;
     logic                         core_reset;

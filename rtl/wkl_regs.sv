@@ -4,14 +4,16 @@
 // cycle without one. The response comes combinationally from the registered address and
 // a write takes effect at the end of the cycle. The locked configuration words with their
 // parity sit in one unit below and the MBIST registers in another, and the registers of
-// the other units are read from their status ports or forwarded as writes. Each master
-// reads the fail FIFO and the history through its own copies, so that APB and TAP reads
-// can interleave.
+// the other units are read from their status ports or forwarded as writes. The image
+// registers of stored-pattern sessions sit in a unit of their own. Each master reads the
+// fail FIFO and the history through its own copies, so that APB and TAP reads can
+// interleave.
 
 module wkl_regs
   import wkl_pkg::*;
 #(
-    parameter bit HYBRID = 1'b0
+    parameter bit HYBRID = 1'b0,
+    parameter int unsigned AXI_ADDR_WIDTH = AXI_ADDR_WIDTH_DEFAULT
 ) (
     input  logic                                     clk,
     input  logic                                     rst_n,
@@ -25,6 +27,8 @@ module wkl_regs
     input  seq_status_t                              seq_regs_status,
     input  logic                                     seq_regs_mbist,
     input  logic                                     seq_regs_mbist_allowed,
+    input  logic                                     seq_regs_stored,
+    input  logic                                     seq_regs_stored_allowed,
     input  mbist_result_e                            seq_regs_mbist_result,
     input  cmp_status_t                              cmp_regs_status,
     input  report_status_t                           report_regs_status,
@@ -34,17 +38,29 @@ module wkl_regs
     input  logic             [    COUNTER_WIDTH-1:0] report_regs_count_mbist,
     input  logic             [    COUNTER_WIDTH-1:0] report_regs_count_repair,
     input  logic             [    COUNTER_WIDTH-1:0] report_regs_count_transient,
+    input  logic                                     report_regs_image,
+    input  logic                                     report_regs_irq_image,
+    input  logic             [STORED_SCHED_WIDTH-1:0] report_regs_stored_sched,
+    input  image_cause_e                             fetch_regs_cause,
+    input  axi_addr_t                                fetch_regs_bad_addr,
+    input  logic                                     fetch_regs_header_ok,
+    input  logic             [ SKIP_COUNT_WIDTH-1:0] fetch_regs_skip_periods,
+    input  logic                                     fetch_regs_drain,
+    input  logic                                     fetch_regs_bus_reset,
     input  mbist_status_t                            mbist_regs_status,
     input  signature_t       [   NUM_PARTITIONS-1:0] misr_regs_signature,
     output cfg_t                                     regs_cfg,
     output mbist_cfg_t                               regs_mbist_cfg,
+    output image_cfg_t                               regs_image_cfg,
     output regs_mbist_t                              regs_mbist,
     output logic                                     regs_seq_start,
     output logic                                     regs_seq_mbist,
+    output logic                                     regs_seq_stored,
     output logic                                     regs_seq_abort,
     output logic                                     regs_seq_parity_error,
     output logic                                     regs_seq_config_ok,
     output logic                                     regs_seq_parity_ok,
+    output logic                                     regs_seq_stored_ok,
     output logic                                     regs_seq_hist_read,
     output logic             [ HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
     output master_e                                  regs_seq_hist_master,
@@ -56,6 +72,10 @@ module wkl_regs
     output logic                                     regs_report_mbist_sched_write,
     output logic             [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
     output logic                                     regs_report_parity_rise,
+    output logic                                     regs_report_image_clear,
+    output logic                                     regs_report_irq_image,
+    output logic                                     regs_report_stored_sched_write,
+    output logic             [STORED_SCHED_WIDTH-1:0] regs_report_stored_sched,
     output tap_core_status_t                         regs_cdc_status,
     output tap_mbist_status_t                        regs_cdc_mbist_status
 );
@@ -103,6 +123,8 @@ module wkl_regs
   localparam word_addr_t AddrSignature16 = word_at(12'h1C0);
   localparam word_addr_t AddrMbistFirst = word_at(12'h400);
   localparam word_addr_t AddrMbistLast = word_at(12'h4A8);
+  localparam word_addr_t AddrImageFirst = word_at(12'h4C0);
+  localparam word_addr_t AddrImageLast = word_at(12'h4E0);
 
   // Fixed values
   localparam word_t IdValue = 32'h574B_4C01;
@@ -155,6 +177,7 @@ module wkl_regs
   logic in_vote_fail;
   logic in_signature;
   logic in_mbist;
+  logic in_image;
 
   assign in_hist_no_majority = (word_addr >= AddrHistNoMajority0) &&
       (word_addr <= AddrHistNoMajority3);
@@ -162,6 +185,7 @@ module wkl_regs
   assign in_vote_fail = (word_addr >= AddrVoteFail0) && (word_addr <= AddrVoteFail15);
   assign in_signature = (word_addr >= AddrSignature0) && (word_addr <= AddrSignature16);
   assign in_mbist = (word_addr >= AddrMbistFirst) && (word_addr <= AddrMbistLast);
+  assign in_image = (word_addr >= AddrImageFirst) && (word_addr <= AddrImageLast);
 
   // Address decode
   logic addr_mapped;
@@ -171,6 +195,9 @@ module wkl_regs
   logic mbist_writable;
   logic mbist_locked;
   logic mbist_refused;
+  logic image_mapped;
+  logic image_writable;
+  logic image_locked;
   logic config_locked;
 
   always_comb begin
@@ -187,10 +214,11 @@ module wkl_regs
         addr_writable = 1'b1;
       end
       default: begin
-        addr_locked = config_locked || (in_mbist && mbist_locked);
-        addr_writable = addr_locked || (in_mbist && mbist_writable);
+        addr_locked = config_locked || (in_mbist && mbist_locked) || (in_image && image_locked);
+        addr_writable = addr_locked || (in_mbist && mbist_writable) ||
+            (in_image && image_writable);
         addr_mapped = addr_locked || in_hist_no_majority || in_first_fail || in_vote_fail ||
-            in_signature || (in_mbist && mbist_mapped);
+            in_signature || (in_mbist && mbist_mapped) || (in_image && image_mapped);
       end
     endcase
   end
@@ -203,8 +231,11 @@ module wkl_regs
   logic ctrl_write;
   logic ctrl_start;
   logic ctrl_mbist;
+  logic ctrl_stored;
   logic ctrl_abort;
   logic start_requested;
+  logic start_several;
+  logic start_type_allowed;
   logic start_refused;
   logic access_error;
   logic write_valid;
@@ -215,11 +246,15 @@ module wkl_regs
   assign ctrl_start = write_data[0] && write_strobe[0];
   assign ctrl_abort = write_data[1] && write_strobe[0];
   assign ctrl_mbist = write_data[2] && write_strobe[0];
-  assign start_requested = ctrl_start || ctrl_mbist;
+  assign ctrl_stored = write_data[3] && write_strobe[0];
+  assign start_requested = ctrl_start || ctrl_mbist || ctrl_stored;
 
-  // START and MBIST_START together fail and start nothing
-  assign start_refused = start_requested && (ctrl_abort || (ctrl_start && ctrl_mbist) ||
-      (ctrl_mbist ? !seq_regs_mbist_allowed : !seq_regs_status.start_allowed));
+  // More than one start bit fails and starts nothing
+  assign start_several = (ctrl_start && ctrl_mbist) || (ctrl_start && ctrl_stored) ||
+      (ctrl_mbist && ctrl_stored);
+  assign start_type_allowed = ctrl_mbist ? seq_regs_mbist_allowed :
+      ctrl_stored ? seq_regs_stored_allowed : seq_regs_status.start_allowed;
+  assign start_refused = start_requested && (ctrl_abort || start_several || !start_type_allowed);
 
   assign access_error = !addr_mapped ||
       (access_write && !addr_writable) ||
@@ -237,11 +272,13 @@ module wkl_regs
   // abort wins over the start, and while idle it does nothing anyway.
   assign regs_seq_start = ctrl_write && start_requested && !start_refused;
   assign regs_seq_mbist = ctrl_mbist;
+  assign regs_seq_stored = ctrl_stored;
   assign regs_seq_abort = ctrl_write && ctrl_abort;
 
   // Configuration registers
   word_t config_read_data;
   logic [NUM_PROTECTED_WORDS-1:0] parity_status;
+  logic image_size_ok_next;
 
   wkl_regs_config #(
       .HYBRID(HYBRID)
@@ -260,11 +297,14 @@ module wkl_regs
       .regs_seq_parity_error    (regs_seq_parity_error),
       .regs_seq_config_ok       (regs_seq_config_ok),
       .regs_seq_parity_ok       (regs_seq_parity_ok),
+      .image_config_size_ok_next(image_size_ok_next),
+      .regs_seq_stored_ok       (regs_seq_stored_ok),
       .regs_report_parity_rise  (regs_report_parity_rise)
   );
 
   // Writes forwarded to reporting
   localparam int unsigned IrqMemoryBit = NUM_ERROR_CLASSES + 1;
+  localparam int unsigned IrqImageBit = NUM_ERROR_CLASSES + 2;
 
   logic report_error_write;
   logic report_done_write;
@@ -300,6 +340,9 @@ module wkl_regs
   assign regs_report_memory_clear = report_error_write && written_ones[ERROR_MEMORY];
   assign regs_report_irq_memory = write_mask[IrqMemoryBit] ? write_data[IrqMemoryBit] :
       report_regs_irq_memory;
+  assign regs_report_image_clear = report_error_write && written_ones[ERROR_IMAGE];
+  assign regs_report_irq_image = write_mask[IrqImageBit] ? write_data[IrqImageBit] :
+      report_regs_irq_image;
   assign regs_report_mbist_counter_clear = report_counter_write ? written_ones[6:4] : '0;
 
   // Fail entry copies and history indexes, one per master
@@ -370,6 +413,37 @@ module wkl_regs
       .regs_report_mbist_sched      (regs_report_mbist_sched)
   );
 
+  // Image registers
+  word_t image_read_data;
+
+  wkl_regs_image #(
+      .AXI_ADDR_WIDTH(AXI_ADDR_WIDTH)
+  ) u_image (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .regs_image_access             (access_valid),
+      .regs_image_write              (access_write),
+      .regs_image_word_addr          (word_addr),
+      .regs_image_write_data         (write_data),
+      .regs_image_write_mask         (write_mask),
+      .regs_image_config_lock        (config_lock),
+      .fetch_regs_cause              (fetch_regs_cause),
+      .fetch_regs_bad_addr           (fetch_regs_bad_addr),
+      .fetch_regs_header_ok          (fetch_regs_header_ok),
+      .fetch_regs_skip_periods       (fetch_regs_skip_periods),
+      .fetch_regs_drain              (fetch_regs_drain),
+      .fetch_regs_bus_reset          (fetch_regs_bus_reset),
+      .report_regs_stored_sched      (report_regs_stored_sched),
+      .image_regs_mapped             (image_mapped),
+      .image_regs_writable           (image_writable),
+      .image_regs_locked             (image_locked),
+      .image_regs_read_data          (image_read_data),
+      .image_regs_size_ok_next       (image_size_ok_next),
+      .regs_image_cfg                (regs_image_cfg),
+      .regs_report_stored_sched_write(regs_report_stored_sched_write),
+      .regs_report_stored_sched      (regs_report_stored_sched)
+  );
+
   // Read sources
   word_t status_word;
   word_t fail_entry_lo_word;
@@ -386,7 +460,9 @@ module wkl_regs
   vote_fail_t vote_fail_read;
 
   assign status_word = {
-    15'd0,
+    13'd0,
+    seq_regs_stored_allowed,
+    seq_regs_stored,
     mbist_regs_status.chain_busy,
     seq_regs_mbist,
     seq_regs_status.start_allowed,
@@ -457,6 +533,7 @@ module wkl_regs
       ({REG_DATA_WIDTH{in_vote_fail}} & vote_fail_word) |
       ({REG_DATA_WIDTH{in_signature}} & signature_word) |
       ({REG_DATA_WIDTH{in_mbist}} & mbist_read_data) |
+      ({REG_DATA_WIDTH{in_image}} & image_read_data) |
       config_read_data;
 
   always_comb begin
@@ -464,9 +541,13 @@ module wkl_regs
       AddrId: read_data = IdValue;
       AddrBuild: read_data = BuildValue;
       AddrStatus: read_data = status_word;
-      AddrError: read_data = word_t'({report_regs_memory, report_regs_status.errors});
+      AddrError:
+      read_data = word_t'({report_regs_image, report_regs_memory, report_regs_status.errors});
       AddrIrqStatus: read_data = word_t'(report_regs_status.done);
-      AddrIrqEnable: read_data = word_t'({report_regs_irq_memory, report_regs_status.irq_enable});
+      AddrIrqEnable:
+      read_data = word_t'({
+        report_regs_irq_image, report_regs_irq_memory, report_regs_status.irq_enable
+      });
       AddrFence: read_data = word_t'(report_regs_status.fence);
       AddrSchedPeriod: read_data = report_regs_status.sched_period;
       AddrCountRun: read_data = report_regs_status.count_run;
@@ -500,6 +581,8 @@ module wkl_regs
       regs_cdc_status.busy             <= seq_regs_status.busy;
       regs_cdc_mbist_status.chain_busy <= mbist_regs_status.chain_busy;
       regs_cdc_mbist_status.memory     <= report_regs_memory;
+      regs_cdc_mbist_status.stored_allowed <= seq_regs_stored_allowed;
+      regs_cdc_mbist_status.image      <= report_regs_image;
     end
   end
 

@@ -24,6 +24,8 @@ module wkl_regs_config
     output logic                           regs_seq_parity_error,
     output logic                           regs_seq_config_ok,
     output logic                           regs_seq_parity_ok,
+    input  logic                           image_config_size_ok_next,
+    output logic                           regs_seq_stored_ok,
     output logic                           regs_report_parity_rise
 );
 
@@ -293,6 +295,7 @@ module wkl_regs_config
   word_t comp_cfg;
   word_t chan_cluster_enable;
   logic  compressed_next;
+  logic  iso_off_next;
 
   if (HYBRID) begin : g_comp_cfg
     logic comp_cfg_write;
@@ -341,10 +344,13 @@ module wkl_regs_config
     assign chan_cluster_enable = chan_cluster_enable_q;
     assign compressed_next = comp_cfg_write ? comp_cfg_next[CompCompressedBit] :
         comp_cfg_q[CompCompressedBit];
+    assign iso_off_next = comp_cfg_write ? comp_cfg_next[CompIsoOffBit] :
+        comp_cfg_q[CompIsoOffBit];
   end else begin : g_no_comp_cfg
     assign comp_cfg = CompCfgReset;
     assign chan_cluster_enable = ChanClusterEnableReset;
     assign compressed_next = CompCfgReset[CompCompressedBit];
+    assign iso_off_next = CompCfgReset[CompIsoOffBit];
   end
 
   // Start permission of the configuration
@@ -388,6 +394,28 @@ module wkl_regs_config
   end
 
   assign regs_seq_parity_ok = parity_ok_q;
+
+  // A stored-pattern start takes the compare rule whatever COMPRESSED holds, and also
+  // needs a window that fits the header and isolation left on
+  localparam logic StoredOkReset = 1'b0;
+
+  logic stored_ok_next;
+  logic stored_ok_q;
+
+  assign stored_ok_next = !(|parity_status_next) && image_config_size_ok_next && !iso_off_next &&
+      compare_rule_met(
+      compare_enable_next, golden_enable_next, 1'b0
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_ok_q <= StoredOkReset;
+    end else begin
+      stored_ok_q <= stored_ok_next;
+    end
+  end
+
+  assign regs_seq_stored_ok = stored_ok_q;
 
   // Configuration out
   always_comb begin
