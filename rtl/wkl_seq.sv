@@ -6,9 +6,11 @@
 // mark the last pass. A compressed session loads no seed and waits in SYNC for the
 // tester's start word, and it has no snapshots, golden check or fence. An MBIST session
 // goes from HOLD to MARCH, where the MBIST controller runs its passes, queries and commit
-// with the clocks left functional, and on to RELEASE. An abort is acted on in the cycle
-// it is seen, and the result with its error classes and failed clusters is posted once
-// the accelerator has been released.
+// with the clocks left functional, and on to RELEASE. A stored-pattern session has the
+// fetch unit check the image header in HEADER before the quiesce request, waits in FILL
+// for the prefetch buffer after SEED, and takes the trailer's verdict and goldens in
+// CHECK. An abort is acted on in the cycle it is seen, and the result with its error
+// classes and failed clusters is posted once the accelerator has been released.
 
 module wkl_seq
   import wkl_pkg::*;
@@ -18,14 +20,17 @@ module wkl_seq
     input  cfg_t                                  regs_cfg,
     input  logic                                  regs_seq_start,
     input  logic                                  regs_seq_mbist,
+    input  logic                                  regs_seq_stored,
     input  logic                                  regs_seq_abort,
     input  logic                                  report_seq_sched_start,
     input  logic                                  report_seq_sched_mbist,
+    input  logic                                  report_seq_sched_stored,
     input  logic                                  sync_abort_pin,
     input  logic                                  sync_pll_lock,
     input  logic                                  regs_seq_parity_error,
     input  logic                                  regs_seq_config_ok,
     input  logic                                  regs_seq_parity_ok,
+    input  logic                                  regs_seq_stored_ok,
     output seq_occ_t                              seq_occ,
     input  occ_seq_t                              occ_seq,
     input  sample_t                               occ_sample,
@@ -57,7 +62,26 @@ module wkl_seq
     output logic                                  seq_mbist_start_allowed,
     output mbist_result_e                         seq_regs_mbist_result,
     output logic                                  seq_report_memory,
-    output logic                                  seq_report_mbist_start
+    output logic                                  seq_report_mbist_start,
+    // Stored-pattern sessions
+    output logic                                  seq_fetch_start,
+    output logic                                  seq_fetch_abort,
+    output logic                                  seq_fetch_clear,
+    input  logic                                  fetch_seq_header_done,
+    input  logic                                  fetch_seq_header_ok,
+    input  logic                                  fetch_seq_trailer_done,
+    input  logic                                  fetch_seq_trailer_ok,
+    input  image_goldens_t                        fetch_seq_goldens,
+    input  logic                                  fetch_seq_abort,
+    input  logic                                  fetch_seq_cause_set,
+    input  logic                                  fetch_seq_drain_busy,
+    input  logic                                  fetch_seq_bus_reset,
+    input  logic                                  occ_seq_frame_begin,
+    input  logic                                  occ_seq_period_taken,
+    output logic                                  seq_stored_session,
+    output logic                                  seq_stored_start_allowed,
+    output logic                                  seq_regs_header_ok,
+    output logic                                  seq_report_image
 );
 
   localparam int unsigned PassWidth = PATTERN_WIDTH + 1;
@@ -74,6 +98,11 @@ module wkl_seq
       (phase_q != PHASE_RELEASE);
   assign in_loop = (phase_q == PHASE_SHIFT) || (phase_q == PHASE_CAPTURE);
 
+  // HEADER belongs to stored-pattern sessions only
+  logic in_header;
+
+  assign in_header = (phase_q == PHASE_HEADER);
+
   // MBIST run, and its last part, in which an abort changes nothing
   logic mbist_run;
   logic mbist_closing;
@@ -82,8 +111,10 @@ module wkl_seq
   assign mbist_closing = mbist_run && (mbist_seq.committing || mbist_seq.done);
 
   // The configuration is locked from the start to the return to IDLE, so the mode holds
-  // for the whole session.
+  // for the whole session. The core clears COMPRESSED in the configuration that it hands
+  // a stored-pattern session, and puts the header's frame in it.
   logic compressed;
+  logic stored_q;
 
   assign compressed = regs_cfg.compressed;
 
@@ -91,29 +122,39 @@ module wkl_seq
   // The register file's flop covers the parity check and the compare rule. A stale
   // acknowledge refuses the start, so a session never begins with a handshake that the
   // accelerator has not finished.
-  // An MBIST start skips the compare rule, and a repair-chain operation refuses both.
+  // An MBIST start skips the compare rule, and a repair-chain operation refuses both. A
+  // stored-pattern start also waits for the drain stage to owe nothing and to be out of
+  // the bus reset.
   logic start_allowed;
   logic start_accept;
   logic start_common;
   logic mbist_start_allowed;
+  logic stored_start_allowed;
   logic start_mbist;
+  logic start_stored;
 
   assign start_common = (phase_q == PHASE_IDLE) && !sync_abort_pin && sync_pll_lock &&
       !quiesce_seq.ack_stale && !mbist_seq_chain_busy;
   assign start_allowed = start_common && regs_seq_config_ok;
   assign mbist_start_allowed = start_common && regs_seq_parity_ok;
+  assign stored_start_allowed = start_common && regs_seq_stored_ok && !fetch_seq_drain_busy &&
+      !fetch_seq_bus_reset;
   assign start_mbist = regs_seq_start ? regs_seq_mbist : report_seq_sched_mbist;
+  assign start_stored = regs_seq_start ? regs_seq_stored : report_seq_sched_stored;
   assign start_accept = (regs_seq_start || report_seq_sched_start) &&
-      (start_mbist ? mbist_start_allowed : start_allowed) && !regs_seq_abort;
+      (start_mbist ? mbist_start_allowed : start_stored ? stored_start_allowed : start_allowed) &&
+      !regs_seq_abort;
 
-  // Session type, kept after the session for STATUS.MBIST
+  // Session type, kept after the session for STATUS.MBIST and STATUS.STORED
   logic mbist_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mbist_q <= 1'b0;
+      mbist_q  <= 1'b0;
+      stored_q <= 1'b0;
     end else if (start_accept) begin
-      mbist_q <= start_mbist;
+      mbist_q  <= start_mbist;
+      stored_q <= start_stored && !start_mbist;
     end
   end
 
@@ -124,9 +165,12 @@ module wkl_seq
   logic   abort_request;
   logic   abort_accept;
   error_t abort_errors;
+  logic   image_abort;
 
+  // The fetch unit's abort covers an error response, a bad record and a bus reset
+  assign image_abort = stored_q && fetch_seq_abort;
   assign abort_request = regs_seq_abort || sync_abort_pin || !sync_pll_lock ||
-      regs_seq_parity_error || watchdog_fire;
+      regs_seq_parity_error || watchdog_fire || image_abort;
   assign abort_accept = in_session && abort_request && !mbist_closing;
 
   always_comb begin
@@ -212,7 +256,7 @@ module wkl_seq
 
   assign interval_boundary = pass_end_q && in_loop && !last_pass_q && !pass_before_last &&
       (pass_q[IntervalBits-1:0] == IntervalLastPattern) && (regs_cfg.reseed_interval != '0) &&
-      !compressed;
+      !compressed && !stored_q;
   assign reseed_due = interval_boundary && (reseed_countdown_q == RESEED_WIDTH'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -242,8 +286,8 @@ module wkl_seq
     end
   end
 
-  // The decompressor clears the ring itself in a compressed session
-  assign seq_prpg_load = (session_clear_q && !compressed) || reseed_due;
+  // The decompressor clears the ring itself in compressed and stored-pattern sessions
+  assign seq_prpg_load = (session_clear_q && !compressed && !stored_q) || reseed_due;
   assign seed_select = session_clear_q ? '0 : reseed_index_q;
   assign seq_prpg_seed = regs_cfg.seeds[seed_select];
   assign seq_session_clear = session_clear_q;
@@ -258,13 +302,17 @@ module wkl_seq
 
   logic [TIMER_WIDTH-1:0] ack_wait_cycles_q;
   logic release_entry;
+  logic quiesce_entry;
   logic ack_wait_enable;
   logic [TIMER_WIDTH-1:0] ack_wait_cycles_next;
 
+  // A stored-pattern session enters QUIESCE from HEADER, the others with the start
+  assign quiesce_entry = (start_accept && !start_stored) ||
+      (in_header && (phase_next == PHASE_QUIESCE));
   assign release_entry = phase_change && (phase_next == PHASE_RELEASE);
-  assign ack_wait_enable = start_accept || release_entry || (phase_q == PHASE_QUIESCE) ||
+  assign ack_wait_enable = quiesce_entry || release_entry || (phase_q == PHASE_QUIESCE) ||
       ((phase_q == PHASE_RELEASE) && quiesce_seq.ack_stale);
-  assign ack_wait_cycles_next = start_accept ? TIMER_WIDTH'(1) : release_entry ? '0 :
+  assign ack_wait_cycles_next = quiesce_entry ? TIMER_WIDTH'(1) : release_entry ? '0 :
       ack_wait_cycles_q + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -288,7 +336,7 @@ module wkl_seq
     if (!rst_n) begin
       watchdog_count_q <= '0;
     end else if (phase_q == PHASE_IDLE || phase_change || pass_end ||
-                 (mbist_run && mbist_seq.progress)) begin
+                 (mbist_run && mbist_seq.progress) || (stored_q && occ_seq_period_taken)) begin
       watchdog_count_q <= '0;
     end else if (watchdog_count_q != '1) begin
       watchdog_count_q <= watchdog_count_q + 1'b1;
@@ -296,7 +344,8 @@ module wkl_seq
   end
 
   // The quiesce wait has its own timeout, so the watchdog leaves QUIESCE alone, and it
-  // leaves an MBIST session alone once the commit has gone out.
+  // leaves an MBIST session alone once the commit has gone out. It acts in HEADER and FILL
+  // and restarts on every period that a stored-pattern session takes.
   assign watchdog_fire = in_session && (phase_q != PHASE_QUIESCE) && !mbist_closing &&
       (regs_cfg.watchdog_limit != '0) && (watchdog_count_q == regs_cfg.watchdog_limit);
 
@@ -309,6 +358,8 @@ module wkl_seq
 
   assign in_check = (phase_q == PHASE_CHECK);
 
+  logic trailer_failed;
+
   wkl_seq_check u_check (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -319,12 +370,26 @@ module wkl_seq
       .regs_compare_enable      (regs_cfg.compare_enable),
       .regs_golden_cluster      (regs_cfg.golden_cluster),
       .regs_golden_shared       (regs_cfg.golden_shared),
+      .seq_check_stored         (stored_q),
+      .fetch_check_trailer_done (fetch_seq_trailer_done),
+      .fetch_check_trailer_ok   (fetch_seq_trailer_ok),
+      .fetch_check_goldens      (fetch_seq_goldens),
       .history_check_drained    (history_drained),
       .misr_check_signature     (misr_seq_signature),
       .check_seq_complete       (check_complete),
       .check_seq_failed         (golden_failed),
-      .check_seq_shared_mismatch(shared_mismatch)
+      .check_seq_shared_mismatch(shared_mismatch),
+      .check_seq_trailer_failed (trailer_failed)
   );
+
+  // Header verdict
+  // An abort that meets the verdict wins, so the header is taken only without one.
+  logic header_refused;
+  logic header_accepted;
+
+  assign header_refused = in_header && fetch_seq_header_done && !fetch_seq_header_ok;
+  assign header_accepted = in_header && fetch_seq_header_done && fetch_seq_header_ok &&
+      !abort_request;
 
   // Phase register
   always_comb begin
@@ -332,6 +397,14 @@ module wkl_seq
     case (phase_q)
       PHASE_IDLE: begin
         if (start_accept) begin
+          phase_next = start_stored ? PHASE_HEADER : PHASE_QUIESCE;
+        end
+      end
+      // Nothing has been switched yet, so a refusal or an abort ends the session here
+      PHASE_HEADER: begin
+        if (abort_request || header_refused) begin
+          phase_next = PHASE_IDLE;
+        end else if (header_accepted) begin
           phase_next = PHASE_QUIESCE;
         end
       end
@@ -366,7 +439,16 @@ module wkl_seq
         if (abort_request) begin
           phase_next = PHASE_RESTORE;
         end else begin
-          phase_next = compressed ? PHASE_SYNC : PHASE_SHIFT;
+          phase_next = stored_q ? PHASE_FILL : compressed ? PHASE_SYNC : PHASE_SHIFT;
+        end
+      end
+      // The clock controller starts pass 0 on the fetch unit's fill level and shows the
+      // first period's begin, so SHIFT is shown from that edge
+      PHASE_FILL: begin
+        if (abort_request) begin
+          phase_next = PHASE_RESTORE;
+        end else if (occ_seq_frame_begin) begin
+          phase_next = PHASE_SHIFT;
         end
       end
       PHASE_SYNC: begin
@@ -427,8 +509,10 @@ module wkl_seq
     end else if (phase_change) begin
       test_mode_q <= (phase_next == PHASE_SWITCH) || (phase_next == PHASE_SEED) ||
           (phase_next == PHASE_SYNC) || (phase_next == PHASE_SHIFT) ||
-          (phase_next == PHASE_CAPTURE) || (phase_next == PHASE_CHECK);
-      run_q <= (phase_next == PHASE_SHIFT) || (phase_next == PHASE_CAPTURE);
+          (phase_next == PHASE_CAPTURE) || (phase_next == PHASE_CHECK) ||
+          (phase_next == PHASE_FILL);
+      run_q <= (phase_next == PHASE_SHIFT) || (phase_next == PHASE_CAPTURE) ||
+          (phase_next == PHASE_FILL);
       busy_q <= (phase_next != PHASE_IDLE);
     end
   end
@@ -458,7 +542,8 @@ module wkl_seq
   logic aborted;
   error_t errors;
 
-  assign session_done = (phase_q == PHASE_RELEASE) && (quiesce_seq.released || release_timeout);
+  assign session_done = ((phase_q == PHASE_RELEASE) && (quiesce_seq.released || release_timeout)) ||
+      (in_header && (phase_next == PHASE_IDLE));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -467,9 +552,20 @@ module wkl_seq
     end else if (start_accept) begin
       aborted_q <= 1'b0;
       errors_q  <= '0;
-    end else if (abort_accept || quiesce_timeout || release_timeout) begin
+    end else if (abort_accept || quiesce_timeout || release_timeout || header_refused) begin
       aborted_q <= 1'b1;
       errors_q  <= errors_q | abort_errors;
+    end
+  end
+
+  // IMAGE_STATUS.HEADER_OK, set as the session leaves HEADER for QUIESCE
+  logic header_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_ok_q <= 1'b0;
+    end else if ((start_accept && start_stored) || header_accepted) begin
+      header_ok_q <= header_accepted;
     end
   end
 
@@ -532,6 +628,17 @@ module wkl_seq
     end
   end
 
+  // A trailer CRC mismatch fails the session without the signature class
+  logic crc_failed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_failed_q <= 1'b0;
+    end else if (start_accept || check_complete) begin
+      crc_failed_q <= !start_accept && trailer_failed;
+    end
+  end
+
   always_comb begin
     outcome_errors = errors;
     if (aborted) begin
@@ -539,6 +646,8 @@ module wkl_seq
     end else if (failed_q) begin
       outcome_result = RESULT_FAIL;
       outcome_errors[ERROR_SIGNATURE] = 1'b1;
+    end else if (crc_failed_q) begin
+      outcome_result = RESULT_FAIL;
     end else if (mbist_q && (mbist_result_q == MBIST_RESULT_FAIL)) begin
       outcome_result = RESULT_FAIL;
     end else begin
@@ -587,6 +696,17 @@ module wkl_seq
   end
 
   assign seq_report_memory = event_memory_q;
+  // ERROR.IMAGE goes with the end of every stored-pattern session that recorded an image
+  // cause. The fetch unit records the first one up to the edge that stops it, which is
+  // the abort or the end, so the cause is complete when the event goes out a cycle later.
+  assign seq_report_image = stored_q && fetch_seq_cause_set;
+
+  // Fetch unit hand-off
+  // The start goes out with the edge that enters HEADER. The abort follows the accepted
+  // abort, and the end of the session stops the unit in every other case.
+  assign seq_fetch_start = start_accept && start_stored && !start_mbist;
+  assign seq_fetch_abort = stored_q && abort_accept;
+  assign seq_fetch_clear = stored_q && (session_done || (in_check && (phase_next == PHASE_RESTORE)));
   assign seq_report_mbist_start = start_accept && start_mbist;
 
   // Snapshots and history
@@ -653,6 +773,9 @@ module wkl_seq
   assign seq_mbist_session = mbist_q;
   assign seq_quiesce_release = mbist_run && mbist_seq.done;
   assign seq_mbist_start_allowed = mbist_start_allowed;
+  assign seq_stored_session = stored_q;
+  assign seq_stored_start_allowed = stored_start_allowed;
+  assign seq_regs_header_ok = header_ok_q;
   assign seq_regs_mbist_result = mbist_status_result_q;
 
   // Configuration fields read by other units
