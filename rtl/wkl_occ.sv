@@ -8,7 +8,9 @@
 // sees the scan enable decided in the same cycle u, so we do every settle count in
 // this local time base. In a compressed session the period phase runs freely from the
 // decompressor's start word, and a segment register walks each frame through its
-// capture, mask, init and shift periods.
+// capture, mask, init and shift periods. A stored-pattern session walks the same frames
+// with the LBIST capture window between them, and a period whose word has not arrived
+// is skipped whole.
 module wkl_occ
   import wkl_pkg::*;
 (
@@ -26,6 +28,14 @@ module wkl_occ
     input  logic                             decomp_synced,
     input  decomp_occ_t                      decomp_occ,
     output occ_decomp_t                      occ_decomp,
+    // Stored-pattern sessions
+    input  logic                             seq_occ_stored,
+    input  logic                             fetch_occ_filled,
+    input  logic                             fetch_occ_record_ok,
+    input  logic                             decomp_occ_available,
+    output logic                             occ_decomp_request,
+    output logic                             occ_seq_frame_begin,
+    output logic                             occ_seq_period_taken,
     output logic        [NUM_PARTITIONS-1:0] lbist_part_clk,
     output logic        [NUM_PARTITIONS-1:0] lbist_part_se,
     output logic        [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
@@ -74,6 +84,7 @@ module wkl_occ
   partition_mask_t capture_enable_q;
   partition_mask_t macro_bound_q;
   logic compressed_q;
+  logic stored_q;
   logic has_mask_q;
   shift_t mask_last_q;
   shift_t init_last_q;
@@ -103,6 +114,7 @@ module wkl_occ
       capture_enable_q   <= '0;
       macro_bound_q      <= '0;
       compressed_q       <= 1'b0;
+      stored_q           <= 1'b0;
       has_mask_q         <= 1'b0;
       mask_last_q        <= '0;
       init_last_q        <= '0;
@@ -121,6 +133,7 @@ module wkl_occ
       capture_enable_q <= regs_cfg.capture_enable;
       macro_bound_q <= regs_cfg.macro_bound;
       compressed_q <= regs_cfg.compressed;
+      stored_q <= seq_occ_stored;
       has_mask_q <= (mask_entries != '0);
       mask_last_q <= shift_t'({mask_entries, 1'b0}) - shift_t'(1);
       init_last_q <= shift_t'(regs_cfg.init_cycles) - shift_t'(1);
@@ -141,6 +154,9 @@ module wkl_occ
   segment_e segment_q;
   logic frame_last_q;
 
+  logic frame_mode;
+  logic skip_now;
+  logic skip_q;
   logic shift_segment;
   logic shift_slot;
   logic advance_slot;
@@ -153,13 +169,17 @@ module wkl_occ
   logic exit_ready;
   logic exit_entry;
 
-  // In an LBIST session every pass is all shift periods, so the segment is ignored
-  assign shift_segment = !compressed_q || (segment_q == SEGMENT_SHIFT);
-  assign shift_slot = (state_q == STATE_SHIFT) && (phase_q == PulsePhase) && shift_segment;
-  assign advance_slot = (state_q == STATE_SHIFT) && (phase_q == AdvancePhase) && shift_segment;
+  // In an LBIST session every pass is all shift periods, so the segment is ignored. A
+  // skipped period has no advance, pulse, sample or pass end.
+  assign frame_mode = compressed_q || stored_q;
+  assign shift_segment = !frame_mode || (segment_q == SEGMENT_SHIFT);
+  assign shift_slot = (state_q == STATE_SHIFT) && (phase_q == PulsePhase) && shift_segment &&
+      !skip_q;
+  assign advance_slot = (state_q == STATE_SHIFT) && (phase_q == AdvancePhase) && shift_segment &&
+      !skip_now;
   assign pass_last_cycle = (state_q == STATE_SHIFT) && (phase_q == LastPhase) &&
-      (shift_q == shift_last_q) && shift_segment;
-  assign final_pass = compressed_q ? frame_last_q : seq_occ.last_pass;
+      (shift_q == shift_last_q) && shift_segment && !skip_q;
+  assign final_pass = frame_mode ? frame_last_q : seq_occ.last_pass;
   assign window_start = pass_last_cycle && seq_occ.test_mode && !final_pass;
   assign launch_slot = event_active_q && (event_q == launch_at_q);
   assign capture_slot = event_active_q && (event_q == capture_at_q) && !single_pulse_q;
@@ -172,10 +192,12 @@ module wkl_occ
 
   // Next state
   // A compressed session starts its grid on the start word and stays in STATE_SHIFT
-  // through the capture, mask and init periods of every frame.
+  // through the capture, mask and init periods of every frame. A stored-pattern session
+  // starts once the fetch unit has filled its buffer.
   logic pass_go;
 
-  assign pass_go = compressed_q ? decomp_synced : seq_occ.run;
+  assign pass_go = compressed_q ? decomp_synced :
+      stored_q ? (seq_occ.run && fetch_occ_filled) : seq_occ.run;
 
   always_comb begin
     unique case (state_q)
@@ -223,10 +245,37 @@ module wkl_occ
     end
   end
 
+  // Skipped periods
+  // At phase 0 of a mask, init or shift period of a stored-pattern session we ask the
+  // fetch unit for the period's word, and the period is skipped when none is there. The
+  // first shift period of a pass also waits for its record's check. A held period asks
+  // only when no word is there either, so the fetch unit counts it as skipped and never
+  // hands over the word that the period would take.
+  logic period_slot;
+  logic word_needed;
+  logic record_hold;
+
+  assign period_slot = stored_q && seq_occ.test_mode && (state_q == STATE_SHIFT) &&
+      (phase_q == AdvancePhase);
+  assign word_needed = (segment_q == SEGMENT_MASK) || (segment_q == SEGMENT_INIT) ||
+      ((segment_q == SEGMENT_SHIFT) && !frame_last_q);
+  assign record_hold = (segment_q == SEGMENT_SHIFT) && (shift_q == '0) && !fetch_occ_record_ok;
+  assign skip_now = period_slot && ((word_needed && !decomp_occ_available) || record_hold);
+  assign occ_decomp_request = period_slot &&
+      ((word_needed && !record_hold) || (!decomp_occ_available && (word_needed || record_hold)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_q <= 1'b0;
+    end else if (phase_q == AdvancePhase) begin
+      skip_q <= skip_now;
+    end
+  end
+
   // Compressed frame segments
   // shift_q counts the periods of the current segment. The pass count only has to
   // tell the frame of pass N, which has no init periods and takes no shift words.
-  logic grid_start;
+  logic frame_mode_start;
   logic period_end;
   logic segment_end;
   logic shift_segment_end;
@@ -237,12 +286,12 @@ module wkl_occ
   logic frame_first_q;
   logic frame_enable;
 
-  assign grid_start = compressed_q && (state_q == STATE_READY) && (state_next == STATE_SHIFT);
-  assign period_end = compressed_q && (state_q == STATE_SHIFT) && (phase_q == LastPhase);
-  assign segment_end = period_end && (shift_q == segment_last);
+  assign frame_mode_start = frame_mode && (state_q == STATE_READY) && (state_next == STATE_SHIFT);
+  assign period_end = frame_mode && (state_q == STATE_SHIFT) && (phase_q == LastPhase);
+  assign segment_end = period_end && (shift_q == segment_last) && !skip_q;
   assign shift_segment_end = segment_end && (segment_q == SEGMENT_SHIFT);
   assign segment_first = has_mask_q ? SEGMENT_MASK : SEGMENT_INIT;
-  assign frame_enable = grid_start || period_end;
+  assign frame_enable = frame_mode_start || period_end;
 
   always_comb begin
     unique case (segment_q)
@@ -253,9 +302,17 @@ module wkl_occ
     endcase
   end
 
+  // A stored-pattern frame has no capture segment, since its window runs in STATE_WINDOW,
+  // and the frame that follows the last shift period is pass N when this one is N - 1.
+  logic next_frame_last;
+
+  assign next_frame_last = (frame_pass_q == pass_last_q);
+
   always_comb begin
     unique case (segment_q)
-      SEGMENT_SHIFT: segment_next = SEGMENT_CAPTURE;
+      SEGMENT_SHIFT:
+      segment_next = !stored_q ? SEGMENT_CAPTURE : has_mask_q ? SEGMENT_MASK :
+          next_frame_last ? SEGMENT_SHIFT : SEGMENT_INIT;
       SEGMENT_CAPTURE:
       segment_next = has_mask_q ? SEGMENT_MASK : frame_last_q ? SEGMENT_SHIFT : SEGMENT_INIT;
       SEGMENT_MASK: segment_next = frame_last_q ? SEGMENT_SHIFT : SEGMENT_INIT;
@@ -270,7 +327,7 @@ module wkl_occ
       frame_last_q  <= 1'b0;
       frame_first_q <= 1'b0;
     end else if (frame_enable) begin
-      if (grid_start) begin
+      if (frame_mode_start) begin
         segment_q     <= segment_first;
         frame_pass_q  <= '0;
         frame_last_q  <= 1'b0;
@@ -300,10 +357,10 @@ module wkl_occ
   assign shift_enable = (state_q == STATE_SHIFT);
   assign phase_restart = (state_next != STATE_SHIFT) || (pass_last_cycle && !compressed_q);
   assign shift_restart = (state_next != STATE_SHIFT) ||
-      (compressed_q ? segment_end : pass_last_cycle);
+      (frame_mode ? segment_end : pass_last_cycle);
   assign phase_next = phase_restart ? '0 : phase_q + PhaseWidth'(1);
   assign shift_next = shift_restart ? '0 :
-      (phase_q == LastPhase) ? shift_q + SHIFT_WIDTH'(1) : shift_q;
+      ((phase_q == LastPhase) && !skip_q) ? shift_q + SHIFT_WIDTH'(1) : shift_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -486,11 +543,11 @@ module wkl_occ
     end
   end
 
-  // An LBIST pass advances the ring and the hold bits together. In a compressed session
-  // the ring advances when the decompressor injects a word, a cycle before the hold bits
-  // sample it for the next shift cycle.
+  // An LBIST pass advances the ring and the hold bits together. In compressed and
+  // stored-pattern sessions the ring advances when the decompressor injects a word, a
+  // cycle before the hold bits sample it for the next shift cycle.
   assign occ_shifter_hold = advance_q;
-  assign occ_prpg_advance = compressed_q ? decomp_occ.step : advance_q;
+  assign occ_prpg_advance = frame_mode ? decomp_occ.step : advance_q;
   assign occ_sample = sample_q;
 
   // Decompressor commands
@@ -504,9 +561,9 @@ module wkl_occ
 
   assign word_segment = (segment_q == SEGMENT_MASK) || (segment_q == SEGMENT_INIT) ||
       ((segment_q == SEGMENT_SHIFT) && !frame_last_q);
-  assign take_slot = compressed_q && seq_occ.test_mode && (state_q == STATE_SHIFT) &&
-      (phase_q == AdvancePhase) && word_segment;
-  assign frame_start_slot = compressed_q && seq_occ.test_mode && (state_q == STATE_SHIFT) &&
+  assign take_slot = frame_mode && seq_occ.test_mode && (state_q == STATE_SHIFT) &&
+      (phase_q == AdvancePhase) && word_segment && !skip_now;
+  assign frame_start_slot = frame_mode && seq_occ.test_mode && (state_q == STATE_SHIFT) &&
       (phase_q == AdvancePhase) && frame_first_q;
 
   always_comb begin
@@ -546,7 +603,12 @@ module wkl_occ
   logic functional_q;
   logic capture_enable;
 
-  assign capture_enable = window_start || exit_entry || (advance_slot && shift_q == '0);
+  // A stored-pattern frame shows SHIFT from its first period, whatever the period takes
+  logic stored_frame_first;
+
+  assign stored_frame_first = period_slot && frame_first_q;
+  assign capture_enable = window_start || exit_entry || (advance_slot && shift_q == '0) ||
+      stored_frame_first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -567,6 +629,28 @@ module wkl_occ
       capture_q <= window_start;
     end
   end
+
+  // Pass 0 of a stored-pattern session begins with its first period, which the sequencer
+  // shows as the end of FILL, and every taken period restarts the watchdog.
+  logic begin_pending_q;
+  logic frame_begin_q;
+  logic period_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      begin_pending_q <= 1'b0;
+      frame_begin_q   <= 1'b0;
+      period_taken_q  <= 1'b0;
+    end else begin
+      begin_pending_q <= (stored_q && (state_q == STATE_READY) && (state_next == STATE_SHIFT)) ||
+          (begin_pending_q && (state_q != STATE_SHIFT));
+      frame_begin_q <= begin_pending_q && (state_q == STATE_SHIFT);
+      period_taken_q <= period_slot && !skip_now;
+    end
+  end
+
+  assign occ_seq_frame_begin  = frame_begin_q;
+  assign occ_seq_period_taken = period_taken_q;
 
   always_comb begin
     occ_seq            = '0;
