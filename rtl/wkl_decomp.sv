@@ -1,10 +1,13 @@
-// Decompressor control, hybrid build
+// Decompressor control
 //
 // We register the tester channels on every core edge and, in SYNC, look for the start
 // word that fixes the session's period grid. The clock controller runs the frames on that
 // grid and tells us when a word is taken and what it is. An init or shift word asks for a
 // ring advance two edges after it is taken, with the word on the injection sites, and the
-// mask words of a frame are assembled into its mask-stream entries.
+// mask words of a frame are assembled into its mask-stream entries. A stored-pattern
+// session takes its words from the fetch unit instead, in both builds: the word is
+// taken at the period's decision and waits in a register until the tester's word would
+// be taken, so the rest of the pipeline is the same for both sources.
 
 module wkl_decomp
   import wkl_pkg::*;
@@ -23,20 +26,33 @@ module wkl_decomp
     output decomp_occ_t                      decomp_occ,
     output logic                             decomp_prpg_clear,
     output compact_t                         decomp_prpg_inject,
-    output stream_masks_t                    decomp_xctl_stream
+    output stream_masks_t                    decomp_xctl_stream,
+    // Stored-pattern sessions
+    input  logic                             seq_decomp_stored,
+    input  logic                             occ_decomp_request,
+    output logic                             decomp_occ_available,
+    output logic                             decomp_fetch_request,
+    input  logic                             fetch_decomp_available,
+    input  logic          [NUM_CHANNELS-1:0] fetch_decomp_word
 );
 
   localparam int unsigned EntryHighWidth = $bits(window_t) - NUM_CHANNELS;
 
   typedef logic [NUM_CHANNELS-1:0] channel_word_t;
 
-  // Compressed session in progress
+  // Compressed or stored-pattern session in progress
+  // The clock controller begins pass 0 of a stored-pattern session a cycle before the
+  // sequencer leaves FILL, so FILL counts as active.
   logic active;
   logic sync_phase;
+  logic stored;
 
+  assign stored = seq_decomp_stored;
   assign sync_phase = regs_cfg.compressed && (seq_phase == PHASE_SYNC);
-  assign active = regs_cfg.compressed &&
-      ((seq_phase == PHASE_SYNC) || (seq_phase == PHASE_SHIFT) || (seq_phase == PHASE_CAPTURE));
+  assign active = (regs_cfg.compressed &&
+      ((seq_phase == PHASE_SYNC) || (seq_phase == PHASE_SHIFT) || (seq_phase == PHASE_CAPTURE))) ||
+      (stored &&
+      ((seq_phase == PHASE_FILL) || (seq_phase == PHASE_SHIFT) || (seq_phase == PHASE_CAPTURE)));
 
   // Channel input register
   channel_word_t chan_q;
@@ -100,6 +116,25 @@ module wkl_decomp
     end
   end
 
+  // Word from the fetch unit
+  // The clock controller asks only while the session is active, and a word is taken when
+  // one is there.
+  channel_word_t fetched_q;
+  channel_word_t source_word;
+
+  assign decomp_fetch_request = occ_decomp_request;
+  assign decomp_occ_available = stored && fetch_decomp_available;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetched_q <= '0;
+    end else if (occ_decomp_request && fetch_decomp_available) begin
+      fetched_q <= fetch_decomp_word;
+    end
+  end
+
+  assign source_word = stored ? fetched_q : chan_q;
+
   // Word register and ring advance
   channel_word_t word_q;
   logic stimulus_q;
@@ -109,7 +144,7 @@ module wkl_decomp
     if (!rst_n) begin
       word_q <= '0;
     end else if (strobe_q) begin
-      word_q <= chan_q;
+      word_q <= source_word;
     end
   end
 
@@ -149,7 +184,7 @@ module wkl_decomp
     if (!rst_n) begin
       low_half_q <= '0;
     end else if (mask_take && !mask_word_q[0]) begin
-      low_half_q <= chan_q;
+      low_half_q <= source_word;
     end
   end
 
@@ -166,7 +201,7 @@ module wkl_decomp
       if (!rst_n) begin
         entry_q[entry] <= '0;
       end else if (entry_clear || entry_write) begin
-        entry_q[entry] <= entry_clear ? '0 : {chan_q[EntryHighWidth-1:0], low_half_q};
+        entry_q[entry] <= entry_clear ? '0 : {source_word[EntryHighWidth-1:0], low_half_q};
       end
     end
 
@@ -178,7 +213,8 @@ module wkl_decomp
   end
 
   // Outputs
-  assign lbist_tester_strobe = strobe_q;
+  // The strobe marks tester words only
+  assign lbist_tester_strobe = strobe_q && !stored;
   // An abort in the cycle of the match leaves SYNC before the pulse, which then stays low
   assign decomp_synced = synced_q && sync_phase;
   assign decomp_prpg_clear = clear_q;

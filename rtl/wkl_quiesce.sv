@@ -58,7 +58,8 @@ module wkl_quiesce
   assign phase_hold = (seq_phase == PHASE_HOLD);
   // The phases of an MBIST session after HOLD are the MBIST ones
   assign phase_held = (seq_phase inside {PHASE_HOLD, PHASE_SWITCH, PHASE_SEED, PHASE_SYNC,
-                                         PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE}) ||
+                                         PHASE_FILL, PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK,
+                                         PHASE_RESTORE}) ||
       (seq_quiesce_mbist && !(seq_phase inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_RELEASE}));
   assign phase_restore = (seq_phase == PHASE_RESTORE);
   assign phase_release = (seq_phase == PHASE_RELEASE);

@@ -1,7 +1,8 @@
 // Per-shift-cycle mask vectors for the cluster class and the shared partition
 //
-// The tag's shift cycle is compared with every window entry and, in a compressed session,
-// with every mask-stream entry of the current frame in the tag cycle. In the next cycle
+// The tag's shift cycle is compared with every window entry and, in a compressed or
+// stored-pattern session, with every mask-stream entry of the current frame in the tag
+// cycle. In the next cycle
 // the registered hits are decoded onto the chains. A chain is masked when its static mask
 // bit is set or a hit entry of its class names it. The masks are ready two cycles after
 // the tag and hold until the next tag.
@@ -17,6 +18,7 @@ module wkl_xctl
     input  tag_t            seq_resp_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input  stream_masks_t   decomp_xctl_stream,
+    input  logic            seq_xctl_stored,
     output cluster_chains_t xctl_cluster_mask,
     output shared_chains_t  xctl_shared_mask
 );
@@ -38,11 +40,12 @@ module wkl_xctl
   cluster_chains_t cluster_mask_q;
   shared_chains_t shared_mask_q;
 
-  // The stream takes part in compressed sessions only
+  // The stream takes part in compressed and stored-pattern sessions only, on top of the
+  // static masks and the windows
   always_comb begin
     entries = {decomp_xctl_stream, regs_cfg.windows};
     for (int entry = NUM_WINDOWS; entry < NumEntries; entry++) begin
-      entries[entry].valid = entries[entry].valid && regs_cfg.compressed;
+      entries[entry].valid = entries[entry].valid && (regs_cfg.compressed || seq_xctl_stored);
     end
   end
 
