@@ -9,9 +9,14 @@ rtl/wkl_apb.sv
 rtl/wkl_regs_copies.sv
 rtl/wkl_regs_mbist.sv
 rtl/wkl_regs_config.sv
+rtl/wkl_regs_image.sv
 rtl/wkl_regs.sv
 rtl/wkl_tap.sv
 rtl/wkl_tap_cdc.sv
+rtl/wkl_fetch_drain.sv
+rtl/wkl_fetch_issue.sv
+rtl/wkl_fetch_check.sv
+rtl/wkl_fetch.sv
 rtl/wkl_seq_history.sv
 rtl/wkl_seq_check.sv
 rtl/wkl_seq.sv

@@ -5,7 +5,9 @@
 // the phase shifter, broadcast to all clusters. Each partition's response is masked,
 // compacted and signed in its own MISR, and the comparator votes the 16 clusters. An
 // MBIST session hands the quiesced accelerator to the memory BIST controller, which
-// drives the collars beside the macros.
+// drives the collars beside the macros. A stored-pattern session reads compressed
+// patterns from system memory through the fetch unit's AXI4 read master and feeds them
+// to the decompressor control in place of the tester channels.
 
 module wkl_lbist
   import wkl_pkg::*;
@@ -17,7 +19,8 @@ module wkl_lbist
     parameter logic [ACC_OUT_WIDTH-1:0] ACC_OUT_SAFE_VALUE = '0,
     parameter logic [ACC_IN_WIDTH-1:0] ACC_IN_IDLE_VALUE = '0,
     parameter logic [TAP_IDCODE_WIDTH-1:0] TAP_IDCODE = TAP_IDCODE_DEFAULT,
-    parameter int unsigned MBIST_STAGES = MBIST_STAGES_DEFAULT
+    parameter int unsigned MBIST_STAGES = MBIST_STAGES_DEFAULT,
+    parameter int unsigned AXI_ADDR_WIDTH = AXI_ADDR_WIDTH_DEFAULT
 ) (
     input  logic                                     clk_core,
     input  logic                                     rst_core_n,
@@ -56,13 +59,30 @@ module wkl_lbist
     output logic                                     lbist_soc_busy,
     output logic           [       NUM_CLUSTERS-1:0] lbist_soc_fence,
     output logic                                     lbist_soc_irq,
-    output logic           [MBIST_ERROR_CLASSES-1:0] lbist_soc_alarm,
+    output logic           [STORED_ERROR_CLASSES-1:0] lbist_soc_alarm,
     // Memory collars
     output position_mask_t [     NUM_PARTITIONS-1:0] lbist_mem_active,
     output mem_cmd_t       [     NUM_PARTITIONS-1:0] lbist_mem_cmd,
     input  position_mask_t [     NUM_PARTITIONS-1:0] mem_lbist_fail,
     output mem_chain_t     [     NUM_PARTITIONS-1:0] lbist_mem_chain,
     input  logic           [     NUM_PARTITIONS-1:0] mem_lbist_chain,
+    // AXI4 read master
+    input  logic                                     rst_axi_n,
+    output logic                                     lbist_axi_arvalid,
+    output logic           [     AXI_ADDR_WIDTH-1:0] lbist_axi_araddr,
+    output logic           [      AXI_LEN_WIDTH-1:0] lbist_axi_arlen,
+    output logic           [                    2:0] lbist_axi_arsize,
+    output logic           [                    1:0] lbist_axi_arburst,
+    output logic           [       AXI_ID_WIDTH-1:0] lbist_axi_arid,
+    output logic           [    AXI_CACHE_WIDTH-1:0] lbist_axi_arcache,
+    output logic           [     AXI_PROT_WIDTH-1:0] lbist_axi_arprot,
+    input  logic                                     axi_lbist_arready,
+    input  logic                                     axi_lbist_rvalid,
+    input  logic           [     AXI_DATA_WIDTH-1:0] axi_lbist_rdata,
+    input  logic           [                    1:0] axi_lbist_rresp,
+    input  logic                                     axi_lbist_rlast,
+    input  logic           [       AXI_ID_WIDTH-1:0] axi_lbist_rid,
+    output logic                                     lbist_axi_rready,
     // TAP, hybrid build
     input  logic                                     tck,
     input  logic                                     trst_n,
@@ -184,9 +204,33 @@ module wkl_lbist
   logic regs_report_mbist_sched_write;
   logic [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched;
   logic quiesce_occ_pe_force;
+  logic fetch_cause_set;
+
+  // Stored-pattern registers and hand-off
+  image_cfg_t regs_image_cfg;
+  logic regs_seq_stored;
+  logic regs_seq_stored_ok;
+  logic report_seq_sched_stored;
+  logic seq_stored_session;
+  logic seq_stored_start_allowed;
+  logic seq_regs_header_ok;
+  logic seq_report_image;
+  logic report_regs_image;
+  logic report_regs_irq_image;
+  logic [STORED_SCHED_WIDTH-1:0] report_regs_stored_sched;
+  logic regs_report_image_clear;
+  logic regs_report_irq_image;
+  logic regs_report_stored_sched_write;
+  logic [STORED_SCHED_WIDTH-1:0] regs_report_stored_sched;
+  image_cause_e fetch_regs_cause;
+  axi_addr_t fetch_regs_bad_addr;
+  logic [SKIP_COUNT_WIDTH-1:0] fetch_regs_skip_periods;
+  logic fetch_drain_busy;
+  logic fetch_bus_reset;
 
   wkl_regs #(
-      .HYBRID(HYBRID)
+      .HYBRID        (HYBRID),
+      .AXI_ADDR_WIDTH(AXI_ADDR_WIDTH)
   ) u_regs (
       .clk                            (clk_core),
       .rst_n                          (rst_n),
@@ -200,6 +244,8 @@ module wkl_lbist
       .seq_regs_status                (seq_regs_status),
       .seq_regs_mbist                 (seq_mbist_session),
       .seq_regs_mbist_allowed         (seq_mbist_start_allowed),
+      .seq_regs_stored                (seq_stored_session),
+      .seq_regs_stored_allowed        (seq_stored_start_allowed),
       .seq_regs_mbist_result          (seq_regs_mbist_result),
       .cmp_regs_status                (cmp_regs_status),
       .report_regs_status             (report_regs_status),
@@ -209,17 +255,29 @@ module wkl_lbist
       .report_regs_count_mbist        (report_regs_count_mbist),
       .report_regs_count_repair       (report_regs_count_repair),
       .report_regs_count_transient    (report_regs_count_transient),
+      .report_regs_image              (report_regs_image),
+      .report_regs_irq_image          (report_regs_irq_image),
+      .report_regs_stored_sched       (report_regs_stored_sched),
+      .fetch_regs_cause               (fetch_regs_cause),
+      .fetch_regs_bad_addr            (fetch_regs_bad_addr),
+      .fetch_regs_header_ok           (seq_regs_header_ok),
+      .fetch_regs_skip_periods        (fetch_regs_skip_periods),
+      .fetch_regs_drain               (fetch_drain_busy),
+      .fetch_regs_bus_reset           (fetch_bus_reset),
       .mbist_regs_status              (mbist_regs_status),
       .misr_regs_signature            (misr_signature),
       .regs_cfg                       (regs_cfg),
       .regs_mbist_cfg                 (regs_mbist_cfg),
+      .regs_image_cfg                 (regs_image_cfg),
       .regs_mbist                     (regs_mbist),
       .regs_seq_start                 (regs_seq_start),
       .regs_seq_mbist                 (regs_seq_mbist),
+      .regs_seq_stored                (regs_seq_stored),
       .regs_seq_abort                 (regs_seq_abort),
       .regs_seq_parity_error          (regs_seq_parity_error),
       .regs_seq_config_ok             (regs_seq_config_ok),
       .regs_seq_parity_ok             (regs_seq_parity_ok),
+      .regs_seq_stored_ok             (regs_seq_stored_ok),
       .regs_seq_hist_read             (regs_seq_hist_read),
       .regs_seq_hist_index            (regs_seq_hist_index),
       .regs_seq_hist_master           (regs_seq_hist_master),
@@ -231,9 +289,31 @@ module wkl_lbist
       .regs_report_mbist_sched_write  (regs_report_mbist_sched_write),
       .regs_report_mbist_sched        (regs_report_mbist_sched),
       .regs_report_parity_rise        (regs_report_parity_rise),
+      .regs_report_image_clear        (regs_report_image_clear),
+      .regs_report_irq_image          (regs_report_irq_image),
+      .regs_report_stored_sched_write (regs_report_stored_sched_write),
+      .regs_report_stored_sched       (regs_report_stored_sched),
       .regs_cdc_status                (regs_cdc_status),
       .regs_cdc_mbist_status          (regs_cdc_mbist_status)
   );
+
+  // Configuration of the session that runs
+  // A stored-pattern session takes its frame from the accepted header, and it is no
+  // compressed session whatever COMP_CFG holds. The fetch unit compares the header with
+  // the registers themselves.
+  image_frame_t fetch_seq_frame;
+  cfg_t session_cfg;
+
+  always_comb begin
+    session_cfg = regs_cfg;
+    if (seq_stored_session) begin
+      session_cfg.compressed      = 1'b0;
+      session_cfg.patterns_m1     = fetch_seq_frame.patterns_m1;
+      session_cfg.shift_length_m1 = fetch_seq_frame.shift_length_m1;
+      session_cfg.init_cycles     = fetch_seq_frame.init_cycles;
+      session_cfg.mask_entries    = fetch_seq_frame.mask_entries;
+    end
+  end
 
   // Session sequencer
   seq_occ_t seq_occ;
@@ -252,21 +332,38 @@ module wkl_lbist
   quiesce_seq_t quiesce_seq;
   session_event_t seq_report_event;
   logic decomp_synced;
+  logic seq_fetch_start;
+  logic seq_fetch_abort;
+  logic seq_fetch_clear;
+  logic fetch_seq_header_done;
+  logic fetch_seq_header_ok;
+  logic fetch_seq_filled;
+  logic fetch_seq_record_checked;
+  logic fetch_seq_record_bad;
+  logic fetch_seq_trailer_done;
+  logic fetch_seq_trailer_ok;
+  image_goldens_t fetch_seq_goldens;
+  logic fetch_seq_abort;
+  logic occ_seq_frame_begin;
+  logic occ_seq_period_taken;
 
   wkl_seq u_seq (
       .clk                    (clk_core),
       .rst_n                  (rst_n),
-      .regs_cfg               (regs_cfg),
+      .regs_cfg               (session_cfg),
       .regs_seq_start         (regs_seq_start),
       .regs_seq_mbist         (regs_seq_mbist),
+      .regs_seq_stored        (regs_seq_stored),
       .regs_seq_abort         (regs_seq_abort),
       .report_seq_sched_start (report_seq_sched_start),
       .report_seq_sched_mbist (report_seq_sched_mbist),
+      .report_seq_sched_stored(report_seq_sched_stored),
       .sync_abort_pin         (sync_abort_pin),
       .sync_pll_lock          (sync_pll_lock),
       .regs_seq_parity_error  (regs_seq_parity_error),
       .regs_seq_config_ok     (regs_seq_config_ok),
       .regs_seq_parity_ok     (regs_seq_parity_ok),
+      .regs_seq_stored_ok     (regs_seq_stored_ok),
       .seq_occ                (seq_occ),
       .occ_seq                (occ_seq),
       .occ_sample             (occ_sample),
@@ -297,8 +394,94 @@ module wkl_lbist
       .seq_mbist_start_allowed(seq_mbist_start_allowed),
       .seq_regs_mbist_result  (seq_regs_mbist_result),
       .seq_report_memory      (seq_report_memory),
-      .seq_report_mbist_start (seq_report_mbist_start)
+      .seq_report_mbist_start (seq_report_mbist_start),
+      .seq_fetch_start         (seq_fetch_start),
+      .seq_fetch_abort         (seq_fetch_abort),
+      .seq_fetch_clear         (seq_fetch_clear),
+      .fetch_seq_header_done   (fetch_seq_header_done),
+      .fetch_seq_header_ok     (fetch_seq_header_ok),
+      .fetch_seq_trailer_done  (fetch_seq_trailer_done),
+      .fetch_seq_trailer_ok    (fetch_seq_trailer_ok),
+      .fetch_seq_goldens       (fetch_seq_goldens),
+      .fetch_seq_abort         (fetch_seq_abort),
+      .fetch_seq_cause_set     (fetch_cause_set),
+      .fetch_seq_drain_busy    (fetch_drain_busy),
+      .fetch_seq_bus_reset     (fetch_bus_reset),
+      .occ_seq_frame_begin     (occ_seq_frame_begin),
+      .occ_seq_period_taken    (occ_seq_period_taken),
+      .seq_stored_session      (seq_stored_session),
+      .seq_stored_start_allowed(seq_stored_start_allowed),
+      .seq_regs_header_ok      (seq_regs_header_ok),
+      .seq_report_image        (seq_report_image)
   );
+
+  // Pattern fetch
+  axi_ar_t fetch_axi_ar;
+  axi_r_t axi_fetch_r;
+  logic decomp_fetch_request;
+  logic fetch_decomp_available;
+  compact_t fetch_decomp_word;
+  // The register file shows the sequencer's header verdict, which an abort can overrule,
+  // and the error pulse only repeats what the cause shows
+  logic fetch_regs_header_ok_unused;
+  logic fetch_regs_error_unused;
+
+  assign fetch_cause_set = (fetch_regs_cause != IMAGE_CAUSE_NONE);
+
+  always_comb begin
+    axi_fetch_r       = '0;
+    axi_fetch_r.valid = axi_lbist_rvalid;
+    axi_fetch_r.data  = axi_lbist_rdata;
+    axi_fetch_r.resp  = axi_resp_e'(axi_lbist_rresp);
+    axi_fetch_r.last  = axi_lbist_rlast;
+    axi_fetch_r.id    = axi_lbist_rid;
+  end
+
+  wkl_fetch #(
+      .ADDR_WIDTH(AXI_ADDR_WIDTH)
+  ) u_fetch (
+      .clk                     (clk_core),
+      .rst_n                   (rst_n),
+      .rst_axi_n               (rst_axi_n),
+      .lbist_axi_ar            (fetch_axi_ar),
+      .axi_lbist_arready       (axi_lbist_arready),
+      .axi_lbist_r             (axi_fetch_r),
+      .lbist_axi_rready        (lbist_axi_rready),
+      .regs_cfg                (regs_cfg),
+      .regs_image_cfg          (regs_image_cfg),
+      .seq_fetch_start         (seq_fetch_start),
+      .seq_fetch_abort         (seq_fetch_abort),
+      .seq_fetch_clear         (seq_fetch_clear),
+      .fetch_seq_header_done   (fetch_seq_header_done),
+      .fetch_seq_header_ok     (fetch_seq_header_ok),
+      .fetch_seq_frame         (fetch_seq_frame),
+      .fetch_seq_filled        (fetch_seq_filled),
+      .fetch_seq_record_checked(fetch_seq_record_checked),
+      .fetch_seq_record_bad    (fetch_seq_record_bad),
+      .fetch_seq_trailer_done  (fetch_seq_trailer_done),
+      .fetch_seq_trailer_ok    (fetch_seq_trailer_ok),
+      .fetch_seq_goldens       (fetch_seq_goldens),
+      .fetch_seq_abort         (fetch_seq_abort),
+      .fetch_drain_busy        (fetch_drain_busy),
+      .fetch_bus_reset         (fetch_bus_reset),
+      .decomp_fetch_request    (decomp_fetch_request),
+      .fetch_decomp_available  (fetch_decomp_available),
+      .fetch_decomp_word       (fetch_decomp_word),
+      .fetch_regs_error        (fetch_regs_error_unused),
+      .fetch_regs_cause        (fetch_regs_cause),
+      .fetch_regs_bad_addr     (fetch_regs_bad_addr),
+      .fetch_regs_header_ok    (fetch_regs_header_ok_unused),
+      .fetch_regs_skip_periods (fetch_regs_skip_periods)
+  );
+
+  assign lbist_axi_arvalid = fetch_axi_ar.valid;
+  assign lbist_axi_araddr  = fetch_axi_ar.addr[AXI_ADDR_WIDTH-1:0];
+  assign lbist_axi_arlen   = fetch_axi_ar.len;
+  assign lbist_axi_arsize  = fetch_axi_ar.size;
+  assign lbist_axi_arburst = fetch_axi_ar.burst;
+  assign lbist_axi_arid    = fetch_axi_ar.id;
+  assign lbist_axi_arcache = fetch_axi_ar.cache;
+  assign lbist_axi_arprot  = fetch_axi_ar.prot;
 
   // Memory BIST controller
   wkl_mbist #(
@@ -323,15 +506,18 @@ module wkl_lbist
   logic occ_prpg_advance;
   logic occ_shifter_hold;
   decomp_occ_t decomp_occ;
-  // Only the hybrid build's decompressor takes the clock controller's commands
-  /* verilator lint_off UNUSEDSIGNAL */
   occ_decomp_t occ_decomp;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic fetch_record_ok;
+
+  assign fetch_record_ok = fetch_seq_record_checked && !fetch_seq_record_bad;
+
+  logic occ_decomp_request;
+  logic decomp_occ_available;
 
   wkl_occ u_occ (
       .clk                   (clk_core),
       .rst_n                 (rst_n),
-      .regs_cfg              (regs_cfg),
+      .regs_cfg              (session_cfg),
       .seq_occ               (seq_occ),
       .occ_seq               (occ_seq),
       .occ_prpg_advance      (occ_prpg_advance),
@@ -340,6 +526,13 @@ module wkl_lbist
       .decomp_synced         (decomp_synced),
       .decomp_occ            (decomp_occ),
       .occ_decomp            (occ_decomp),
+      .seq_occ_stored        (seq_stored_session),
+      .fetch_occ_filled      (fetch_seq_filled),
+      .fetch_occ_record_ok   (fetch_record_ok),
+      .decomp_occ_available  (decomp_occ_available),
+      .occ_decomp_request    (occ_decomp_request),
+      .occ_seq_frame_begin   (occ_seq_frame_begin),
+      .occ_seq_period_taken  (occ_seq_period_taken),
       .lbist_part_clk        (lbist_part_clk),
       .lbist_part_se         (lbist_part_se),
       .lbist_part_macro_hold (lbist_part_macro_hold),
@@ -367,7 +560,7 @@ module wkl_lbist
   wkl_phase_shifter u_phase_shifter (
       .clk                   (clk_core),
       .rst_n                 (rst_n),
-      .regs_cfg              (regs_cfg),
+      .regs_cfg              (session_cfg),
       .seq_session_clear     (seq_session_clear),
       .occ_prpg_advance      (occ_shifter_hold),
       .decomp_compressed_mode(decomp_compressed_mode),
@@ -383,9 +576,10 @@ module wkl_lbist
   wkl_xctl u_xctl (
       .clk               (clk_core),
       .rst_n             (rst_n),
-      .regs_cfg          (regs_cfg),
+      .regs_cfg          (session_cfg),
       .seq_resp_tag      (seq_resp_tag),
       .decomp_xctl_stream(decomp_xctl_stream),
+      .seq_xctl_stored   (seq_stored_session),
       .xctl_cluster_mask (xctl_cluster_mask),
       .xctl_shared_mask  (xctl_shared_mask)
   );
@@ -441,7 +635,7 @@ module wkl_lbist
   wkl_cmp u_cmp (
       .clk              (clk_core),
       .rst_n            (rst_n),
-      .regs_cfg         (regs_cfg),
+      .regs_cfg         (session_cfg),
       .seq_session_clear(seq_session_clear),
       .compactor_word   (compactor_word[NUM_CLUSTERS-1:0]),
       .compactor_tag    (compactor_tag[0]),
@@ -465,8 +659,8 @@ module wkl_lbist
       .rst_n                  (rst_n),
       .seq_phase              (seq_phase),
       .occ_functional         (occ_seq.functional),
-      .regs_quiesce_compressed(regs_cfg.compressed),
-      .regs_quiesce_iso_off   (regs_cfg.iso_off),
+      .regs_quiesce_compressed(session_cfg.compressed),
+      .regs_quiesce_iso_off   (session_cfg.iso_off),
       .seq_quiesce_mbist      (seq_mbist_session),
       .seq_quiesce_release    (seq_quiesce_release),
       .quiesce_seq            (quiesce_seq),
@@ -488,9 +682,11 @@ module wkl_lbist
       .rst_n                          (rst_n),
       .seq_report_event               (seq_report_event),
       .seq_report_memory              (seq_report_memory),
+      .seq_report_image               (seq_report_image),
       .seq_report_mbist_start         (seq_report_mbist_start),
       .seq_start_allowed              (seq_regs_status.start_allowed),
       .seq_mbist_start_allowed        (seq_mbist_start_allowed),
+      .seq_stored_start_allowed       (seq_stored_start_allowed),
       .regs_seq_start                 (regs_seq_start),
       .regs_seq_abort                 (regs_seq_abort),
       .regs_report_write              (regs_report_write),
@@ -500,10 +696,15 @@ module wkl_lbist
       .regs_report_mbist_sched_write  (regs_report_mbist_sched_write),
       .regs_report_mbist_sched        (regs_report_mbist_sched),
       .regs_report_parity_rise        (regs_report_parity_rise),
+      .regs_report_image_clear        (regs_report_image_clear),
+      .regs_report_irq_image          (regs_report_irq_image),
+      .regs_report_stored_sched_write (regs_report_stored_sched_write),
+      .regs_report_stored_sched       (regs_report_stored_sched),
       .mbist_report_count             (mbist_report_count),
       .report_regs_sched_allowed      (report_regs_sched_allowed),
       .report_seq_sched_start         (report_seq_sched_start),
       .report_seq_sched_mbist         (report_seq_sched_mbist),
+      .report_seq_sched_stored        (report_seq_sched_stored),
       .report_regs_status             (report_regs_status),
       .report_regs_memory             (report_regs_memory),
       .report_regs_irq_memory         (report_regs_irq_memory),
@@ -511,12 +712,44 @@ module wkl_lbist
       .report_regs_count_mbist        (report_regs_count_mbist),
       .report_regs_count_repair       (report_regs_count_repair),
       .report_regs_count_transient    (report_regs_count_transient),
+      .report_regs_image              (report_regs_image),
+      .report_regs_irq_image          (report_regs_irq_image),
+      .report_regs_stored_sched       (report_regs_stored_sched),
       .lbist_soc_irq                  (lbist_soc_irq),
       .lbist_soc_alarm                (lbist_soc_alarm),
       .lbist_soc_fence                (lbist_soc_fence)
   );
 
-  // Hybrid build: TAP, decompressor control and tester channels
+  // Decompressor control, fed by the tester channels (hybrid build) or the fetch unit
+  // (stored-pattern sessions, both builds). The in-system top ties the channels to 0.
+  logic decomp_strobe;
+
+  wkl_decomp u_decomp (
+      .clk                   (clk_core),
+      .rst_n                 (rst_n),
+      .regs_cfg              (session_cfg),
+      .seq_phase             (seq_phase),
+      .tester_lbist_chan     (tester_lbist_chan),
+      .lbist_tester_strobe   (decomp_strobe),
+      .decomp_synced         (decomp_synced),
+      .occ_decomp            (occ_decomp),
+      .decomp_occ            (decomp_occ),
+      .decomp_prpg_clear     (decomp_prpg_clear),
+      .decomp_prpg_inject    (decomp_prpg_inject),
+      .decomp_xctl_stream    (decomp_xctl_stream),
+      .seq_decomp_stored     (seq_stored_session),
+      .occ_decomp_request    (occ_decomp_request),
+      .decomp_occ_available  (decomp_occ_available),
+      .decomp_fetch_request  (decomp_fetch_request),
+      .fetch_decomp_available(fetch_decomp_available),
+      .fetch_decomp_word     (fetch_decomp_word)
+  );
+
+  // Low toggle would make the decompressor's equations nonlinear
+  assign decomp_compressed_mode = session_cfg.compressed || seq_stored_session;
+  assign lbist_tester_strobe = HYBRID && decomp_strobe;
+
+  // Hybrid build: TAP and tester channels
   if (HYBRID) begin : g_hybrid
     tap_access_t tap_cdc_access;
     logic tap_cdc_reset;
@@ -554,28 +787,10 @@ module wkl_lbist
         .regs_cdc_mbist_status(regs_cdc_mbist_status)
     );
 
-    wkl_decomp u_decomp (
-        .clk                (clk_core),
-        .rst_n              (rst_n),
-        .regs_cfg           (regs_cfg),
-        .seq_phase          (seq_phase),
-        .tester_lbist_chan  (tester_lbist_chan),
-        .lbist_tester_strobe(lbist_tester_strobe),
-        .decomp_synced      (decomp_synced),
-        .occ_decomp         (occ_decomp),
-        .decomp_occ         (decomp_occ),
-        .decomp_prpg_clear  (decomp_prpg_clear),
-        .decomp_prpg_inject (decomp_prpg_inject),
-        .decomp_xctl_stream (decomp_xctl_stream)
-    );
-
-    // Low toggle would make the decompressor's equations nonlinear
-    assign decomp_compressed_mode = regs_cfg.compressed;
-
     wkl_tester_io u_tester_io (
         .clk              (clk_core),
         .rst_n            (rst_n),
-        .regs_cfg         (regs_cfg),
+        .regs_cfg         (session_cfg),
         .compactor_tag    (compactor_tag[SHARED_PARTITION]),
         .compactor_word   (compactor_word),
         .lbist_tester_chan(lbist_tester_chan)
@@ -584,13 +799,6 @@ module wkl_lbist
     assign tdo = 1'b0;
     assign tdo_en = 1'b0;
     assign tap_regs_req = '0;
-    assign lbist_tester_strobe = 1'b0;
-    assign decomp_synced = 1'b0;
-    assign decomp_occ = '0;
-    assign decomp_prpg_clear = 1'b0;
-    assign decomp_prpg_inject = '0;
-    assign decomp_xctl_stream = '0;
-    assign decomp_compressed_mode = 1'b0;
     assign lbist_tester_chan = '0;
   end
 

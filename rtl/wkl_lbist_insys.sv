@@ -8,7 +8,8 @@ module wkl_lbist_insys
     parameter logic [ACC_OUT_WIDTH-1:0] ACC_OUT_CONTROL_MASK = '0,
     parameter logic [ACC_OUT_WIDTH-1:0] ACC_OUT_SAFE_VALUE = '0,
     parameter logic [ACC_IN_WIDTH-1:0] ACC_IN_IDLE_VALUE = '0,
-    parameter int unsigned MBIST_STAGES = MBIST_STAGES_DEFAULT
+    parameter int unsigned MBIST_STAGES = MBIST_STAGES_DEFAULT,
+    parameter int unsigned AXI_ADDR_WIDTH = AXI_ADDR_WIDTH_DEFAULT
 ) (
     input  logic                                     clk_core,
     input  logic                                     rst_core_n,
@@ -47,13 +48,30 @@ module wkl_lbist_insys
     output logic                                     lbist_soc_busy,
     output logic           [       NUM_CLUSTERS-1:0] lbist_soc_fence,
     output logic                                     lbist_soc_irq,
-    output logic           [MBIST_ERROR_CLASSES-1:0] lbist_soc_alarm,
+    output logic           [STORED_ERROR_CLASSES-1:0] lbist_soc_alarm,
     // Memory collars
     output position_mask_t [     NUM_PARTITIONS-1:0] lbist_mem_active,
     output mem_cmd_t       [     NUM_PARTITIONS-1:0] lbist_mem_cmd,
     input  position_mask_t [     NUM_PARTITIONS-1:0] mem_lbist_fail,
     output mem_chain_t     [     NUM_PARTITIONS-1:0] lbist_mem_chain,
-    input  logic           [     NUM_PARTITIONS-1:0] mem_lbist_chain
+    input  logic           [     NUM_PARTITIONS-1:0] mem_lbist_chain,
+    // AXI4 read master
+    input  logic                                     rst_axi_n,
+    output logic                                     lbist_axi_arvalid,
+    output logic           [     AXI_ADDR_WIDTH-1:0] lbist_axi_araddr,
+    output logic           [      AXI_LEN_WIDTH-1:0] lbist_axi_arlen,
+    output logic           [                    2:0] lbist_axi_arsize,
+    output logic           [                    1:0] lbist_axi_arburst,
+    output logic           [       AXI_ID_WIDTH-1:0] lbist_axi_arid,
+    output logic           [    AXI_CACHE_WIDTH-1:0] lbist_axi_arcache,
+    output logic           [     AXI_PROT_WIDTH-1:0] lbist_axi_arprot,
+    input  logic                                     axi_lbist_arready,
+    input  logic                                     axi_lbist_rvalid,
+    input  logic           [     AXI_DATA_WIDTH-1:0] axi_lbist_rdata,
+    input  logic           [                    1:0] axi_lbist_rresp,
+    input  logic                                     axi_lbist_rlast,
+    input  logic           [       AXI_ID_WIDTH-1:0] axi_lbist_rid,
+    output logic                                     lbist_axi_rready
 );
 
   wkl_lbist #(
@@ -63,7 +81,8 @@ module wkl_lbist_insys
       .ACC_OUT_CONTROL_MASK(ACC_OUT_CONTROL_MASK),
       .ACC_OUT_SAFE_VALUE  (ACC_OUT_SAFE_VALUE),
       .ACC_IN_IDLE_VALUE   (ACC_IN_IDLE_VALUE),
-      .MBIST_STAGES        (MBIST_STAGES)
+      .MBIST_STAGES        (MBIST_STAGES),
+      .AXI_ADDR_WIDTH      (AXI_ADDR_WIDTH)
   ) u_core (
       .clk_core               (clk_core),
       .rst_core_n             (rst_core_n),
@@ -103,6 +122,22 @@ module wkl_lbist_insys
       .mem_lbist_fail         (mem_lbist_fail),
       .lbist_mem_chain        (lbist_mem_chain),
       .mem_lbist_chain        (mem_lbist_chain),
+      .rst_axi_n              (rst_axi_n),
+      .lbist_axi_arvalid      (lbist_axi_arvalid),
+      .lbist_axi_araddr       (lbist_axi_araddr),
+      .lbist_axi_arlen        (lbist_axi_arlen),
+      .lbist_axi_arsize       (lbist_axi_arsize),
+      .lbist_axi_arburst      (lbist_axi_arburst),
+      .lbist_axi_arid         (lbist_axi_arid),
+      .lbist_axi_arcache      (lbist_axi_arcache),
+      .lbist_axi_arprot       (lbist_axi_arprot),
+      .axi_lbist_arready      (axi_lbist_arready),
+      .axi_lbist_rvalid       (axi_lbist_rvalid),
+      .axi_lbist_rdata        (axi_lbist_rdata),
+      .axi_lbist_rresp        (axi_lbist_rresp),
+      .axi_lbist_rlast        (axi_lbist_rlast),
+      .axi_lbist_rid          (axi_lbist_rid),
+      .lbist_axi_rready       (lbist_axi_rready),
       .tck                    (1'b0),
       .trst_n                 (1'b0),
       .tms                    (1'b0),
