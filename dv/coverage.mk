@@ -32,7 +32,7 @@ COV_WRITER_CPP := dv/coverage/wkl_coverage_writer.cpp
 # coverage writer, and so do the collar runs of unit_memories and the stage-count runs
 # of mbist_stages_kK.
 COV_SKIPPED := lbist_checker model_cycle_reference chain_model comp_model_reference macro_model_faults \
-  axi_slave_model unit_memories_k0 unit_memories_k8 $(TB_STAGE_TESTS) \
+  axi_slave_model image_model_example unit_memories_k0 unit_memories_k8 $(TB_STAGE_TESTS) \
   mbist_model_reference ref_cluster_netlist ref_cluster_function attrib_sample
 COV_TOP_TESTS := $(filter-out $(COV_SKIPPED),$(TB_TESTS))
 COV_HYBRID_TESTS := $(filter-out $(COV_SKIPPED),$(HYBRID_TESTS))
