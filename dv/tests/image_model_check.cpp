@@ -82,6 +82,44 @@ std::vector<RecordWords> random_records(std::mt19937_64& random, const ImageHead
 }  // namespace
 
 WKL_TEST(image_model_example) {
+  // The specification's worked example: N 2, L 4, I 4, E 1, WINDOW0 0x0003021D, the
+  // other settings at their reset values
+  {
+    ImageHeader header;
+    header.patterns = 2;
+    header.shift_length = 4;
+    header.init_cycles = 4;
+    header.mask_entries = 1;
+    header.pe_force_capture = true;
+    header.windows[0] = 0x0003021D;
+    std::vector<RecordWords> records(3);
+    records[0].mask = {0x0000, 0x0000};
+    records[1].mask = {0x0115, 0x0002};
+    records[2].mask = {0x000F, 0x0003};
+    for (int pattern = 0; pattern < 2; ++pattern) {
+      for (int word = 0; word < 4; ++word) {
+        records[pattern].init.push_back(uint16_t(0xA001 + 0x100 * pattern + word));
+        records[pattern].shift.push_back(uint16_t(0xB001 + 0x100 * pattern + word));
+      }
+    }
+    const Image image(header, records, 0x89ABCDEF, 0x01234567);
+    const std::vector<uint64_t> expected{
+        0x00000001574B5350, 0x0000000214030001, 0x0001FFFF0001FFFF, 0, 0, 0x000000000003021D, 0, 0, 0, 0, 0, 0, 0,
+        0, 0, 0, 0x0E10000000000000, 0xA004A003A002A001, 0xB004B003B002B001, 0x5A24000201150001,
+        0xA104A103A102A101, 0xB104B103B102B101, 0x56C10003000F0002, 0, 0, 0x0123456789ABCDEF,
+        0x00000000596097C8};
+    test.check_eq(image.layout().stride(), 3, "example: stride");
+    test.check_eq(image.bytes(), uint64_t(216), "example: bytes");
+    test.check_eq(image.words().size(), expected.size(), "example: words");
+    for (size_t word = 0; word < expected.size(); ++word)
+      test.check_eq(image.words()[word], expected[word], "example: word " + std::to_string(word));
+    check_fields(test, image, records, "example");
+
+    ImageHeader longer = header;
+    longer.shift_length = 5;
+    test.check_eq(ImageLayout(longer).stride(), 4, "example with L 5: stride");
+  }
+
   // Catalogue check values of both CRCs. The CRC-16 runs over 16-bit words most
   // significant bit first, which is "12345678" taken byte by byte.
   test.check_eq(crc16_words({0x3132, 0x3334, 0x3536, 0x3738}), uint16_t(0xA12B), "CRC-16 of 12345678");
