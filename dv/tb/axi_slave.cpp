@@ -44,7 +44,13 @@ std::string request_change(const AxiMasterPins& before, const AxiMasterPins& now
 }  // namespace
 
 AxiReadSlave::AxiReadSlave(const AxiSlaveConfig& config) : config_(config), random_(mix(config.seed ^ 0xA71ull)) {
-  out_.arready = config_.capacity > 0 && int(random_() % 100) >= config_.arready_low_percent;
+  out_.arready = draw_arready();
+}
+
+bool AxiReadSlave::draw_arready() {
+  if (int(queue_.size()) >= config_.capacity) return false;
+  if (config_.arready_wait >= 0) return ar_waited_ >= config_.arready_wait;
+  return int(random_() % 100) >= config_.arready_low_percent;
 }
 
 void AxiReadSlave::configure(const AxiSlaveConfig& config) {
@@ -103,10 +109,12 @@ void AxiReadSlave::set_reset(bool asserted) {
     beats_owed_ = 0;
     gap_until_ = 0;
     ar_pending_ = false;
+    ar_waited_ = 0;
     out_ = AxiSlavePins();
   } else if (reset_) {
     out_ = AxiSlavePins();
-    out_.arready = config_.capacity > 0 && int(random_() % 100) >= config_.arready_low_percent;
+    ar_waited_ = 0;
+    out_.arready = draw_arready();
   }
   reset_ = asserted;
 }
@@ -164,6 +172,7 @@ void AxiReadSlave::tick(const AxiMasterPins& in) {
   const bool r_handshake = out_.rvalid && in.rready;
   ar_pending_ = in.arvalid && !out_.arready;
   ar_last_ = in;
+  ar_waited_ = ar_pending_ ? ar_waited_ + 1 : 0;
 
   if (r_handshake) {
     Burst& burst = queue_.front();
@@ -199,7 +208,7 @@ void AxiReadSlave::tick(const AxiMasterPins& in) {
 
 // Outputs for the cycle after this edge. A presented beat stays until its handshake.
 void AxiReadSlave::next_outputs(bool beat_taken) {
-  out_.arready = int(queue_.size()) < config_.capacity && int(random_() % 100) >= config_.arready_low_percent;
+  out_.arready = draw_arready();
   out_.rid = 0;
   if (out_.rvalid && !beat_taken) return;
   out_.rvalid = false;

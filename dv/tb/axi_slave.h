@@ -51,6 +51,10 @@ struct AxiSlaveConfig {
   int gap_max = 0;
   // Chance that ARREADY is low in a cycle
   int arready_low_percent = 0;
+  // When 0 or more, ARREADY is low until ARVALID has been high for this many edges, so
+  // the handshake of an address first offered before edge e is at edge e + arready_wait.
+  // arready_low_percent is then ignored.
+  int arready_wait = -1;
   // Bursts the slave takes before it holds ARREADY low. This is the interconnect's
   // depth, set above the master's limit so that the monitor sees a breach.
   int capacity = 64;
@@ -154,6 +158,7 @@ class AxiReadSlave {
   void monitor(const AxiMasterPins& in);
   void error(const std::string& text);
   void next_outputs(bool beat_taken);
+  bool draw_arready();
   uint64_t beat_data(uint64_t addr, uint8_t resp);
 
   AxiSlaveConfig config_;
@@ -176,6 +181,7 @@ class AxiReadSlave {
   // Address channel as last seen, for the stability rule
   bool ar_pending_ = false;
   AxiMasterPins ar_last_;
+  int ar_waited_ = 0;
 
   std::vector<AxiBurstRecord> bursts_;
   std::vector<AxiBeatRecord> beats_;

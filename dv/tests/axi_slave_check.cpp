@@ -167,6 +167,28 @@ WKL_TEST(axi_slave_model) {
     slave.check(test);
   }
 
+  // A fixed ARREADY wait puts every address handshake a known number of edges after
+  // the address is first offered
+  for (int wait : {0, 1, 3}) {
+    AxiSlaveConfig config;
+    config.arready_wait = wait;
+    AxiReadSlave slave(config);
+    Master master(slave);
+    for (int burst = 0; burst < 3; ++burst) master.pending.push_back({kBase + 128 * uint64_t(burst), 2});
+    std::vector<uint64_t> offered;
+    for (int cycle = 0; cycle < 40; ++cycle) {
+      const bool was_offering = master.offering;
+      master.prepare();
+      if (master.offering && !was_offering) offered.push_back(slave.edges() + 1);
+      master.edge();
+    }
+    test.check_eq(master.handshake_edges.size(), size_t(3), "ARREADY wait: handshakes");
+    for (size_t burst = 0; burst < 3; ++burst)
+      test.check_eq(master.handshake_edges[burst], offered.at(burst) + uint64_t(wait),
+                    "ARREADY wait " + std::to_string(wait) + ": handshake edge of burst " + std::to_string(burst));
+    slave.check(test);
+  }
+
   // Error responses on chosen beats, the rest of the burst as usual
   {
     AxiReadSlave slave;
