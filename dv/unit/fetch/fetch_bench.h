@@ -1,0 +1,660 @@
+// Bench around wkl_fetch: the AXI slave model on the bus, and a sequencer and
+// decompressor stand-in that walk the frame of a stored-pattern session
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "Vwkl_fetch_tb.h"
+#include "axi_slave.h"
+#include "test_registry.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+#include "wkl_model_image.h"
+
+namespace wkl::fetch {
+
+// Causes as IMAGE_STATUS.CAUSE reads them
+enum Cause : uint32_t {
+  kCauseNone = 0,
+  kCauseWindow = 1,
+  kCauseIdent = 2,
+  kCauseVersion = 3,
+  kCauseFormat = 4,
+  kCauseSize = 5,
+  kCauseSettings = 6,
+  kCauseSlverr = 7,
+  kCauseDecerr = 8,
+  kCauseNumber = 9,
+  kCauseCheck = 10,
+  kCauseCrc = 11,
+  kCauseBusReset = 12,
+};
+
+inline std::string hex(uint64_t value) {
+  std::ostringstream text;
+  text << "0x" << std::hex << value;
+  return text.str();
+}
+
+// Locked registers seen by the unit
+struct Registers {
+  bool single_pulse = false;
+  bool pe_force_capture = true;
+  uint32_t capture_enable = 0x1FFFF;
+  uint32_t macro_bound = 0x1FFFF;
+  uint64_t static_mask_cluster = 0;
+  uint64_t static_mask_shared = 0;
+  std::array<uint32_t, 16> windows{};
+  uint64_t noise = 0;
+  uint64_t base = 0;
+  uint32_t size = 0;
+  uint32_t cache = 0;
+  uint32_t prot = 0;
+
+  // The response settings of a header, the window exactly the image
+  static Registers matching(const model::ImageHeader& header, uint64_t base, uint64_t bytes) {
+    Registers regs;
+    regs.single_pulse = header.single_pulse;
+    regs.pe_force_capture = header.pe_force_capture;
+    regs.capture_enable = header.capture_enable;
+    regs.macro_bound = header.macro_bound;
+    regs.static_mask_cluster = header.static_mask_cluster;
+    regs.static_mask_shared = header.static_mask_shared;
+    for (int entry = 0; entry < 16; ++entry) regs.windows[entry] = header.windows[entry] & 0xFFFFFF;
+    regs.base = base;
+    regs.size = uint32_t(bytes);
+    return regs;
+  }
+};
+
+// Timing of the stand-in's frame
+struct FrameTiming {
+  // Core cycles per period, one request in the first cycle of a period that needs a word
+  int period = 4;
+  // Cycles without a request between the last shift period of a pass and the next pass
+  int capture = 22;
+  // Limits of each wait, the stand-in's watchdog
+  uint64_t header_limit = 20000;
+  uint64_t fill_limit = 20000;
+  uint64_t hold_limit = 20000;
+  uint64_t trailer_limit = 20000;
+  // Cycles from an abort to the end of the session (restore)
+  int clear_delay = 8;
+};
+
+enum class Stage { kIdle, kStart, kHeader, kFill, kLoop, kTrailer, kAborting, kEnding, kDone };
+
+// An address as first offered: the edge whose cycle first showed it
+struct Offer {
+  uint64_t edge = 0;
+  uint64_t addr = 0;
+  int beats = 0;
+  uint64_t handshake_edge = 0;
+};
+
+// What one session did at the unit's ports
+struct SessionLog {
+  uint64_t start_edge = 0;
+  uint64_t header_edge = 0;
+  uint64_t fill_edge = 0;
+  uint64_t loop_end_edge = 0;
+  uint64_t trailer_edge = 0;
+  uint64_t end_edge = 0;
+  uint64_t abort_edge = 0;
+  bool header_done = false;
+  bool header_ok = false;
+  uint32_t frame_patterns = 0;
+  uint32_t frame_length = 0;
+  uint32_t frame_init = 0;
+  uint32_t frame_entries = 0;
+  bool filled = false;
+  std::vector<uint16_t> words;
+  std::vector<uint64_t> word_edges;
+  uint64_t requests = 0;
+  uint64_t skips = 0;
+  uint64_t holds = 0;
+  int passes_done = 0;
+  bool record_bad = false;
+  int record_bad_pass = -1;
+  bool trailer_done = false;
+  bool trailer_ok = false;
+  uint32_t golden_cluster = 0;
+  uint32_t golden_shared = 0;
+  int unit_aborts = 0;
+  uint64_t unit_abort_edge = 0;
+  int errors = 0;
+  uint64_t error_edge = 0;
+  uint32_t error_cause = 0;
+  uint64_t error_addr = 0;
+  bool timed_out = false;
+  std::string timeout_stage;
+  bool aborted = false;
+  bool ended = false;
+};
+
+class Bench {
+ public:
+  Bench(TestContext& test, const AxiSlaveConfig& axi = {})
+      : test_(test), context_(std::make_unique<VerilatedContext>()), slave_(with_fail_fast(axi)) {
+    context_->randReset(2);
+    context_->randSeed(static_cast<int>(1 + test.seed() % 0x7FFFFFFEull));
+    std::vector<const char*> argv{"wkl_fetch_tests"};
+    for (const std::string& arg : test.args()) argv.push_back(arg.c_str());
+    context_->commandArgs(static_cast<int>(argv.size()), argv.data());
+    context_->fatalOnError(false);
+    top_ = std::make_unique<Vwkl_fetch_tb>(context_.get(), "top");
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->rst_axi_n = 0;
+    slave_.set_reset(true);
+    top_->seq_fetch_start = 0;
+    top_->seq_fetch_abort = 0;
+    top_->seq_fetch_clear = 0;
+    top_->decomp_request = 0;
+    set_registers(Registers());
+    top_->eval();
+    for (int cycle = 0; cycle < 3; ++cycle) step();
+    top_->rst_n = 1;
+    bus_reset(false);
+    for (int cycle = 0; cycle < 4; ++cycle) step();
+  }
+
+  ~Bench() {
+    if (!top_) return;
+    top_->final();
+#if VM_COVERAGE
+    // Each test runs in a process of its own, so each writes a file named after it
+    static int written = 0;
+    std::string file = context_->coverageFilename();
+    const std::string suffix = "_" + test_.name() + (written > 0 ? "_" + std::to_string(written) : "");
+    const auto dot = file.rfind(".dat");
+    file = dot == std::string::npos ? file + suffix : file.insert(dot, suffix);
+    ++written;
+    context_->coveragep()->write(file);
+#endif
+  }
+
+  // The monitor stops the test at the first breach, at its edge
+  static AxiSlaveConfig with_fail_fast(AxiSlaveConfig config) {
+    config.fail_fast = true;
+    return config;
+  }
+
+  Vwkl_fetch_tb& top() { return *top_; }
+  AxiReadSlave& slave() { return slave_; }
+  TestContext& test() { return test_; }
+  uint64_t edge() const { return edge_; }
+  const SessionLog& log() const { return log_; }
+  Stage stage() const { return stage_; }
+  FrameTiming& timing() { return timing_; }
+
+  void set_registers(const Registers& regs) {
+    regs_ = regs;
+    top_->cfg_single_pulse = regs.single_pulse;
+    top_->cfg_pe_force_capture = regs.pe_force_capture;
+    top_->cfg_capture_enable = regs.capture_enable;
+    top_->cfg_macro_bound = regs.macro_bound;
+    top_->cfg_static_mask_cluster = regs.static_mask_cluster;
+    top_->cfg_static_mask_shared = regs.static_mask_shared;
+    for (int word = 0; word < 12; ++word) top_->cfg_windows[word] = 0;
+    for (int entry = 0; entry < 16; ++entry) {
+      for (int bit = 0; bit < 24; ++bit) {
+        if (!((regs.windows[entry] >> bit) & 1)) continue;
+        const int index = 24 * entry + bit;
+        top_->cfg_windows[index / 32] |= 1u << (index % 32);
+      }
+    }
+    top_->cfg_noise = regs.noise;
+    top_->image_base = regs.base;
+    top_->image_size = regs.size;
+    top_->image_cache = regs.cache;
+    top_->image_prot = regs.prot;
+  }
+
+  // Reset pins, asserted at once between edges and released before the next one
+  void core_reset(bool asserted) {
+    top_->rst_n = !asserted;
+    if (asserted) {
+      top_->seq_fetch_start = 0;
+      top_->seq_fetch_abort = 0;
+      top_->seq_fetch_clear = 0;
+      top_->decomp_request = 0;
+      if (stage_ != Stage::kIdle && stage_ != Stage::kDone) {
+        log_.aborted = true;
+        log_.ended = true;
+        log_.end_edge = edge_;
+        stage_ = Stage::kDone;
+      }
+    }
+    top_->eval();
+  }
+  void bus_reset(bool asserted) {
+    if (!asserted && !top_->rst_axi_n) bus_release_edge_ = edge_;
+    if (asserted) {
+      bus_release_edge_ = kNever;
+      offer_open_ = false;
+    }
+    top_->rst_axi_n = !asserted;
+    slave_.set_reset(asserted);
+    top_->eval();
+  }
+
+  // Addresses offered since the bench began, and the breaches of the drain rules
+  const std::vector<Offer>& offers() const { return offers_; }
+  int drain_errors() const { return drain_errors_; }
+  const std::string& first_drain_error() const { return first_drain_error_; }
+  // The bus monitor and the drain rules, for the end of every test
+  void check_bus() const {
+    slave_.check(test_);
+    if (drain_errors_ != 0)
+      test_.fail(std::to_string(drain_errors_) + " breaches of the drain rules, first: " + first_drain_error_);
+  }
+
+  // Per-edge hook, after the stand-in, for tests that watch or poke the pins
+  void set_hook(std::function<void(Bench&)> hook) { hook_ = std::move(hook); }
+
+  // One core cycle. The inputs of the cycle are those left by the previous edge's
+  // stand-in step; the outputs sampled before the edge are what that edge takes.
+  void step(uint64_t cycles = 1) {
+    for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
+      const AxiSlavePins& bus = slave_.outputs();
+      top_->arready = bus.arready;
+      top_->rvalid = bus.rvalid;
+      top_->rdata = bus.rdata;
+      top_->rresp = bus.rresp;
+      top_->rlast = bus.rlast;
+      top_->rid = bus.rid;
+      top_->clk = 0;
+      top_->eval();
+
+      AxiMasterPins pins;
+      pins.arvalid = top_->arvalid;
+      pins.araddr = top_->araddr;
+      pins.arlen = top_->arlen;
+      pins.arsize = top_->arsize;
+      pins.arburst = top_->arburst;
+      pins.arid = top_->arid;
+      pins.arcache = top_->arcache;
+      pins.arprot = top_->arprot;
+      pins.rready = top_->rready;
+      track_offers(pins, bus);
+      before_edge();
+      slave_.tick(pins);
+
+      top_->clk = 1;
+      top_->eval();
+      ++edge_;
+      if (context_->gotError()) test_.fail("assertion failed at edge " + std::to_string(edge_) + ", see the log");
+      check_drain();
+      if (edge_ > edge_limit_) test_.fail("bench watchdog: edge " + std::to_string(edge_));
+      after_edge();
+      if (hook_) hook_(*this);
+    }
+  }
+
+  bool step_until(const std::function<bool()>& condition, uint64_t max_cycles) {
+    for (uint64_t cycle = 0; cycle < max_cycles; ++cycle) {
+      if (condition()) return true;
+      step();
+    }
+    return condition();
+  }
+
+  void set_edge_limit(uint64_t limit) { edge_limit_ = limit; }
+
+  // Session stand-in
+  void start() {
+    log_ = SessionLog();
+    stage_ = Stage::kStart;
+    wait_ = 0;
+  }
+
+  // Aborts the running session from the next cycle, as the sequencer does on any abort
+  void abort() {
+    if (stage_ == Stage::kIdle || stage_ == Stage::kDone || stage_ == Stage::kAborting || stage_ == Stage::kEnding)
+      return;
+    begin_abort();
+  }
+
+  bool running() const { return stage_ != Stage::kIdle && stage_ != Stage::kDone; }
+
+  // Runs the session to its end
+  const SessionLog& run(uint64_t max_cycles = 2'000'000) {
+    if (stage_ == Stage::kIdle || stage_ == Stage::kDone) start();
+    if (!step_until([&] { return !running(); }, max_cycles)) test_.fail("session did not end");
+    return log_;
+  }
+
+  // Waits until nothing is offered or owed
+  bool drain(uint64_t max_cycles = 100000) {
+    return step_until([&] { return !top_->drain_busy && slave_.beats_owed() == 0 && !top_->arvalid; }, max_cycles);
+  }
+
+ private:
+  // Inputs for the cycle after this edge are set in after_edge(); here the edge's own
+  // handshakes on the stand-in's side are taken.
+  void before_edge() {
+    const bool available = top_->word_available;
+    const uint16_t word = top_->word;
+
+    if (top_->fetch_abort) {
+      ++log_.unit_aborts;
+      if (log_.unit_abort_edge == 0) log_.unit_abort_edge = edge_ + 1;
+    }
+    if (top_->regs_error) {
+      ++log_.errors;
+      if (log_.error_edge == 0) log_.error_edge = edge_ + 1;
+    }
+
+    if (top_->decomp_request) {
+      ++log_.requests;
+      if (available) {
+        log_.words.push_back(word);
+        log_.word_edges.push_back(edge_ + 1);
+        taken_ = true;
+      } else {
+        ++log_.skips;
+        taken_ = false;
+      }
+    }
+  }
+
+  // The abort is high in the next cycle and taken at the edge that ends it
+  void begin_abort() {
+    log_.aborted = true;
+    log_.abort_edge = edge_ + 1;
+    stage_ = Stage::kAborting;
+    wait_ = 1;
+    top_->seq_fetch_abort = 1;
+    top_->decomp_request = 0;
+    top_->eval();
+  }
+
+  void finish_with_clear() {
+    stage_ = Stage::kEnding;
+    wait_ = 0;
+  }
+
+  void track_offers(const AxiMasterPins& pins, const AxiSlavePins& bus) {
+    if (pins.arvalid && !offer_open_) {
+      offers_.push_back({edge_ + 1, pins.araddr, int(pins.arlen) + 1, 0});
+      offer_open_ = true;
+    }
+    if (pins.arvalid && bus.arready) {
+      offer_open_ = false;
+      if (!offers_.empty()) offers_.back().handshake_edge = edge_ + 1;
+    }
+  }
+
+  void drain_error(const std::string& text) {
+    if (drain_errors_++ == 0) first_drain_error_ = "edge " + std::to_string(edge_) + ": " + text;
+  }
+
+  // After each edge: the busy level follows the offered address and the owed beats of
+  // that edge, and the drain stage is out of reset from the second edge after the
+  // release of rst_axi_n on, with RREADY high from then
+  void check_drain() {
+    if (!top_->rst_axi_n) {
+      if (top_->arvalid || top_->rready) drain_error("ARVALID or RREADY high in the bus reset");
+      return;
+    }
+    const bool drain_out_of_reset = bus_release_edge_ != kNever && edge_ >= bus_release_edge_ + 2;
+    if (!drain_out_of_reset) {
+      if (top_->arvalid || top_->rready) drain_error("ARVALID or RREADY high before the drain stage leaves reset");
+      return;
+    }
+    if (!top_->rready) drain_error("RREADY low outside the bus reset");
+    const bool busy = top_->arvalid || slave_.beats_owed() > 0;
+    if (bool(top_->drain_busy) != busy)
+      drain_error(std::string("drain busy ") + (top_->drain_busy ? "high" : "low") + " with ARVALID " +
+                  std::to_string(int(top_->arvalid)) + " and " + std::to_string(slave_.beats_owed()) + " beats owed");
+  }
+
+  bool timeout(uint64_t limit, const char* what) {
+    if (++wait_ <= limit) return false;
+    log_.timed_out = true;
+    log_.timeout_stage = what;
+    begin_abort();
+    return true;
+  }
+
+  // Frame position inside the loop
+  enum class Slot { kMask, kInit, kHold, kShift, kUnload, kCapture };
+
+  void enter_pass(int pass) {
+    pass_ = pass;
+    index_ = 0;
+    slot_ = Slot::kMask;
+    if (2 * frame_entries_ == 0) next_slot();
+    phase_ = 0;
+  }
+
+  void next_slot() {
+    index_ = 0;
+    const bool last = pass_ == frame_patterns_;
+    switch (slot_) {
+      case Slot::kMask:
+        slot_ = last ? Slot::kHold : Slot::kInit;
+        break;
+      case Slot::kInit:
+        slot_ = Slot::kHold;
+        break;
+      case Slot::kHold:
+        slot_ = last ? Slot::kUnload : Slot::kShift;
+        break;
+      case Slot::kShift:
+        slot_ = Slot::kCapture;
+        break;
+      case Slot::kUnload:
+      case Slot::kCapture:
+        break;
+    }
+    if (slot_ == Slot::kMask && 2 * frame_entries_ == 0) next_slot();
+    if (slot_ == Slot::kInit && frame_init_ == 0) next_slot();
+  }
+
+  // One cycle of the pattern loop
+  void loop_cycle() {
+    top_->decomp_request = 0;
+    // A period needing a word raised its request in its first cycle; its outcome is known
+    // now, at the edge that ended that cycle
+    if (requested_) {
+      requested_ = false;
+      if (taken_) {
+        if (++index_ == period_count()) next_slot();
+      }
+    }
+    if (phase_ > 0) {
+      --phase_;
+      return;
+    }
+
+    switch (slot_) {
+      case Slot::kMask:
+      case Slot::kInit:
+      case Slot::kShift:
+        top_->decomp_request = 1;
+        requested_ = true;
+        phase_ = timing_.period - 1;
+        return;
+      case Slot::kHold:
+        if (!top_->record_checked) {
+          ++log_.holds;
+          if (timeout(timing_.hold_limit, "record check")) return;
+          return;
+        }
+        wait_ = 0;
+        if (top_->record_bad) {
+          log_.record_bad = true;
+          log_.record_bad_pass = pass_;
+          begin_abort();
+          return;
+        }
+        next_slot();
+        loop_cycle();
+        return;
+      case Slot::kUnload:
+        // The final unload needs no words
+        phase_ = timing_.period * frame_length_ - 1;
+        slot_ = Slot::kCapture;
+        pass_end_ = true;
+        return;
+      case Slot::kCapture:
+        if (pass_end_) {
+          log_.loop_end_edge = edge_;
+          log_.passes_done = pass_ + 1;
+          stage_ = Stage::kTrailer;
+          wait_ = 0;
+          return;
+        }
+        log_.passes_done = pass_ + 1;
+        enter_pass(pass_ + 1);
+        phase_ = timing_.capture - 1;
+        return;
+    }
+  }
+
+  int period_count() const {
+    switch (slot_) {
+      case Slot::kMask:
+        return 2 * frame_entries_;
+      case Slot::kInit:
+        return frame_init_;
+      case Slot::kShift:
+        return frame_length_;
+      default:
+        return 1;
+    }
+  }
+
+  void after_edge() {
+    top_->seq_fetch_start = 0;
+    top_->seq_fetch_abort = 0;
+    top_->seq_fetch_clear = 0;
+    if (stage_ != Stage::kLoop) top_->decomp_request = 0;
+    if (!top_->rst_n) return;
+
+    // An image error that the unit raises aborts the session
+    if (top_->fetch_abort && stage_ != Stage::kIdle && stage_ != Stage::kDone && stage_ != Stage::kAborting &&
+        stage_ != Stage::kEnding)
+      begin_abort();
+
+    switch (stage_) {
+      case Stage::kIdle:
+      case Stage::kDone:
+        break;
+      case Stage::kStart:
+        top_->seq_fetch_start = 1;
+        log_.start_edge = edge_ + 1;
+        stage_ = Stage::kHeader;
+        wait_ = 0;
+        break;
+      case Stage::kHeader:
+        if (top_->header_done) {
+          log_.header_done = true;
+          log_.header_ok = top_->header_ok;
+          log_.header_edge = edge_;
+          log_.frame_patterns = uint32_t(top_->frame_patterns_m1) + 1;
+          log_.frame_length = uint32_t(top_->frame_shift_length_m1) + 1;
+          log_.frame_init = top_->frame_init_cycles;
+          log_.frame_entries = top_->frame_mask_entries;
+          if (!log_.header_ok) {
+            finish_with_clear();
+            break;
+          }
+          frame_patterns_ = int(log_.frame_patterns);
+          frame_length_ = int(log_.frame_length);
+          frame_init_ = int(log_.frame_init);
+          frame_entries_ = int(log_.frame_entries);
+          stage_ = Stage::kFill;
+          wait_ = 0;
+        } else {
+          timeout(timing_.header_limit, "header");
+        }
+        break;
+      case Stage::kFill:
+        if (top_->filled) {
+          log_.filled = true;
+          log_.fill_edge = edge_;
+          stage_ = Stage::kLoop;
+          requested_ = false;
+          pass_end_ = false;
+          enter_pass(0);
+          loop_cycle();
+        } else {
+          timeout(timing_.fill_limit, "fill");
+        }
+        break;
+      case Stage::kLoop:
+        loop_cycle();
+        break;
+      case Stage::kTrailer:
+        if (top_->trailer_done) {
+          log_.trailer_done = true;
+          log_.trailer_ok = top_->trailer_ok;
+          log_.golden_cluster = top_->golden_cluster;
+          log_.golden_shared = top_->golden_shared;
+          log_.trailer_edge = edge_;
+          finish_with_clear();
+        } else {
+          timeout(timing_.trailer_limit, "trailer");
+        }
+        break;
+      case Stage::kAborting:
+        top_->decomp_request = 0;
+        if (++wait_ > uint64_t(timing_.clear_delay)) finish_with_clear();
+        break;
+      case Stage::kEnding:
+        top_->decomp_request = 0;
+        top_->seq_fetch_clear = 1;
+        log_.end_edge = edge_ + 1;
+        log_.ended = true;
+        stage_ = Stage::kDone;
+        break;
+    }
+    top_->eval();
+  }
+
+  static constexpr uint64_t kNever = ~0ull;
+
+  TestContext& test_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vwkl_fetch_tb> top_;
+  AxiReadSlave slave_;
+  Registers regs_;
+  FrameTiming timing_;
+  std::function<void(Bench&)> hook_;
+  uint64_t edge_ = 0;
+  uint64_t edge_limit_ = 20'000'000;
+
+  Stage stage_ = Stage::kIdle;
+  SessionLog log_;
+  uint64_t wait_ = 0;
+  int frame_patterns_ = 0;
+  int frame_length_ = 0;
+  int frame_init_ = 0;
+  int frame_entries_ = 0;
+  int pass_ = 0;
+  int index_ = 0;
+  Slot slot_ = Slot::kMask;
+  int phase_ = 0;
+  bool requested_ = false;
+  bool taken_ = false;
+  bool pass_end_ = false;
+
+  std::vector<Offer> offers_;
+  bool offer_open_ = false;
+  uint64_t bus_release_edge_ = kNever;
+  int drain_errors_ = 0;
+  std::string first_drain_error_;
+};
+
+}  // namespace wkl::fetch

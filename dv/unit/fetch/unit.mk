@@ -1,0 +1,31 @@
+# Pattern fetch unit tests: the unit on its own with the harness's AXI slave model and a
+# C++ stand-in for the sequencer and the decompressor control
+FETCH_RTL := rtl/wkl_pkg.sv $(sort $(wildcard rtl/wkl_fetch*.sv)) rtl/wkl_regfile_1r1w.sv rtl/wkl_reset_sync.sv \
+  rtl/wkl_sync.sv $(sort $(wildcard rtl/checkers/wkl_fetch*_checker.sv)) rtl/checkers/wkl_regfile_checker.sv \
+  dv/unit/fetch/wkl_fetch_tb.sv
+FETCH_CPP := dv/tb/main.cpp dv/tb/axi_slave.cpp dv/tb/env.cpp dv/model/wkl_model.cpp dv/model/wkl_model_comp.cpp \
+  dv/model/wkl_model_image.cpp dv/unit/fetch/wkl_fetch_tests.cpp
+FETCH_HEADERS := dv/unit/fetch/fetch_bench.h dv/tb/axi_slave.h dv/tb/test_registry.h dv/model/wkl_model_image.h \
+  dv/model/wkl_model_comp.h dv/model/wkl_model.h
+FETCH_DIR := $(BUILD_DIR)/unit_fetch
+FETCH_BIN := $(FETCH_DIR)/wkl_fetch_tests
+
+UNIT_TESTS += unit_fetch
+
+$(FETCH_BIN): $(FETCH_RTL) $(FETCH_CPP) $(FETCH_HEADERS) dv/unit/fetch/unit.mk
+	@mkdir -p $(FETCH_DIR)
+	@rm -f $@
+	$(VERILATOR) --cc --exe --build $(VERILATOR_SIM_FLAGS) -O2 -Wno-fatal \
+	  --top-module wkl_fetch_tb --Mdir $(FETCH_DIR) -o wkl_fetch_tests \
+	  -CFLAGS "-std=c++17 $(addprefix -I,$(abspath dv/tb dv/model dv/unit/fetch))" \
+	  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2" \
+	  $(FETCH_RTL) $(abspath $(FETCH_CPP))
+
+# Every test of the binary, two at a time, with the known-issues list applied
+.PHONY: test-unit_fetch
+test-unit_fetch: $(FETCH_BIN)
+	$(FETCH_BIN) +seed=$(TB_SEED) +jobs=2 $(VERILATOR_RUN_FLAGS)
+
+# One test by name, for runs by hand: make test-unit_fetch-NAME
+test-unit_fetch-%: $(FETCH_BIN)
+	$(FETCH_BIN) +test=$* +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS)
