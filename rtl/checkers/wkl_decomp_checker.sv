@@ -13,6 +13,8 @@ module wkl_decomp_checker
     input logic          [      NUM_CHANNELS-1:0] word_q,
     input word_kind_e                             kind_q,
     input logic                                   lbist_tester_strobe,
+    input logic                                   strobe,
+    input logic                                   stored,
     input logic                                   decomp_synced,
     input logic                                   take,
     input logic          [   MASK_WORD_WIDTH-1:0] take_mask_word,
@@ -37,8 +39,13 @@ module wkl_decomp_checker
     end
   end
 
-  assign quiet = !lbist_tester_strobe && !decomp_synced && !step && !decomp_prpg_clear &&
+  assign quiet = !strobe && !decomp_synced && !step && !decomp_prpg_clear &&
       (decomp_prpg_inject == '0) && !stream_valid;
+
+  // The pin marks tester words only
+  tester_strobe_compressed_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lbist_tester_strobe |-> strobe && !stored);
 
   // Start word
   synced_in_sync_a :
@@ -67,32 +74,34 @@ module wkl_decomp_checker
     end
   end
 
+  // A stored-pattern session has no grid
   strobe_on_grid_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lbist_tester_strobe |-> grid_q && (slot_q == SlotStrobe));
+  assert property (@(posedge clk) disable iff (!rst_n || stored)
+      strobe |-> grid_q && (slot_q == SlotStrobe));
 
   step_on_grid_a :
-  assert property (@(posedge clk) disable iff (!rst_n) step |-> grid_q && (slot_q == SlotStep));
+  assert property (@(posedge clk) disable iff (!rst_n || stored)
+      step |-> grid_q && (slot_q == SlotStep));
 
   clear_on_grid_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || stored)
       decomp_prpg_clear |-> grid_q && (slot_q == SlotStrobe));
 
   // Every take in a session is strobed, and every init or shift word advances the ring
   // two edges after its strobe with the word on the injection sites
   take_strobed_a :
-  assert property (@(posedge clk) disable iff (!rst_n) take && active |=> lbist_tester_strobe);
+  assert property (@(posedge clk) disable iff (!rst_n) take && active |=> strobe);
 
   strobe_from_take_a :
-  assert property (@(posedge clk) disable iff (!rst_n) lbist_tester_strobe |-> $past(take));
+  assert property (@(posedge clk) disable iff (!rst_n) strobe |-> $past(take));
 
   stimulus_stepped_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lbist_tester_strobe && (kind_q != WORD_MASK) ##1 active ##1 active |-> step);
+      strobe && (kind_q != WORD_MASK) ##1 active ##1 active |-> step);
 
   step_from_stimulus_a :
   assert property (@(posedge clk) disable iff (!rst_n) step |-> $past(
-      lbist_tester_strobe, 2
+      strobe, 2
   ) && $past(
       kind_q != WORD_MASK, 2
   ));
@@ -140,7 +149,7 @@ module wkl_decomp_checker
   logic [MASK_WORD_WIDTH-1:0] mask_word_q;
   logic [MASK_WORD_WIDTH-1:0] last_mask_word_q;
 
-  assign mask_strobe = lbist_tester_strobe && (kind_q == WORD_MASK);
+  assign mask_strobe = strobe && (kind_q == WORD_MASK);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -176,12 +185,12 @@ module wkl_decomp_checker
         decomp_xctl_stream[entry].valid |-> mask_entries > MASK_ENTRIES_WIDTH'(entry));
   end
 
-  // Nothing outside a compressed session
+  // Nothing outside a compressed or stored-pattern session
   idle_outside_session_a :
   assert property (@(posedge clk) disable iff (!rst_n) !active && $past(!active) |-> quiet);
 
   idle_lbist_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !compressed |-> quiet);
+  assert property (@(posedge clk) disable iff (!rst_n) !compressed && !stored |-> quiet);
 
 endmodule
 
@@ -197,6 +206,8 @@ bind wkl_decomp wkl_decomp_checker decomp_checker (
     .word_q             (word_q),
     .kind_q             (kind_q),
     .lbist_tester_strobe(lbist_tester_strobe),
+    .strobe             (strobe_q),
+    .stored             (stored),
     .decomp_synced      (decomp_synced),
     .take               (occ_decomp.take),
     .take_mask_word     (occ_decomp.mask_word),

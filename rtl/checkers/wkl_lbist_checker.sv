@@ -55,6 +55,8 @@ module wkl_lbist_checker
     input logic           [  NUM_CLUSTERS-1:0] lbist_soc_fence = '0,
     // MBIST sessions, idle where the checker runs on its own
     input logic                                mbist_session = 1'b0,
+    input logic                                stored_session = 1'b0,
+    input logic                                rst_axi_n = 1'b1,
     input position_mask_t [NUM_PARTITIONS-1:0] lbist_mem_active = '0,
     input mem_cmd_t       [NUM_PARTITIONS-1:0] lbist_mem_cmd = '0
 );
@@ -141,7 +143,8 @@ module wkl_lbist_checker
   logic [NUM_PARTITIONS-1:0] test_pulse;
 
   assign test_phase_before = seq_phase_before_q inside {PHASE_SWITCH, PHASE_SEED, PHASE_SYNC,
-                                                        PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK};
+                                                        PHASE_FILL, PHASE_SHIFT, PHASE_CAPTURE,
+                                                        PHASE_CHECK};
   assign test_pulse = part_pulse & (part_se_before_q | {NUM_PARTITIONS{test_phase_before}});
 
   test_pulse_wblock_a :
@@ -249,7 +252,9 @@ module wkl_lbist_checker
       (apb_write_done && apb_paddr[REG_ADDR_WIDTH-1:2] == ERR_INJECT_ADDR[REG_ADDR_WIDTH-1:2] &&
        apb_pstrb[3] && apb_pwdata[ERR_INJECT_FLIP_BIT] &&
        apb_pwdata[PROTECTED_INDEX_WIDTH-1:0] < PROTECTED_INDEX_WIDTH'(NUM_PROTECTED_WORDS));
-  assign abort_request = soc_lbist_abort || !pll_lock || apb_abort;
+  // A bus reset aborts a stored-pattern session
+  assign abort_request = soc_lbist_abort || !pll_lock || apb_abort ||
+      (stored_session && !rst_axi_n);
 
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -449,8 +454,8 @@ bind wkl_lbist wkl_lbist_checker #(
     .wrap_acc_in            (wrap_acc_in),
     .settle                 (regs_cfg.settle),
     .seq_phase              (seq_phase),
-    .compressed             (regs_cfg.compressed),
-    .iso_off                (regs_cfg.iso_off),
+    .compressed             (session_cfg.compressed),
+    .iso_off                (session_cfg.iso_off),
     .lbist_tester_chan      (lbist_tester_chan),
     .resp_tag_valid         (seq_resp_tag.valid),
     .resp_tag_compare       (seq_resp_tag.compare),
@@ -460,6 +465,8 @@ bind wkl_lbist wkl_lbist_checker #(
     .cmp_seq_vote_valid     (cmp_seq_vote.valid),
     .lbist_soc_fence        (lbist_soc_fence),
     .mbist_session          (seq_mbist_session),
+    .stored_session         (seq_stored_session),
+    .rst_axi_n              (rst_axi_n),
     .lbist_mem_active       (lbist_mem_active),
     .lbist_mem_cmd          (lbist_mem_cmd)
 );

@@ -36,8 +36,15 @@ module wkl_occ_checker
     input logic                      pass_last_cycle,
     input logic                      frame_last_q,
     input logic                      scan_enable,
-    input logic [NUM_PARTITIONS-1:0] gate_enable
+    input logic [NUM_PARTITIONS-1:0] gate_enable,
+    input logic                      stored_q,
+    input logic                      skip_q,
+    input logic                      word_request
 );
+
+  logic frame_mode;
+
+  assign frame_mode = compressed_q || stored_q;
 
   localparam int unsigned AgeWidth = SETTLE_WIDTH + 1;
   localparam logic [AgeWidth-1:0] AgeMax = '1;
@@ -127,8 +134,9 @@ module wkl_occ_checker
   assert property (@(posedge clk) disable iff (!rst_n) capture_slot |-> $past(launch_slot));
 
   // Shift period
+  // A stored-pattern session may skip periods between two samples
   sample_spacing_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !test_mode)
+  assert property (@(posedge clk) disable iff (!rst_n || !test_mode || stored_q)
       sample_valid && !sample_last |-> ##SHIFT_PERIOD sample_valid);
 
   hold_before_pulse_a :
@@ -136,7 +144,7 @@ module wkl_occ_checker
       occ_shifter_hold |=> shift_slot);
 
   lbist_advance_with_hold_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !compressed_q |-> occ_prpg_advance == occ_shifter_hold);
+  assert property (@(posedge clk) disable iff (!rst_n) !frame_mode |-> occ_prpg_advance == occ_shifter_hold);
 
   // Capture pulses only with scan enable low at the ports, in both modes. The settle
   // time before them is settle_a.
@@ -211,7 +219,7 @@ module wkl_occ_checker
   // Mask and init periods have no pulse and keep scan enable high
   word_period_quiet_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      compressed_q && in_shift_state && !shift_segment |-> !(|gate_enable) || pair_slot);
+      frame_mode && in_shift_state && !shift_segment |-> !(|gate_enable) || pair_slot);
 
   word_period_scan_enable_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -220,10 +228,23 @@ module wkl_occ_checker
   // The pass count agrees with the sequencer's last pass
   final_pass_agrees_a :
   assert property (@(posedge clk) disable iff (!rst_n || !test_mode)
-      compressed_q && pass_last_cycle |-> frame_last_q == last_pass);
+      frame_mode && pass_last_cycle |-> frame_last_q == last_pass);
 
   no_take_outside_compressed_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !compressed_q |-> !take && !frame_start);
+  assert property (@(posedge clk) disable iff (!rst_n) !frame_mode |-> !take && !frame_start);
+
+  // Stored-pattern sessions
+  // The ring advances only with a word, and a skipped period has no pulse, sample or hold
+  stored_advance_is_step_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !stored_q)
+      occ_prpg_advance == decomp_step);
+
+  skipped_period_quiet_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stored_q && skip_q && in_shift_state |-> !shift_slot && !occ_shifter_hold);
+
+  request_only_stored_a :
+  assert property (@(posedge clk) disable iff (!rst_n) word_request |-> stored_q && test_mode);
 
 endmodule
 
@@ -262,5 +283,8 @@ bind wkl_occ wkl_occ_checker occ_checker (
     .pass_last_cycle       (pass_last_cycle),
     .frame_last_q          (frame_last_q),
     .scan_enable           (scan_enable),
-    .gate_enable           (gate_enable)
+    .gate_enable           (gate_enable),
+    .stored_q              (stored_q),
+    .skip_q                (skip_q),
+    .word_request          (occ_decomp_request)
 );

@@ -111,11 +111,12 @@ module wkl_quiesce_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       lbist_part_iso == '0 || lbist_part_iso == '1);
 
-  // From SWITCH to RESTORE, SYNC included, the wrappers hold
+  // From SWITCH to RESTORE, SYNC and FILL included, the wrappers hold
   hold_through_test_phases_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SYNC, PHASE_SHIFT, PHASE_CAPTURE,
-                        PHASE_CHECK, PHASE_RESTORE} |-> wrapper_hold_q && lbist_acc_quiesce_req);
+      seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SYNC, PHASE_FILL, PHASE_SHIFT,
+                        PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE} |->
+      wrapper_hold_q && lbist_acc_quiesce_req);
 
   held_with_wrappers_a :
   assert property (@(posedge clk) disable iff (!rst_n) held |-> wrapper_hold_q);

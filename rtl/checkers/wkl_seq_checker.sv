@@ -37,22 +37,31 @@ module wkl_seq_checker
     input logic                             mbist_start_allowed,
     input logic                             mbist_start,
     input logic                             mbist_discard,
-    input logic                             mbist_committing
+    input logic                             mbist_committing,
+    input logic                             stored_session,
+    input logic                             start_stored,
+    input logic                             stored_start_allowed,
+    input logic                             image_abort,
+    input logic                             header_refused,
+    input logic                             fetch_start,
+    input logic                             fetch_clear
 );
 
   logic abort_level;
   logic abort_any;
 
   assign abort_level = sync_abort_pin || !sync_pll_lock || regs_seq_parity_error;
-  assign abort_any   = abort_level || regs_seq_abort || watchdog_fire;
+  assign abort_any   = abort_level || regs_seq_abort || watchdog_fire || image_abort;
 
   function automatic logic legal_edge(phase_e from, phase_e to);
     unique case (from)
-      PHASE_IDLE:    return to == PHASE_QUIESCE;
+      PHASE_IDLE:    return to inside {PHASE_QUIESCE, PHASE_HEADER};
+      PHASE_HEADER:  return to inside {PHASE_QUIESCE, PHASE_IDLE};
       PHASE_QUIESCE: return to inside {PHASE_HOLD, PHASE_RELEASE};
       PHASE_HOLD:    return to inside {PHASE_SWITCH, PHASE_RELEASE, PHASE_MARCH};
       PHASE_SWITCH:  return to inside {PHASE_SEED, PHASE_RESTORE};
-      PHASE_SEED:    return to inside {PHASE_SHIFT, PHASE_SYNC, PHASE_RESTORE};
+      PHASE_SEED:    return to inside {PHASE_SHIFT, PHASE_SYNC, PHASE_FILL, PHASE_RESTORE};
+      PHASE_FILL:    return to inside {PHASE_SHIFT, PHASE_RESTORE};
       PHASE_SYNC:    return to inside {PHASE_SHIFT, PHASE_RESTORE};
       PHASE_SHIFT:   return to inside {PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE};
       PHASE_CAPTURE: return to inside {PHASE_SHIFT, PHASE_RESTORE};
@@ -71,6 +80,10 @@ module wkl_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       mbist_session ? status_phase inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_HOLD, PHASE_MARCH,
                                            PHASE_COLLECT, PHASE_COMMIT, PHASE_RELEASE} :
+      stored_session ? status_phase inside {PHASE_IDLE, PHASE_HEADER, PHASE_QUIESCE, PHASE_HOLD,
+                                            PHASE_SWITCH, PHASE_SEED, PHASE_FILL, PHASE_SHIFT,
+                                            PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE,
+                                            PHASE_RELEASE} :
                       status_phase inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_HOLD, PHASE_SWITCH,
                                            PHASE_SEED, PHASE_SYNC, PHASE_SHIFT, PHASE_CAPTURE,
                                            PHASE_CHECK, PHASE_RESTORE, PHASE_RELEASE});
@@ -95,7 +108,8 @@ module wkl_seq_checker
   // Start
   start_only_when_allowed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_accept |-> (start_mbist ? mbist_start_allowed : start_allowed) && !regs_seq_abort &&
+      start_accept |-> (start_mbist ? mbist_start_allowed :
+                        start_stored ? stored_start_allowed : start_allowed) && !regs_seq_abort &&
       !abort_level);
 
   start_event_a :
@@ -103,11 +117,13 @@ module wkl_seq_checker
 
   start_to_quiesce_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_accept |=> seq_phase == PHASE_QUIESCE && lbist_soc_busy);
+      start_accept |=> seq_phase == ($past(
+      start_stored && !start_mbist
+  ) ? PHASE_HEADER : PHASE_QUIESCE) && lbist_soc_busy);
 
   allowed_only_idle_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_allowed || mbist_start_allowed |-> seq_phase == PHASE_IDLE);
+      start_allowed || mbist_start_allowed || stored_start_allowed |-> seq_phase == PHASE_IDLE);
 
   no_start_on_stale_ack_a :
   assert property (@(posedge clk) disable iff (!rst_n) ack_stale |-> !start_allowed);
@@ -122,12 +138,12 @@ module wkl_seq_checker
 
   test_mode_phases_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_occ.test_mode == (seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SYNC, PHASE_SHIFT,
-                                              PHASE_CAPTURE, PHASE_CHECK}));
+      seq_occ.test_mode == (seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SYNC, PHASE_FILL,
+                                              PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK}));
 
   run_in_loop_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_occ.run == (seq_phase inside {PHASE_SHIFT, PHASE_CAPTURE}));
+      seq_occ.run == (seq_phase inside {PHASE_FILL, PHASE_SHIFT, PHASE_CAPTURE}));
 
   last_pass_in_loop_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -140,9 +156,16 @@ module wkl_seq_checker
 
   abort_after_switch_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SYNC, PHASE_SHIFT, PHASE_CAPTURE,
-                        PHASE_CHECK} && abort_any |=> seq_phase == PHASE_RESTORE &&
+      seq_phase inside {PHASE_SWITCH, PHASE_SEED, PHASE_SYNC, PHASE_FILL, PHASE_SHIFT,
+                        PHASE_CAPTURE, PHASE_CHECK} && abort_any |=> seq_phase == PHASE_RESTORE &&
       !seq_occ.test_mode);
+
+  // Nothing has been switched in HEADER, so an abort or a refused header ends the session
+  abort_in_header_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase == PHASE_HEADER && (abort_any || header_refused) |=>
+      seq_phase == PHASE_IDLE && !lbist_soc_busy && seq_report_event.done &&
+      seq_report_event.result == RESULT_ABORTED);
 
   // Release wait
   // Cycles in RELEASE with the stale acknowledge high, counted apart from the sequencer's
@@ -185,7 +208,8 @@ module wkl_seq_checker
   // Seed load and session clear
   session_clear_in_seed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_session_clear |-> seq_phase == PHASE_SEED && (seq_prpg_load == !compressed));
+      seq_session_clear |-> seq_phase == PHASE_SEED &&
+      (seq_prpg_load == (!compressed && !stored_session)));
 
   reseed_after_pass_end_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -210,13 +234,13 @@ module wkl_seq_checker
     if (!rst_n) begin
       compressed_session_q <= 1'b0;
     end else if (start_accept) begin
-      compressed_session_q <= compressed;
+      compressed_session_q <= compressed && !start_stored && !start_mbist;
     end
   end
 
   mode_locked_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_phase != PHASE_IDLE |-> compressed == compressed_session_q);
+      seq_phase != PHASE_IDLE && !mbist_session |-> compressed == compressed_session_q);
 
   sync_only_compressed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -224,7 +248,8 @@ module wkl_seq_checker
 
   seed_to_sync_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_phase == PHASE_SEED && !abort_any |=> seq_phase == (compressed_session_q ? PHASE_SYNC :
+      seq_phase == PHASE_SEED && !abort_any |=> seq_phase == (stored_session ? PHASE_FILL :
+                                                             compressed_session_q ? PHASE_SYNC :
                                                              PHASE_SHIFT));
 
   sync_leaves_on_start_word_a :
@@ -252,9 +277,11 @@ module wkl_seq_checker
 
   // Result
   done_after_release_a :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_report_event.done |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) seq_report_event.done |-> ($past(
       seq_phase
-  ) == PHASE_RELEASE && seq_phase == PHASE_IDLE && !lbist_soc_busy &&
+  ) == PHASE_RELEASE || ($past(
+      seq_phase
+  ) == PHASE_HEADER && stored_session)) && seq_phase == PHASE_IDLE && !lbist_soc_busy &&
       seq_report_event.result != RESULT_NONE);
 
   done_one_cycle_a :
@@ -269,7 +296,8 @@ module wkl_seq_checker
   fail_has_class_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_report_event.done && seq_report_event.result == RESULT_FAIL |->
-      (seq_report_event.errors[ERROR_SIGNATURE] != mbist_session) &&
+      (mbist_session ? !seq_report_event.errors[ERROR_SIGNATURE] :
+       (seq_report_event.errors[ERROR_SIGNATURE] || stored_session)) &&
       !seq_report_event.errors[ERROR_ABORT]);
 
   pass_is_clean_a :
@@ -301,6 +329,27 @@ module wkl_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n) start_accept |=> mbist_session == $past(
       start_mbist
   ));
+
+  // Stored-pattern sessions
+  stored_type_kept_a :
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |=> stored_session == $past(
+      start_stored && !start_mbist
+  ));
+
+  stored_phases_only_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_phase inside {PHASE_HEADER, PHASE_FILL} |-> stored_session);
+
+  fetch_start_with_start_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_start |-> start_accept && start_stored ##1 seq_phase == PHASE_HEADER);
+
+  fetch_clear_stored_a :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_clear |-> stored_session);
+
+  no_seed_stored_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stored_session && seq_phase != PHASE_IDLE |-> !seq_prpg_load);
 
   watchdog_not_in_commit_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -359,5 +408,12 @@ bind wkl_seq wkl_seq_checker seq_checker (
     .mbist_start_allowed  (mbist_start_allowed),
     .mbist_start          (seq_mbist.start),
     .mbist_discard        (seq_mbist.discard),
-    .mbist_committing     (mbist_seq.committing)
+    .mbist_committing     (mbist_seq.committing),
+    .stored_session       (stored_q),
+    .start_stored         (start_stored),
+    .stored_start_allowed (stored_start_allowed),
+    .image_abort          (image_abort),
+    .header_refused       (header_refused),
+    .fetch_start          (seq_fetch_start),
+    .fetch_clear          (seq_fetch_clear)
 );

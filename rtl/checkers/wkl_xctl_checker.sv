@@ -8,6 +8,7 @@ module wkl_xctl_checker
     input shared_chains_t                           static_mask_shared,
     input logic                                     tag_valid,
     input logic                                     compressed,
+    input logic                                     stored,
     input logic            [MASK_ENTRIES_WIDTH-1:0] mask_entries,
     input stream_masks_t                            decomp_xctl_stream,
     input cluster_chains_t                          xctl_cluster_mask,
@@ -50,7 +51,8 @@ module wkl_xctl_checker
       static_mask_shared
   ));
 
-  // Stream entries only in compressed sessions, and only the first MASK_ENTRIES
+  // Stream entries only in compressed and stored-pattern sessions, and only the first
+  // MASK_ENTRIES
   logic [MASK_ENTRIES_MAX-1:0] stream_valid;
   logic [MASK_ENTRIES_MAX-1:0] stream_counted;
 
@@ -62,7 +64,7 @@ module wkl_xctl_checker
   end
 
   stream_compressed_only_a :
-  assert property (@(posedge clk) disable iff (!rst_n) stream_valid != '0 |-> compressed);
+  assert property (@(posedge clk) disable iff (!rst_n) stream_valid != '0 |-> compressed || stored);
 
   stream_entries_counted_a :
   assert property (@(posedge clk) disable iff (!rst_n) (stream_valid & ~stream_counted) == '0);
@@ -79,6 +81,7 @@ bind wkl_xctl wkl_xctl_checker xctl_checker (
     .static_mask_shared (regs_cfg.static_mask_shared),
     .tag_valid          (seq_resp_tag.valid),
     .compressed         (regs_cfg.compressed),
+    .stored             (seq_xctl_stored),
     .mask_entries       (regs_cfg.mask_entries),
     .decomp_xctl_stream (decomp_xctl_stream),
     .xctl_cluster_mask  (xctl_cluster_mask),
