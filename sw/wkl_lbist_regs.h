@@ -21,6 +21,7 @@
 #define WKL_CTRL_START_MASK         0x00000001u
 #define WKL_CTRL_ABORT_MASK         0x00000002u
 #define WKL_CTRL_MBIST_START_MASK   0x00000004u
+#define WKL_CTRL_STORED_START_MASK  0x00000008u
 
 #define WKL_REG_STATUS              0x00Cu
 #define WKL_STATUS_BUSY_SHIFT       0u
@@ -38,6 +39,8 @@
 #define WKL_STATUS_START_ALLOWED_MASK 0x00004000u
 #define WKL_STATUS_MBIST_MASK       0x00008000u
 #define WKL_STATUS_CHAIN_BUSY_MASK  0x00010000u
+#define WKL_STATUS_STORED_MASK      0x00020000u
+#define WKL_STATUS_STORED_ALLOWED_MASK 0x00040000u
 
 /* Session phases, STATUS.PHASE */
 #define WKL_PHASE_IDLE              0u
@@ -54,6 +57,8 @@
 #define WKL_PHASE_MARCH             11u
 #define WKL_PHASE_COLLECT           12u
 #define WKL_PHASE_COMMIT            13u
+#define WKL_PHASE_HEADER            14u
+#define WKL_PHASE_FILL              15u
 
 /* Session results, STATUS.RESULT */
 #define WKL_RESULT_NONE             0u
@@ -68,7 +73,8 @@
 #define WKL_ERROR_WATCHDOG_MASK     0x00000004u
 #define WKL_ERROR_ABORT_MASK        0x00000008u
 #define WKL_ERROR_MEMORY_MASK       0x00000010u
-#define WKL_ERROR_ALL_MASK          0x0000001Fu
+#define WKL_ERROR_IMAGE_MASK        0x00000020u
+#define WKL_ERROR_ALL_MASK          0x0000003Fu
 
 #define WKL_REG_IRQ_STATUS          0x014u
 #define WKL_IRQ_STATUS_DONE_MASK    0x00000001u
@@ -77,6 +83,7 @@
 #define WKL_IRQ_ENABLE_ERRORS_MASK  0x0000000Fu
 #define WKL_IRQ_ENABLE_DONE_MASK    0x00000010u
 #define WKL_IRQ_ENABLE_MEMORY_MASK  0x00000020u
+#define WKL_IRQ_ENABLE_IMAGE_MASK   0x00000040u
 
 #define WKL_REG_FENCE               0x01Cu
 #define WKL_FENCE_MASK              0x0000FFFFu
@@ -325,6 +332,53 @@
 #define WKL_CHAIN_CTRL_CAPTURE_MASK 0x00000001u
 #define WKL_CHAIN_CTRL_UPDATE_MASK  0x00000002u
 #define WKL_REG_CHAIN_DATA          0x4A8u
+
+/* Stored-pattern sessions: image window, bus attributes and status. The window registers
+   are locked during a session, STORED_SCHED is not. */
+#define WKL_REG_IMAGE_BASE_LO       0x4C0u
+#define WKL_IMAGE_BASE_LO_MASK      0xFFFFFFF8u
+#define WKL_REG_IMAGE_BASE_HI       0x4C4u
+#define WKL_REG_IMAGE_SIZE          0x4C8u
+#define WKL_IMAGE_SIZE_MASK         0xFFFFFFF8u
+#define WKL_IMAGE_SIZE_MIN          128u
+#define WKL_REG_IMAGE_CFG           0x4CCu
+#define WKL_IMAGE_CFG_ARCACHE_SHIFT 0u
+#define WKL_IMAGE_CFG_ARCACHE_MASK  0x0000000Fu
+#define WKL_IMAGE_CFG_ARPROT_SHIFT  4u
+#define WKL_IMAGE_CFG_ARPROT_MASK   0x00000070u
+
+#define WKL_REG_IMAGE_STATUS        0x4D0u
+#define WKL_IMAGE_STATUS_CAUSE_SHIFT 0u
+#define WKL_IMAGE_STATUS_CAUSE_MASK 0x0000000Fu
+#define WKL_IMAGE_STATUS_DRAIN_MASK 0x00000100u
+#define WKL_IMAGE_STATUS_BUS_RESET_MASK 0x00000200u
+#define WKL_IMAGE_STATUS_HEADER_OK_MASK 0x00000400u
+#define WKL_REG_IMAGE_BAD_ADDR_LO   0x4D4u
+#define WKL_REG_IMAGE_BAD_ADDR_HI   0x4D8u
+#define WKL_REG_SKIP_PERIODS        0x4DCu
+#define WKL_REG_STORED_SCHED        0x4E0u
+#define WKL_STORED_SCHED_EVERY_MASK 0x000000FFu
+
+/* Image error causes, IMAGE_STATUS.CAUSE */
+#define WKL_IMAGE_CAUSE_NONE        0u
+#define WKL_IMAGE_CAUSE_WINDOW      1u
+#define WKL_IMAGE_CAUSE_IDENT       2u
+#define WKL_IMAGE_CAUSE_VERSION     3u
+#define WKL_IMAGE_CAUSE_FORMAT      4u
+#define WKL_IMAGE_CAUSE_SIZE        5u
+#define WKL_IMAGE_CAUSE_SETTINGS    6u
+#define WKL_IMAGE_CAUSE_SLVERR      7u
+#define WKL_IMAGE_CAUSE_DECERR      8u
+#define WKL_IMAGE_CAUSE_NUMBER      9u
+#define WKL_IMAGE_CAUSE_CHECK       10u
+#define WKL_IMAGE_CAUSE_CRC         11u
+#define WKL_IMAGE_CAUSE_BUS_RESET   12u
+
+/* Image format: identifier, version and the header's size in 64-bit words */
+#define WKL_IMAGE_IDENT             0x574B5350u
+#define WKL_IMAGE_VERSION           1u
+#define WKL_IMAGE_HEADER_WORDS      16u
+#define WKL_IMAGE_TRAILER_WORDS     2u
 
 /* Field helpers */
 #define WKL_FIELD_GET(value, mask, shift) (((value) & (mask)) >> (shift))

@@ -66,6 +66,8 @@ constexpr uint32_t kTapStatusErrorMask = 0xFu << 7;
 constexpr uint32_t kTapStatusStartAllowed = 1u << 11;
 constexpr uint32_t kTapStatusCoreReset = 1u << 12;
 constexpr uint32_t kTapStatusAccessPending = 1u << 13;
+constexpr uint32_t kTapStatusImage = 1u << 16;
+constexpr uint32_t kTapStatusStoredAllowed = 1u << 17;
 
 // REG_ACCESS images
 uint64_t tap_access_word(uint32_t op, uint32_t addr, uint32_t data);
