@@ -232,7 +232,8 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
       setup_(setup),
       x_source_(seed_ ^ 0x58ull),
       accel_(options.accel, seed_),
-      apb_max_gap_(options.apb_max_gap) {
+      apb_max_gap_(options.apb_max_gap),
+      axi_(options.axi) {
   // Random initial state unless the command line says otherwise
   context_ = std::make_unique<VerilatedContext>();
   context_->randReset(2);
@@ -266,6 +267,13 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
   top.acc_lbist_quiesce_ack = 0;
   top.acc_wrap_out = static_cast<uint32_t>(random_());
   top.soc_wrap_in = static_cast<uint32_t>(random_());
+  top.rst_axi_n = 1;
+  top.axi_lbist_arready = 0;
+  top.axi_lbist_rvalid = 0;
+  top.axi_lbist_rdata = 0;
+  top.axi_lbist_rresp = 0;
+  top.axi_lbist_rlast = 0;
+  top.axi_lbist_rid = 0;
   for (int partition = 0; partition < env::kPartitions; ++partition) drive_scan_out(partition);
 #ifdef WKL_MBIST_TB
   top.tb_collar_por_n = 0;
@@ -291,9 +299,10 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
   top.eval();
 
   // Power-on reset, not counted in cycle(). Before the first clock the gate latches hold
-  // random values even under reset, as they would in silicon. TRST and the collars'
-  // power-on resets are pulsed with it.
+  // random values even under reset, as they would in silicon. TRST, the bus reset and the
+  // collars' power-on resets are pulsed with it.
   top.rst_core_n = 0;
+  top.rst_axi_n = 0;
 #ifdef WKL_HYBRID
   top.trst_n = 0;
 #endif
@@ -305,6 +314,7 @@ Harness::Harness(const TestContext& test, const env::ChainSetup& setup, const Ha
     top.eval();
   }
   top.rst_core_n = 1;
+  top.rst_axi_n = 1;
 #ifdef WKL_HYBRID
   top.trst_n = 1;
 #endif
@@ -348,6 +358,16 @@ void Harness::set_reset(bool asserted) {
   if (asserted) {
     dut_->eval();
     if (context_->gotError()) test_.fail("assertion failed at reset, see the log");
+  }
+}
+
+void Harness::set_bus_reset(bool asserted) {
+  axi_reset_asserted_ = asserted;
+  axi_.set_reset(asserted);
+  dut_->rst_axi_n = asserted ? 0 : 1;
+  if (asserted) {
+    dut_->eval();
+    if (context_->gotError()) test_.fail("assertion failed at a bus reset, see the log");
   }
 }
 
@@ -491,6 +511,14 @@ void Harness::edge() {
 #ifdef WKL_HYBRID
   top.tester_lbist_chan = tester_in_;
 #endif
+  const AxiSlavePins& axi_in = axi_.outputs();
+  top.rst_axi_n = axi_reset_asserted_ ? 0 : 1;
+  top.axi_lbist_arready = axi_in.arready;
+  top.axi_lbist_rvalid = axi_in.rvalid;
+  top.axi_lbist_rdata = axi_in.rdata;
+  top.axi_lbist_rresp = axi_in.rresp;
+  top.axi_lbist_rlast = axi_in.rlast;
+  top.axi_lbist_rid = axi_in.rid;
   apb_before_edge();
   top.clk_core = 0;
   top.eval();
@@ -511,6 +539,24 @@ void Harness::edge() {
 #ifdef WKL_HYBRID
   now.tester_in = top.tester_lbist_chan;
 #endif
+  now.axi_slave = axi_in;
+  now.rst_axi_n = !axi_reset_asserted_;
+  now.axi_master.arvalid = top.lbist_axi_arvalid;
+  now.axi_master.araddr = top.lbist_axi_araddr;
+  now.axi_master.arlen = top.lbist_axi_arlen;
+  now.axi_master.arsize = top.lbist_axi_arsize;
+  now.axi_master.arburst = top.lbist_axi_arburst;
+  now.axi_master.arid = top.lbist_axi_arid;
+  now.axi_master.arcache = top.lbist_axi_arcache;
+  now.axi_master.arprot = top.lbist_axi_arprot;
+  now.axi_master.rready = top.lbist_axi_rready;
+  // The slave takes this edge's handshakes from the pins before it, and its new outputs
+  // reach the block after the edge
+  axi_.tick(now.axi_master);
+  if (axi_.errors() > axi_errors_seen_) {
+    axi_errors_seen_ = axi_.errors();
+    test_.fail("AXI protocol breach: " + axi_.messages().back());
+  }
 
   // TCK edges while clk_core is low do not touch the core domain
   run_tck_until(rise_fs);

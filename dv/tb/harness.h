@@ -6,7 +6,10 @@
 // set_trst(), tdo(), tdo_en(). A TCK callback (add_tck_callback) runs right after each
 // TCK edge and may change the TAP pins for the next one, and step_tck() runs until a
 // TCK edge has passed. Tester channels: set_tester_channels() drives the input pins for
-// the next core edge, and ports() shows the output channels and strobe.
+// the next core edge, and ports() shows the output channels and strobe. The AXI4 read
+// master talks to an AXI read slave model (axi()), which is idle until a test loads an
+// image, and whose protocol monitor fails the test at the first breach. The bus reset
+// pin is set_bus_reset().
 //
 // Built with WKL_MBIST_TB, the design is the harness top (dv/tb/wkl_tb_insys.sv or
 // wkl_tb_hybrid.sv) under the block's class name, with behavioural macros behind real
@@ -22,6 +25,7 @@
 #include <string>
 #include <vector>
 
+#include "axi_slave.h"
 #include "env.h"
 #include "test_registry.h"
 
@@ -74,6 +78,8 @@ struct HarnessOptions {
   int apb_max_gap = 2;
   AccelConfig accel;
   TckConfig tck;
+  // AXI read slave behind the block's read master
+  AxiSlaveConfig axi;
   // Waveform, needs a build with TB_TRACE=1; +trace on the command line also sets it
   bool trace = false;
 };
@@ -115,6 +121,10 @@ struct PortSnapshot {
   uint16_t tester_in = 0;
   uint16_t tester_chan = 0;
   bool tester_strobe = false;
+  // AXI4 read master before the edge, and the slave's pins that the edge took
+  AxiMasterPins axi_master;
+  AxiSlavePins axi_slave;
+  bool rst_axi_n = true;
 };
 
 // One APB4 transfer. start_cycle 0 starts after a random idle gap, otherwise the setup
@@ -280,6 +290,13 @@ class Harness {
   // Tester channel input pins from the next core edge on, hybrid build only
   void set_tester_channels(uint16_t word);
 
+  // AXI read slave model and the bus reset pin. set_bus_reset(true) drives rst_axi_n low
+  // at once, asynchronously to clk_core, and resets the slave with it, as the interconnect
+  // is reset. rst_core_n never touches either.
+  AxiReadSlave& axi() { return axi_; }
+  void set_bus_reset(bool asserted);
+  bool bus_reset() const { return axi_reset_asserted_; }
+
   // Accelerator and chains
   AcceleratorModel& accel() { return accel_; }
   const env::ChainSetup& setup() const { return setup_; }
@@ -346,6 +363,10 @@ class Harness {
 
   AcceleratorModel accel_;
   PortSnapshot last_;
+
+  AxiReadSlave axi_;
+  bool axi_reset_asserted_ = false;
+  int axi_errors_seen_ = 0;
 
   std::deque<ApbHandle> apb_queue_;
   ApbHandle apb_current_;
