@@ -82,6 +82,13 @@ module wkl_decomp_tb
       .decomp_synced         (decomp_synced),
       .decomp_occ            (decomp_occ),
       .occ_decomp            (occ_decomp),
+      .seq_occ_stored        (1'b0),
+      .fetch_occ_filled      (1'b0),
+      .fetch_occ_record_ok   (1'b0),
+      .decomp_occ_available  (1'b0),
+      .occ_decomp_request    (),
+      .occ_seq_frame_begin   (),
+      .occ_seq_period_taken  (),
       .lbist_part_clk        (lbist_part_clk),
       .lbist_part_se         (lbist_part_se),
       .lbist_part_macro_hold (lbist_part_macro_hold),
@@ -101,7 +108,13 @@ module wkl_decomp_tb
       .decomp_occ         (decomp_occ),
       .decomp_prpg_clear  (decomp_prpg_clear),
       .decomp_prpg_inject (decomp_prpg_inject),
-      .decomp_xctl_stream (decomp_xctl_stream)
+      .decomp_xctl_stream (decomp_xctl_stream),
+      .seq_decomp_stored     (1'b0),
+      .occ_decomp_request    (1'b0),
+      .decomp_occ_available  (),
+      .decomp_fetch_request  (),
+      .fetch_decomp_available(1'b0),
+      .fetch_decomp_word     ('0)
   );
 
   wkl_prpg u_prpg (
