@@ -292,9 +292,26 @@ Session Model::run(const Observer& observer) {
   std::array<env::PartitionState, kPartitions> view_captured;
   env::PartitionState scratch;
 
+  PassMasks pass_mask{};
+  bool stopped = false;
   for (int pass = 0; pass <= patterns; ++pass) {
-    next_pass_stimulus(stimulus, pass, cluster_stimulus, shared_stimulus);
+    if (pass == stop_pass_) {
+      stopped = true;
+      break;
+    }
+    if (source_.stimulus) {
+      source_.stimulus(pass, cluster_stimulus, shared_stimulus);
+    } else {
+      next_pass_stimulus(stimulus, pass, cluster_stimulus, shared_stimulus);
+    }
     const bool compare_pass = pass >= 1;
+    pass_mask = mask_;
+    if (compare_pass && source_.masks) {
+      source_.masks(pass, pass_mask);
+      for (auto& masks : pass_mask) {
+        for (Bits256& chain : masks) chain = chain & all;
+      }
+    }
 
     // Observe and compact the unload
     if (compare_pass) {
@@ -308,7 +325,7 @@ Session Model::run(const Observer& observer) {
           const Bits256& stim = group.shared ? shared_stimulus[chain] : cluster_stimulus[chain];
           Bits256 observed = (group.value[chain] | stim.shifted_up(chain_len)) & all;
           Bits256 known = group.known[chain] | (all & ~Bits256::ones(chain_len));
-          Bits256 keep = all & ~mask_[cls][chain];
+          Bits256 keep = all & ~pass_mask[cls][chain];
           Bits256 effective = observed & keep;
           Bits256 unknown = keep & ~known;
           uint16_t column = group.shared ? tables::COMPACTOR_SHARED_COLUMN[chain]
@@ -553,6 +570,12 @@ Session Model::run(const Observer& observer) {
   int capture_extra = config_.single_pulse ? 2 * settle - 2 : 2 * settle - 1;
   session.loop_cycles = uint64_t(patterns + 1) * 4 * length + uint64_t(patterns) * capture_extra;
 
+  if (stopped) {
+    session.failed_clusters = session.compare_failed | session.vote_failed;
+    session.result = kResultAborted;
+    session.errors = 0;
+    return session;
+  }
   judge(session, config_);
   return session;
 }

@@ -98,6 +98,19 @@ struct PassView {
   const std::array<env::PartitionState, kPartitions>* captured = nullptr;
 };
 
+// Mask vectors of one pass, [0] cluster class and [1] shared, bit k = shift cycle k
+using PassMasks = std::array<std::array<Bits256, kSharedChains>, 2>;
+
+// Stimulus and masks of every pass from outside the PRPG, as in a stored-pattern session
+struct PassSource {
+  // Stimulus loaded in pass p, bit k = shift cycle k
+  std::function<void(int pass, std::array<Bits256, kClusterChains>& cluster,
+                     std::array<Bits256, kSharedChains>& shared)>
+      stimulus;
+  // Adds the masks that hold for the unload of pass p alone
+  std::function<void(int pass, PassMasks& masks)> masks;
+};
+
 // Everything a session leaves behind, for a run to its end without an abort
 struct Session {
   std::array<uint32_t, kPartitions> signature{};
@@ -151,6 +164,13 @@ class Model {
   // harness adds them in mid-session
   void set_fault_start(int pattern) { fault_start_ = pattern; }
 
+  // Takes every pass's stimulus and extra masks from the source instead of the PRPG
+  void set_source(const PassSource& source) { source_ = source; }
+
+  // Ends the run before anything of this pass happens, as an abort held at its first
+  // shift period does. The result is aborted, and the golden check does not run.
+  void set_stop_pass(int pass) { stop_pass_ = pass; }
+
   // Recomputes the golden check and the result of a finished run for other goldens
   static void judge(Session& session, const Config& config);
 
@@ -175,6 +195,8 @@ class Model {
   env::ChainSetup setup_;
   env::ChainSetup clean_setup_;
   int fault_start_ = 0;
+  PassSource source_;
+  int stop_pass_ = -1;
   int length_;
   // Byte tables for the ring generator and the phase shifter
   std::array<std::array<uint64_t, 256>, 8> next_table_{};
