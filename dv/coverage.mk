@@ -26,13 +26,13 @@ COV_WRITER := dv/coverage/wkl_coverage_writer.sv
 COV_WRITER_CPP := dv/coverage/wkl_coverage_writer.cpp
 
 # lbist_checker simulates the port checker alone. The model checks, chain_model,
-# macro_model_faults and axi_slave_model build no RTL, and the reference cluster tests
-# build only the cluster in dv/, so none of them has coverage to give. attrib_sample
-# runs short sessions around the cluster netlist in a harness of its own without the
-# coverage writer, and so do the collar runs of unit_memories and the stage-count runs
-# of mbist_stages_kK.
+# macro_model_faults, axi_slave_model and stored_model_reference build no RTL, and
+# the reference cluster tests build only the cluster in dv/, so none of them has
+# coverage to give. attrib_sample runs short sessions around the cluster netlist in a
+# harness of its own without the coverage writer, and so do the collar runs of
+# unit_memories and the stage-count runs of mbist_stages_kK.
 COV_SKIPPED := lbist_checker model_cycle_reference chain_model comp_model_reference macro_model_faults \
-  axi_slave_model unit_memories_k0 unit_memories_k8 $(TB_STAGE_TESTS) \
+  axi_slave_model stored_model_reference unit_memories_k0 unit_memories_k8 $(TB_STAGE_TESTS) \
   mbist_model_reference ref_cluster_netlist ref_cluster_function attrib_sample
 COV_TOP_TESTS := $(filter-out $(COV_SKIPPED),$(TB_TESTS))
 COV_HYBRID_TESTS := $(filter-out $(COV_SKIPPED),$(HYBRID_TESTS))
