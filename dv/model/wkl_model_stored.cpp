@@ -61,13 +61,13 @@ StoredHeader decode_stored_header(const std::vector<uint64_t>& image) {
   return header;
 }
 
-StoredHeaderCheck check_stored_header(const std::vector<uint64_t>& image, const Config& registers,
-                                      uint64_t image_size) {
+StoredCause check_stored_header(const std::vector<uint64_t>& image, const Config& registers,
+                                uint64_t image_size) {
   const uint64_t w0 = word_at(image, 0);
   const uint64_t w1 = word_at(image, 1);
   const uint64_t w2 = word_at(image, 2);
-  if (field(w0, 0, 32) != kStoredIdentifier) return StoredHeaderCheck::kIdentifier;
-  if (field(w0, 32, 16) != kStoredVersion) return StoredHeaderCheck::kVersion;
+  if (field(w0, 0, 32) != kStoredIdentifier) return StoredCause::kIdentifier;
+  if (field(w0, 32, 16) != kStoredVersion) return StoredCause::kVersion;
 
   // Reserved bits, window entry bits 31 to 24 included
   bool reserved = field(w0, 48, 16) || field(w1, 31, 1) || field(w1, 34, 30) || field(w2, 17, 15) ||
@@ -77,12 +77,11 @@ StoredHeaderCheck check_stored_header(const std::vector<uint64_t>& image, const 
     reserved = reserved || field(value, 24, 8) || field(value, 56, 8);
   }
   for (int word = 13; word < kStoredHeaderWords; ++word) reserved = reserved || word_at(image, word);
-  if (reserved) return StoredHeaderCheck::kReserved;
-
   const StoredHeader header = decode_stored_header(image);
-  if (header.init_cycles < 4 || header.init_cycles > 15 || header.mask_entries > kStoredMaxEntries) {
-    return StoredHeaderCheck::kRange;
+  if (reserved || header.init_cycles < 4 || header.init_cycles > 15 || header.mask_entries > kStoredMaxEntries) {
+    return StoredCause::kFormat;
   }
+  if (header.image_bytes() > image_size) return StoredCause::kSize;
 
   bool same = header.single_pulse == registers.single_pulse &&
               header.pe_force_capture == registers.pe_force_capture &&
@@ -93,10 +92,7 @@ StoredHeaderCheck check_stored_header(const std::vector<uint64_t>& image, const 
   for (int entry = 0; entry < kWindows; ++entry) {
     same = same && header.windows[entry] == (registers.windows[entry] & 0xFFFFFFu);
   }
-  if (!same) return StoredHeaderCheck::kSettings;
-
-  if (header.image_bytes() > image_size) return StoredHeaderCheck::kSize;
-  return StoredHeaderCheck::kNone;
+  return same ? StoredCause::kNone : StoredCause::kSettings;
 }
 
 uint16_t stored_channel_word(const std::vector<uint64_t>& image, uint64_t index) {
@@ -198,7 +194,7 @@ StoredPrediction StoredModel::run() const {
   StoredPrediction prediction;
   prediction.header_check = check_stored_header(image_, registers_, image_size_);
   prediction.header = decode_stored_header(image_);
-  if (prediction.header_check != StoredHeaderCheck::kNone) {
+  if (prediction.header_check != StoredCause::kNone) {
     prediction.session.result = kResultAborted;
     prediction.session.errors = kErrorImage;
     return prediction;
@@ -207,7 +203,10 @@ StoredPrediction StoredModel::run() const {
   const uint64_t patterns = header.patterns;
 
   for (uint64_t record = 0; record <= patterns && prediction.bad_record < 0; ++record) {
-    if (!read_stored_record(image_, header, record).valid(record)) prediction.bad_record = int64_t(record);
+    const StoredRecord read = read_stored_record(image_, header, record);
+    if (read.valid(record)) continue;
+    prediction.bad_record = int64_t(record);
+    prediction.record_cause = read.number != uint16_t(record) ? StoredCause::kNumber : StoredCause::kCheck;
   }
 
   const uint64_t trailer = header.trailer_word();

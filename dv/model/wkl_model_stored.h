@@ -45,20 +45,27 @@ struct StoredHeader {
 // Header decoded from memory words 0 to 15, without any check
 StoredHeader decode_stored_header(const std::vector<uint64_t>& image);
 
-// Checks of the header, in the order the first failing one is reported
-enum class StoredHeaderCheck : uint8_t {
-  kNone,
-  kIdentifier,
-  kVersion,
-  kReserved,
-  kRange,
-  kSettings,
-  kSize,
+// Image error causes, as IMAGE_STATUS.CAUSE reads them. The header checks come in the
+// order in which the first failing one is reported.
+enum class StoredCause : uint8_t {
+  kNone = 0,
+  kWindow = 1,
+  kIdentifier = 2,
+  kVersion = 3,
+  kFormat = 4,
+  kSize = 5,
+  kSettings = 6,
+  kSlverr = 7,
+  kDecerr = 8,
+  kNumber = 9,
+  kCheck = 10,
+  kCrc = 11,
+  kBusReset = 12,
 };
 
 // The first failing check of a header against the locked registers and IMAGE_SIZE
-StoredHeaderCheck check_stored_header(const std::vector<uint64_t>& image, const Config& registers,
-                                      uint64_t image_size);
+StoredCause check_stored_header(const std::vector<uint64_t>& image, const Config& registers,
+                                uint64_t image_size);
 
 // Channel word i of the image stream
 uint16_t stored_channel_word(const std::vector<uint64_t>& image, uint64_t index);
@@ -88,9 +95,11 @@ StoredRecord read_stored_record(const std::vector<uint64_t>& image, const Stored
 
 struct StoredPrediction {
   StoredHeader header;
-  StoredHeaderCheck header_check = StoredHeaderCheck::kNone;
-  // First record (0 to N) whose pattern number or check word is wrong, -1 if none
+  StoredCause header_check = StoredCause::kNone;
+  // First record (0 to N) whose pattern number or check word is wrong, -1 if none, and
+  // which of the two (kNumber when both)
   int64_t bad_record = -1;
+  StoredCause record_cause = StoredCause::kNone;
   bool crc_ok = true;
   uint32_t crc_stored = 0;
   uint32_t crc_computed = 0;

@@ -331,7 +331,7 @@ WKL_TEST(stored_model_reference) {
     }
 
     const model::StoredPrediction prediction = model::StoredModel(config, setup, image.words).run();
-    test.check(prediction.header_check == model::StoredHeaderCheck::kNone, what + ": header refused");
+    test.check(prediction.header_check == model::StoredCause::kNone, what + ": header refused");
     for (int stall_percent : {0, 40}) {
       StoredReference reference{config, setup, image.words, std::mt19937_64(random()), stall_percent};
       reference.run();
@@ -359,22 +359,65 @@ WKL_TEST(stored_model_reference) {
   registers.patterns = 3;
   registers.shift_length = 8;
   StoredImage good = make_stored_image(stored_header(registers, 4, 1), 7);
-  test.check(model::check_stored_header(good.words, registers, good.bytes()) == model::StoredHeaderCheck::kNone,
+  test.check(model::check_stored_header(good.words, registers, good.bytes()) == model::StoredCause::kNone,
              "a good header is refused");
-  auto refused = [&](int word, uint64_t flip, model::StoredHeaderCheck expected, const std::string& name,
+  auto refused = [&](int word, uint64_t flip, model::StoredCause expected, const std::string& name,
                      uint64_t size = 0) {
     std::vector<uint64_t> words = good.words;
     words[size_t(word)] ^= flip;
     const auto seen = model::check_stored_header(words, registers, size ? size : good.bytes());
     test.check(seen == expected, "header with " + name + " gives check " + std::to_string(int(seen)));
   };
-  refused(0, 1, model::StoredHeaderCheck::kIdentifier, "a wrong identifier");
-  refused(0, 1ull << 33, model::StoredHeaderCheck::kVersion, "version 3");
-  refused(0, 1ull << 50, model::StoredHeaderCheck::kReserved, "a reserved bit of word 0");
-  refused(14, 1, model::StoredHeaderCheck::kReserved, "a bit in word 14");
-  refused(1, uint64_t(4 ^ 3) << 24, model::StoredHeaderCheck::kRange, "I of 3");
-  refused(1, uint64_t(1 ^ 5) << 28, model::StoredHeaderCheck::kRange, "E of 5");
-  refused(1, 1ull << 32, model::StoredHeaderCheck::kSettings, "SINGLE_PULSE set");
-  refused(3, 1ull << 7, model::StoredHeaderCheck::kSettings, "a static mask bit");
-  refused(1, 0, model::StoredHeaderCheck::kSize, "an image one byte over IMAGE_SIZE", good.bytes() - 1);
+  refused(0, 1, model::StoredCause::kIdentifier, "a wrong identifier");
+  refused(0, 1ull << 33, model::StoredCause::kVersion, "version 3");
+  refused(0, 1ull << 50, model::StoredCause::kFormat, "a reserved bit of word 0");
+  refused(14, 1, model::StoredCause::kFormat, "a bit in word 14");
+  refused(1, uint64_t(4 ^ 3) << 24, model::StoredCause::kFormat, "I of 3");
+  refused(1, uint64_t(1 ^ 5) << 28, model::StoredCause::kFormat, "E of 5");
+  refused(1, 1ull << 32, model::StoredCause::kSettings, "SINGLE_PULSE set");
+  refused(3, 1ull << 7, model::StoredCause::kSettings, "a static mask bit");
+  refused(1, 0, model::StoredCause::kSize, "an image one byte over IMAGE_SIZE", good.bytes() - 1);
+  refused(1, 0x4ull << 28, model::StoredCause::kFormat, "E of 5 in an image over IMAGE_SIZE", 128);
+  refused(2, 1, model::StoredCause::kSettings, "capture enable 0x1FFFE");
+
+  // The specification's worked example
+  const std::vector<uint64_t> example = {
+      0x00000001574B5350ull, 0x0000000214030001ull, 0x0001FFFF0001FFFFull, 0, 0, 0x000000000003021Dull, 0, 0, 0, 0,
+      0, 0, 0, 0, 0, 0, 0x0E10000000000000ull, 0xA004A003A002A001ull, 0xB004B003B002B001ull,
+      0x5A24000201150001ull, 0xA104A103A102A101ull, 0xB104B103B102B101ull, 0x56C10003000F0002ull, 0, 0,
+      0x0123456789ABCDEFull, 0x00000000596097C8ull};
+  Config reset_registers;
+  reset_registers.pe_force_capture = true;
+  reset_registers.windows[0] = 0x0003021D;
+  test.check(model::check_stored_header(example, reset_registers, 216) == model::StoredCause::kNone,
+             "the worked example's header is refused");
+  test.check(model::check_stored_header(example, reset_registers, 215) == model::StoredCause::kSize,
+             "the worked example fits in 215 bytes");
+  const model::StoredHeader header = model::decode_stored_header(example);
+  test.check_eq(header.stride(), 3u, "worked example stride");
+  test.check_eq(header.image_bytes(), 216u, "worked example size");
+  test.check_eq(model::stored_image_crc(example, 26), 0x596097C8u, "worked example CRC-32");
+  for (uint64_t pattern = 0; pattern <= 2; ++pattern)
+    test.check(model::read_stored_record(example, header, pattern).valid(pattern),
+               "worked example record " + std::to_string(pattern) + " fails its check");
+  test.check_eq(model::read_stored_record(example, header, 1).entries().at(0), 0x00020115u, "record 1 entry");
+  test.check_eq(model::read_stored_record(example, header, 1).init.at(3), 0xA104u, "record 1 init word 3");
+  test.check_eq(model::read_stored_record(example, header, 0).shift.at(0), 0xB001u, "record 0 shift word 0");
+  const model::StoredPrediction run = model::StoredModel(reset_registers, env::uniform_setup(4), example).run();
+  test.check(run.crc_ok && run.bad_record < 0 && run.golden_cluster == 0x89ABCDEFu && run.golden_shared == 0x01234567u,
+             "the worked example's trailer");
+
+  // This test's own image builder against the worked example
+  StoredImage built = make_stored_image(header, 1);
+  for (uint32_t word = 0; word < 4; ++word) {
+    built.set_channel(built.record_index(0, built.init_offset(word)), uint16_t(0xA001 + word));
+    built.set_channel(built.record_index(1, built.init_offset(word)), uint16_t(0xA101 + word));
+    built.set_channel(built.record_index(0, built.shift_offset(word)), uint16_t(0xB001 + word));
+    built.set_channel(built.record_index(1, built.shift_offset(word)), uint16_t(0xB101 + word));
+  }
+  built.set_entry(1, 0, 0x00020115);
+  built.set_entry(2, 0, 0x0003000F);
+  built.set_goldens(0x89ABCDEF, 0x01234567);
+  built.seal();
+  test.check(built.words == example, "the image builder differs from the worked example");
 }
