@@ -61,38 +61,48 @@ StoredHeader decode_stored_header(const std::vector<uint64_t>& image) {
   return header;
 }
 
-StoredCause check_stored_header(const std::vector<uint64_t>& image, const Config& registers,
-                                uint64_t image_size) {
+StoredHeaderVerdict check_stored_header(const std::vector<uint64_t>& image, const Config& registers,
+                                        const StoredWindow& window) {
   const uint64_t w0 = word_at(image, 0);
   const uint64_t w1 = word_at(image, 1);
   const uint64_t w2 = word_at(image, 2);
-  if (field(w0, 0, 32) != kStoredIdentifier) return StoredCause::kIdentifier;
-  if (field(w0, 32, 16) != kStoredVersion) return StoredCause::kVersion;
+  const unsigned __int128 top = (unsigned __int128)1 << window.address_width;
+  if ((unsigned __int128)window.base + window.size > top) return {StoredCause::kWindow, 0};
+  if (field(w0, 0, 32) != kStoredIdentifier) return {StoredCause::kIdentifier, 0};
+  if (field(w0, 32, 16) != kStoredVersion) return {StoredCause::kVersion, 0};
 
-  // Reserved bits, window entry bits 31 to 24 included
-  bool reserved = field(w0, 48, 16) || field(w1, 31, 1) || field(w1, 34, 30) || field(w2, 17, 15) ||
-                  field(w2, 49, 15) || field(word_at(image, 3), 60, 4);
+  // Reserved bits, window entry bits 31 to 24 included, and the ranges of I and E
+  const StoredHeader header = decode_stored_header(image);
+  std::array<bool, kStoredHeaderWords> format{};
+  format[0] = field(w0, 48, 16) != 0;
+  format[1] = field(w1, 31, 1) || field(w1, 34, 30) || header.init_cycles < 4 || header.init_cycles > 15 ||
+              header.mask_entries > kStoredMaxEntries;
+  format[2] = field(w2, 17, 15) || field(w2, 49, 15);
+  format[3] = field(word_at(image, 3), 60, 4) != 0;
   for (int word = 5; word <= 12; ++word) {
     const uint64_t value = word_at(image, word);
-    reserved = reserved || field(value, 24, 8) || field(value, 56, 8);
+    format[word] = field(value, 24, 8) || field(value, 56, 8);
   }
-  for (int word = 13; word < kStoredHeaderWords; ++word) reserved = reserved || word_at(image, word);
-  const StoredHeader header = decode_stored_header(image);
-  if (reserved || header.init_cycles < 4 || header.init_cycles > 15 || header.mask_entries > kStoredMaxEntries) {
-    return StoredCause::kFormat;
+  for (int word = 13; word < kStoredHeaderWords; ++word) format[word] = word_at(image, word) != 0;
+  for (int word = 0; word < kStoredHeaderWords; ++word) {
+    if (format[word]) return {StoredCause::kFormat, uint64_t(word)};
   }
-  if (header.image_bytes() > image_size) return StoredCause::kSize;
 
-  bool same = header.single_pulse == registers.single_pulse &&
-              header.pe_force_capture == registers.pe_force_capture &&
-              header.capture_enable == (registers.capture_enable & 0x1FFFF) &&
-              header.macro_bound == (registers.macro_bound & 0x1FFFF) &&
-              header.static_mask_cluster == (registers.static_mask_cluster & ((1ull << 60) - 1)) &&
-              header.static_mask_shared == registers.static_mask_shared;
+  if (header.image_bytes() > window.size) return {StoredCause::kSize, 1};
+
+  std::array<bool, kStoredHeaderWords> differs{};
+  differs[1] = header.single_pulse != registers.single_pulse || header.pe_force_capture != registers.pe_force_capture;
+  differs[2] = header.capture_enable != (registers.capture_enable & 0x1FFFF) ||
+               header.macro_bound != (registers.macro_bound & 0x1FFFF);
+  differs[3] = header.static_mask_cluster != (registers.static_mask_cluster & ((1ull << 60) - 1));
+  differs[4] = header.static_mask_shared != registers.static_mask_shared;
   for (int entry = 0; entry < kWindows; ++entry) {
-    same = same && header.windows[entry] == (registers.windows[entry] & 0xFFFFFFu);
+    if (header.windows[entry] != (registers.windows[entry] & 0xFFFFFFu)) differs[5 + entry / 2] = true;
   }
-  return same ? StoredCause::kNone : StoredCause::kSettings;
+  for (int word = 0; word < kStoredHeaderWords; ++word) {
+    if (differs[word]) return {StoredCause::kSettings, uint64_t(word)};
+  }
+  return {};
 }
 
 uint16_t stored_channel_word(const std::vector<uint64_t>& image, uint64_t index) {
@@ -151,8 +161,8 @@ StoredRecord read_stored_record(const std::vector<uint64_t>& image, const Stored
 }
 
 StoredModel::StoredModel(const Config& registers, const env::ChainSetup& setup,
-                         const std::vector<uint64_t>& image, uint64_t image_size)
-    : registers_(registers), setup_(setup), image_(image), image_size_(image_size) {}
+                         const std::vector<uint64_t>& image, const StoredWindow& window)
+    : registers_(registers), setup_(setup), image_(image), window_(window) {}
 
 Config StoredModel::session_config(const StoredHeader& header) const {
   Config config = registers_;
@@ -192,11 +202,13 @@ void StoredModel::stimulus(const StoredHeader& header, int pass, std::array<Bits
 
 StoredPrediction StoredModel::run() const {
   StoredPrediction prediction;
-  prediction.header_check = check_stored_header(image_, registers_, image_size_);
+  const StoredHeaderVerdict verdict = check_stored_header(image_, registers_, window_);
+  prediction.header_check = verdict.cause;
+  prediction.bad_word = verdict.word;
   prediction.header = decode_stored_header(image_);
   if (prediction.header_check != StoredCause::kNone) {
     prediction.session.result = kResultAborted;
-    prediction.session.errors = kErrorImage;
+    prediction.session.errors = kErrorImage | kErrorAbort;
     return prediction;
   }
   const StoredHeader& header = prediction.header;
@@ -207,6 +219,8 @@ StoredPrediction StoredModel::run() const {
     if (read.valid(record)) continue;
     prediction.bad_record = int64_t(record);
     prediction.record_cause = read.number != uint16_t(record) ? StoredCause::kNumber : StoredCause::kCheck;
+    prediction.bad_word = header.record_word(record);
+    if (prediction.record_cause == StoredCause::kCheck) prediction.bad_word += (2 * header.mask_entries + 1) / 4;
   }
 
   const uint64_t trailer = header.trailer_word();
@@ -242,14 +256,16 @@ StoredPrediction StoredModel::run() const {
 
   Session& session = prediction.session;
   if (prediction.bad_record >= 0) {
-    session.errors = kErrorImage;
+    session.errors = kErrorImage | kErrorAbort;
   } else if (!prediction.crc_ok) {
-    // The goldens can't be trusted, so only the cross-cluster results count
+    // The goldens can't be trusted, so only the cross-cluster results count, and the
+    // session fails on the image class alone
+    prediction.bad_word = trailer + 1;
     session.golden_failed = 0;
     session.shared_mismatch = false;
     session.failed_clusters = session.compare_failed | session.vote_failed;
-    session.result = session.failed_clusters ? kResultFail : kResultPass;
-    session.errors = (session.failed_clusters ? 1u : 0u) | kErrorImage;
+    session.result = kResultFail;
+    session.errors = (session.failed_clusters ? kErrorSignature : 0u) | kErrorImage;
   }
   return prediction;
 }

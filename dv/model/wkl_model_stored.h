@@ -16,6 +16,8 @@ constexpr uint32_t kStoredIdentifier = 0x574B5350u;
 constexpr uint32_t kStoredVersion = 1;
 constexpr int kStoredHeaderWords = 16;
 constexpr int kStoredMaxEntries = 4;
+constexpr uint32_t kErrorSignature = 1u << 0;
+constexpr uint32_t kErrorAbort = 1u << 3;
 constexpr uint32_t kErrorImage = 1u << 5;
 
 // Header fields in field units (N, L, not minus one)
@@ -63,9 +65,21 @@ enum class StoredCause : uint8_t {
   kBusReset = 12,
 };
 
-// The first failing check of a header against the locked registers and IMAGE_SIZE
-StoredCause check_stored_header(const std::vector<uint64_t>& image, const Config& registers,
-                                uint64_t image_size);
+// Window that software grants the image
+struct StoredWindow {
+  uint64_t base = 0;
+  uint64_t size = 0xFFFFFFF8ull;
+  int address_width = 40;
+};
+
+// The first failing check of the window and the header against the locked registers,
+// and the memory word that the bad address names (relative to the base)
+struct StoredHeaderVerdict {
+  StoredCause cause = StoredCause::kNone;
+  uint64_t word = 0;
+};
+StoredHeaderVerdict check_stored_header(const std::vector<uint64_t>& image, const Config& registers,
+                                        const StoredWindow& window);
 
 // Channel word i of the image stream
 uint16_t stored_channel_word(const std::vector<uint64_t>& image, uint64_t index);
@@ -96,6 +110,8 @@ StoredRecord read_stored_record(const std::vector<uint64_t>& image, const Stored
 struct StoredPrediction {
   StoredHeader header;
   StoredCause header_check = StoredCause::kNone;
+  // Memory word of the first image error, as IMAGE_BAD_ADDR shows it less the base
+  uint64_t bad_word = 0;
   // First record (0 to N) whose pattern number or check word is wrong, -1 if none, and
   // which of the two (kNumber when both)
   int64_t bad_record = -1;
@@ -106,8 +122,7 @@ struct StoredPrediction {
   uint32_t golden_cluster = 0;
   uint32_t golden_shared = 0;
   // The response path as an LBIST session leaves it. For a bad record the run ends
-  // before the pass that uses it, with result aborted. errors holds SIGNATURE and IMAGE
-  // as the result sets them; an abort's own classes are the test's.
+  // before the pass that uses it, with result aborted, and errors holds IMAGE and ABORT.
   Session session;
   // Channel words the session takes, and shift periods that need one
   uint64_t words_taken = 0;
@@ -117,9 +132,9 @@ struct StoredPrediction {
 class StoredModel {
  public:
   // registers gives COMPARE_ENABLE, CHECK_CFG and the response settings that the header
-  // must match, image_size IMAGE_SIZE in bytes
+  // must match
   StoredModel(const Config& registers, const env::ChainSetup& setup, const std::vector<uint64_t>& image,
-              uint64_t image_size = ~0ull);
+              const StoredWindow& window = {});
 
   // Faults of the setup act on the captures of this pattern and later
   void set_fault_start(int pattern) { fault_start_ = pattern; }
@@ -138,7 +153,7 @@ class StoredModel {
   Config registers_;
   env::ChainSetup setup_;
   std::vector<uint64_t> image_;
-  uint64_t image_size_;
+  StoredWindow window_;
   int fault_start_ = 0;
 };
 

@@ -186,7 +186,7 @@ struct StoredReference {
     session.failed_clusters = session.compare_failed | session.vote_failed;
     if (stopped) {
       session.result = model::kResultAborted;
-      session.errors = model::kErrorImage;
+      session.errors = model::kErrorImage | model::kErrorAbort;
       return;
     }
 
@@ -200,8 +200,8 @@ struct StoredReference {
     }
     session.failed_clusters |= session.golden_failed;
     const bool fail = session.failed_clusters != 0 || session.shared_mismatch;
-    session.result = fail ? model::kResultFail : model::kResultPass;
-    session.errors = (fail ? 1u : 0u) | (crc_ok ? 0u : model::kErrorImage);
+    session.result = fail || !crc_ok ? model::kResultFail : model::kResultPass;
+    session.errors = (fail ? model::kErrorSignature : 0u) | (crc_ok ? 0u : model::kErrorImage);
   }
 };
 
@@ -359,26 +359,32 @@ WKL_TEST(stored_model_reference) {
   registers.patterns = 3;
   registers.shift_length = 8;
   StoredImage good = make_stored_image(stored_header(registers, 4, 1), 7);
-  test.check(model::check_stored_header(good.words, registers, good.bytes()) == model::StoredCause::kNone,
+  const model::StoredWindow fits{0x1000, good.bytes(), 40};
+  test.check(model::check_stored_header(good.words, registers, fits).cause == model::StoredCause::kNone,
              "a good header is refused");
   auto refused = [&](int word, uint64_t flip, model::StoredCause expected, const std::string& name,
-                     uint64_t size = 0) {
+                     uint64_t size = 0, uint64_t bad_word = ~0ull) {
     std::vector<uint64_t> words = good.words;
     words[size_t(word)] ^= flip;
-    const auto seen = model::check_stored_header(words, registers, size ? size : good.bytes());
-    test.check(seen == expected, "header with " + name + " gives check " + std::to_string(int(seen)));
+    const auto seen = model::check_stored_header(words, registers, {0x1000, size ? size : good.bytes(), 40});
+    test.check(seen.cause == expected, "header with " + name + " gives cause " + std::to_string(int(seen.cause)));
+    const uint64_t bad = bad_word != ~0ull ? bad_word : uint64_t(word);
+    test.check_eq(seen.word, bad, "bad word of a header with " + name);
   };
   refused(0, 1, model::StoredCause::kIdentifier, "a wrong identifier");
   refused(0, 1ull << 33, model::StoredCause::kVersion, "version 3");
+  refused(0, 1, model::StoredCause::kWindow, "a window past the top", (1ull << 40) - 0x1000 + 8, 0);
   refused(0, 1ull << 50, model::StoredCause::kFormat, "a reserved bit of word 0");
   refused(14, 1, model::StoredCause::kFormat, "a bit in word 14");
   refused(1, uint64_t(4 ^ 3) << 24, model::StoredCause::kFormat, "I of 3");
   refused(1, uint64_t(1 ^ 5) << 28, model::StoredCause::kFormat, "E of 5");
   refused(1, 1ull << 32, model::StoredCause::kSettings, "SINGLE_PULSE set");
   refused(3, 1ull << 7, model::StoredCause::kSettings, "a static mask bit");
-  refused(1, 0, model::StoredCause::kSize, "an image one byte over IMAGE_SIZE", good.bytes() - 1);
+  refused(1, 0, model::StoredCause::kSize, "an image one word over IMAGE_SIZE", good.bytes() - 8);
   refused(1, 0x4ull << 28, model::StoredCause::kFormat, "E of 5 in an image over IMAGE_SIZE", 128);
+  refused(4, 1, model::StoredCause::kSize, "a shared mask bit in an image over IMAGE_SIZE", 128, 1);
   refused(2, 1, model::StoredCause::kSettings, "capture enable 0x1FFFE");
+  refused(9, 1ull << 40, model::StoredCause::kSettings, "window entry 9 changed");
 
   // The specification's worked example
   const std::vector<uint64_t> example = {
@@ -389,10 +395,10 @@ WKL_TEST(stored_model_reference) {
   Config reset_registers;
   reset_registers.pe_force_capture = true;
   reset_registers.windows[0] = 0x0003021D;
-  test.check(model::check_stored_header(example, reset_registers, 216) == model::StoredCause::kNone,
+  test.check(model::check_stored_header(example, reset_registers, {0, 216, 40}).cause == model::StoredCause::kNone,
              "the worked example's header is refused");
-  test.check(model::check_stored_header(example, reset_registers, 215) == model::StoredCause::kSize,
-             "the worked example fits in 215 bytes");
+  test.check(model::check_stored_header(example, reset_registers, {0, 208, 40}).cause == model::StoredCause::kSize,
+             "the worked example fits in 208 bytes");
   const model::StoredHeader header = model::decode_stored_header(example);
   test.check_eq(header.stride(), 3u, "worked example stride");
   test.check_eq(header.image_bytes(), 216u, "worked example size");
