@@ -7,6 +7,7 @@
 #include "response_reference.h"
 #include "stored_image.h"
 #include "test_registry.h"
+#include "wkl_model_image.h"
 #include "wkl_model_stored.h"
 #include "wkl_tables.h"
 
@@ -426,4 +427,29 @@ WKL_TEST(stored_model_reference) {
   built.set_goldens(0x89ABCDEF, 0x01234567);
   built.seal();
   test.check(built.words == example, "the image builder differs from the worked example");
+
+  // The same images from the model's image writer
+  for (int index = 0; index < 8; ++index) {
+    Config config;
+    config.patterns = 1 + uint32_t(random() % 20);
+    config.shift_length = 1 + uint32_t(random() % 256);
+    config.single_pulse = random() % 2;
+    config.static_mask_shared = random();
+    config.windows[random() % 16] = uint32_t(random()) & 0xFFFFFF;
+    const uint32_t init = 4 + uint32_t(random() % 12), entries = uint32_t(random() % 5);
+    StoredImage mine = make_stored_image(stored_header(config, init, entries), random());
+    for (uint64_t pattern = 0; pattern <= config.patterns; ++pattern)
+      for (uint32_t entry = 0; entry < entries; ++entry) mine.set_entry(pattern, entry, uint32_t(random()));
+    mine.set_goldens(uint32_t(random()), uint32_t(random()));
+    mine.seal();
+    std::vector<model::RecordWords> records;
+    for (uint64_t pattern = 0; pattern <= config.patterns; ++pattern) {
+      const model::StoredRecord record = model::read_stored_record(mine.words, mine.header, pattern);
+      records.push_back({record.mask, pattern < config.patterns ? record.init : std::vector<uint16_t>{},
+                         pattern < config.patterns ? record.shift : std::vector<uint16_t>{}});
+    }
+    const model::Image theirs(model::ImageHeader::from_config(config, init, entries), records,
+                              uint32_t(mine.words[mine.trailer()]), uint32_t(mine.words[mine.trailer()] >> 32));
+    test.check(theirs.words() == mine.words, "image " + std::to_string(index) + " differs from the image writer's");
+  }
 }
