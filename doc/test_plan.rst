@@ -1110,6 +1110,139 @@ drawn faults give sessions with and without it.
        with the outcome predicted as in mbist_random_aborts and A taken from the DISCARD.
      - Memory BIST: Abort
 
+Stored-pattern sessions
+-----------------------
+
+The stored-pattern model reads the image as the block does, from the memory words, and
+feeds the LBIST model with each record's stimulus through the decompressor and each
+record's mask-stream entries on top of the static masks and windows. The response path
+is then the LBIST one, so the model predicts every signature, history entry, fail
+entry, first fail and vote of a stored-pattern session. It has no notion of time, and
+skipped periods, which the specification says change no result, cannot change its
+prediction. It also checks the header in the specification's order and gives the cause
+and the bad address, finds the first bad record and stops the session before that
+record's pass, and compares the trailer CRC, skipping the golden check and failing the
+session on a mismatch as section "Trailer and result" says.
+
+``stored_model_reference`` checks it against a plain cycle-by-cycle run of the image,
+which decodes the header again, reads the records through a buffer that runs empty at
+random (an empty period moves nothing), computes both CRCs its own way and shares only
+the capture function with the model. It runs 24 random images with X cells, faults,
+static masks, windows and stream entries, some with a bad record or a bad CRC, each
+with and without the empty buffer. It also checks the CRC-32 and CRC-16 of "12345678",
+the header checks and bad words of every cause, the worked example of the
+specification, and the tests' own image builder against that example and against the
+model's image writer.
+
+The top-level tests run on the harness's AXI4 read slave, whose protocol monitor runs
+in every test and fails it on any breach by the master (ARVALID or its payload changing
+before ARREADY, a 4 KB crossing, more than 8 bursts or 128 beats owed, RREADY low with a
+beat owed, a burst outside the window, ARCACHE or ARPROT other than IMAGE_CFG). Every
+session that the model predicts is checked as in the LBIST tests, and also for
+IMAGE_STATUS (cause and header accepted), the bad address, SKIP_PERIODS where a test
+requires 0, ERROR with the image class, the counters and STATUS.STORED.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it shows
+     - specification section
+   * - stored_model_reference
+     - The model agrees with the cycle-by-cycle run of the image, and with the worked
+       example.
+     - Image format, Frame, Record check, Trailer and result
+   * - stored_latency_1, stored_latency_256, stored_latency_1024
+     - A full session of 64, 128 and 192 patterns from a memory of that latency, with
+       random windows, static masks, stream entries, IMAGE_CFG and a window larger than
+       the image, passes with no skipped period, and every memory word of the image is
+       read exactly once in ascending order. The accelerator acknowledges on the first
+       cycle, so the 1,024-cycle case is design review P-04.
+     - AXI4 read master, Phases of a stored-pattern session, Skipped periods
+   * - stored_latency_4000
+     - The same image with a faulty cluster at latency 1 and at 4,000 with a random
+       spread and gaps between beats: the slow run skips periods and leaves the same
+       signatures, fail entries, first fails, votes and history as the unstalled one.
+     - Skipped periods
+   * - stored_faulty_cluster
+     - A fault that appears in cluster 9 before the capture of pattern 90 is named by
+       FIRST_FAIL (pattern 90), VOTE_FAIL (interval 1) and FENCE.
+     - Response path
+   * - stored_xmask_stream
+     - X cells in both classes masked only by the image's mask stream, with no static
+       mask or window. The model without the stream cannot predict the signatures,
+       and with it every signature matches.
+     - Response path, Mask stream
+   * - stored_header_refused
+     - A refused header of every kind (window past the top of the address space,
+       identifier, version, reserved bits in four words, I and E out of range, an image
+       over IMAGE_SIZE) and every response setting that differs from its register
+       (design review P-03): the session ends from HEADER with the cause and bad address,
+       aborted with the image and abort classes, the quiesce request never rises, no
+       partition-facing output changes, and no burst past the header is issued.
+     - Header check, Image errors
+   * - stored_record_check
+     - A mask bit of record 70 that would unmask an X cell, a wrong pattern number, a
+       bad record 0, a bad mask-only record and a bad check word each abort with causes
+       CHECK or NUMBER, no fail entry, no fence and the MISRs as the passes before the
+       record left them (design review P-02).
+     - Record check
+   * - stored_crc_mismatch
+     - A CRC mismatch with wrong goldens, with a faulty cluster and with GOLDEN_ENABLE
+       clear fails the session with the image class, no golden check and the
+       cross-cluster failures fenced. A good CRC with GOLDEN_ENABLE clear is the control.
+     - Trailer and result
+   * - stored_error_response
+     - SLVERR and DECERR on header, record and trailer beats: cause, bad address, result
+       aborted, the accelerator never requested for a header beat and functional-safe
+       within the bound of the erroring beat otherwise, then a good session.
+     - Image errors
+   * - stored_silent_memory
+     - A memory that stops answering from the start, after the header and in the
+       pattern loop: the watchdog ends the session in HEADER, FILL and SHIFT, a
+       stored-pattern start is refused while beats are owed, an LBIST session passes
+       meanwhile, and after the drain a stored-pattern session passes.
+     - Phases of a stored-pattern session, AXI4 read master
+   * - stored_abort_phases
+     - CTRL.ABORT at the first, middle and last cycle of every phase and at every cycle
+       from HOLD to FILL, and three aborts while periods are being skipped: result
+       aborted before RESTORE and pass after it, the functional-safe state within the
+       bound, BUSY low within 4 cycles of an abort in HEADER, no burst after the abort
+       beyond an address already offered, and later sessions pass.
+     - Abort of a stored-pattern session
+   * - stored_abort_handshake
+     - CTRL.ABORT and the abort pin at every cycle from five before to two after three
+       address handshakes, with ARREADY held low for three cycles, each followed by a
+       session on another image that must read its own header (design review P-05).
+     - Abort of a stored-pattern session, AXI4 read master
+   * - stored_core_reset_drain
+     - A core reset with 64 or more beats owed at latency 1,024, and one with a silent
+       memory and an address offered: DRAIN reads 1 in the first cycle after the reset,
+       a stored-pattern start is refused, an LBIST session passes, and after the drain
+       the next stored-pattern session passes (design review P-01).
+     - Resets of a stored-pattern session
+   * - stored_bus_reset
+     - A bus reset in HEADER, FILL, SHIFT and CHECK aborts with cause BUS_RESET, refuses
+       starts while it lasts, and a start in the first cycle out of it passes. In an
+       LBIST session and while idle it changes nothing.
+     - Resets of a stored-pattern session
+   * - stored_scheduler
+     - MBIST_SCHED.EVERY 2 and STORED_SCHED.EVERY 4 give LMLMSMLMSM over ten slots, each
+       session passing, and with IMAGE_SIZE 0 the refused stored-pattern slot is used
+       and counted in COUNT_SKIP.
+     - Scheduler
+   * - stored_hybrid_latency_1024, stored_hybrid_faulty_cluster, stored_hybrid_record_check
+       (hybrid)
+     - The tests of the same names in the hybrid build.
+     - as above
+   * - stored_hybrid_tap (hybrid)
+     - A tester compressed session, a stored-pattern session started through the TAP
+       with random words on the input channels, the output channels 0 and the strobe
+       low throughout, ISO_OFF refusing the start from both masters, the STATUS TDR's
+       IMAGE and STORED_ALLOWED bits, and a compressed session after it.
+     - Stored-pattern sessions in the hybrid build
+
 Synthesized netlist
 -------------------
 
