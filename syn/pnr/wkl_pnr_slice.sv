@@ -11,6 +11,7 @@ module wkl_pnr_slice
     input  logic                              rst_n,
     input  window_t         [NUM_WINDOWS-1:0] regs_cfg_windows,
     input  logic                              regs_cfg_compressed,
+    input  logic                              seq_xctl_stored,
     input  cluster_chains_t                   regs_cfg_static_mask_cluster,
     input  shared_chains_t                    regs_cfg_static_mask_shared,
     input  tag_t                              seq_resp_tag,
@@ -46,6 +47,7 @@ module wkl_pnr_slice
       .regs_cfg          (regs_cfg),
       .seq_resp_tag      (seq_resp_tag),
       .decomp_xctl_stream(decomp_xctl_stream),
+      .seq_xctl_stored   (seq_xctl_stored),
       .xctl_cluster_mask (xctl_cluster_mask),
       .xctl_shared_mask  (xctl_shared_mask)
   );

@@ -17,6 +17,12 @@ module wkl_pnr_stimulus
     output logic                             decomp_synced,
     output stream_masks_t                    decomp_xctl_stream,
     input  logic          [NUM_CHANNELS-1:0] tester_lbist_chan,
+    input  logic                             seq_decomp_stored,
+    input  logic                             occ_decomp_request,
+    output logic                             decomp_occ_available,
+    output logic                             decomp_fetch_request,
+    input  logic                             fetch_decomp_available,
+    input  logic          [NUM_CHANNELS-1:0] fetch_decomp_word,
     output logic                             lbist_tester_strobe,
     output logic          [  NUM_CHAINS-1:0] lbist_chain_scan_in
 );
@@ -42,7 +48,7 @@ module wkl_pnr_stimulus
       .regs_cfg              (regs_cfg),
       .seq_session_clear     (seq_session_clear),
       .occ_prpg_advance      (occ_shifter_hold),
-      .decomp_compressed_mode(regs_cfg.compressed),
+      .decomp_compressed_mode(regs_cfg.compressed || seq_decomp_stored),
       .prpg_state            (prpg_state),
       .lbist_chain_scan_in   (lbist_chain_scan_in)
   );
@@ -59,7 +65,13 @@ module wkl_pnr_stimulus
       .decomp_occ         (decomp_occ),
       .decomp_prpg_clear  (decomp_prpg_clear),
       .decomp_prpg_inject (decomp_prpg_inject),
-      .decomp_xctl_stream (decomp_xctl_stream)
+      .decomp_xctl_stream (decomp_xctl_stream),
+      .seq_decomp_stored     (seq_decomp_stored),
+      .occ_decomp_request    (occ_decomp_request),
+      .decomp_occ_available  (decomp_occ_available),
+      .decomp_fetch_request  (decomp_fetch_request),
+      .fetch_decomp_available(fetch_decomp_available),
+      .fetch_decomp_word     (fetch_decomp_word)
   );
 
 endmodule
