@@ -76,6 +76,7 @@ module wkl_datapath_tb
       .regs_cfg          (cfg),
       .seq_resp_tag      (seq_resp_tag),
       .decomp_xctl_stream(decomp_xctl_stream),
+      .seq_xctl_stored   (1'b0),
       .xctl_cluster_mask (xctl_cluster_mask),
       .xctl_shared_mask  (xctl_shared_mask)
   );

@@ -36,7 +36,7 @@ module wkl_regs_reset_tb;
   logic report_seq_sched_start;
   logic report_regs_sched_allowed;
   logic lbist_soc_irq;
-  logic [MBIST_ERROR_CLASSES-1:0] lbist_soc_alarm;
+  logic [STORED_ERROR_CLASSES-1:0] lbist_soc_alarm;
   logic [NUM_CLUSTERS-1:0] lbist_soc_fence;
   seq_status_t seq_regs_status;
   int errors;
@@ -74,7 +74,7 @@ module wkl_regs_reset_tb;
   logic [2:0] regs_report_mbist_counter_clear;
   logic regs_report_mbist_sched_write;
   logic [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched;
-  logic [1:0] regs_cdc_mbist_status;
+  tap_mbist_status_t regs_cdc_mbist_status;
   logic report_seq_sched_mbist;
   mbist_result_e seq_regs_mbist_result;
 
@@ -96,6 +96,15 @@ module wkl_regs_reset_tb;
       .apb_regs_req(apb_regs_req),
       .regs_apb_rsp(regs_apb_rsp)
   );
+
+  // Stored-pattern registers, idle here
+  logic report_regs_image;
+  logic report_regs_irq_image;
+  logic [STORED_SCHED_WIDTH-1:0] report_regs_stored_sched;
+  logic regs_report_image_clear;
+  logic regs_report_irq_image;
+  logic regs_report_stored_sched_write;
+  logic [STORED_SCHED_WIDTH-1:0] regs_report_stored_sched;
 
   wkl_regs u_regs (
       .clk                    (clk),
@@ -142,6 +151,24 @@ module wkl_regs_reset_tb;
       .regs_report_mbist_counter_clear(regs_report_mbist_counter_clear),
       .regs_report_mbist_sched_write(regs_report_mbist_sched_write),
       .regs_report_mbist_sched(regs_report_mbist_sched),
+      .seq_regs_stored        (1'b0),
+      .seq_regs_stored_allowed(1'b0),
+      .report_regs_image      (report_regs_image),
+      .report_regs_irq_image  (report_regs_irq_image),
+      .report_regs_stored_sched(report_regs_stored_sched),
+      .fetch_regs_cause       (image_cause_e'(4'd0)),
+      .fetch_regs_bad_addr    ('0),
+      .fetch_regs_header_ok   (1'b0),
+      .fetch_regs_skip_periods('0),
+      .fetch_regs_drain       (1'b0),
+      .fetch_regs_bus_reset   (1'b0),
+      .regs_image_cfg         (),
+      .regs_seq_stored        (),
+      .regs_seq_stored_ok     (),
+      .regs_report_image_clear(regs_report_image_clear),
+      .regs_report_irq_image  (regs_report_irq_image),
+      .regs_report_stored_sched_write(regs_report_stored_sched_write),
+      .regs_report_stored_sched(regs_report_stored_sched),
       .regs_cdc_mbist_status  (regs_cdc_mbist_status)
   );
 
@@ -161,6 +188,16 @@ module wkl_regs_reset_tb;
       .lbist_soc_alarm        (lbist_soc_alarm),
       .lbist_soc_fence        (lbist_soc_fence),
       .seq_report_memory      (1'b0),
+      .seq_report_image       (1'b0),
+      .seq_stored_start_allowed(1'b0),
+      .regs_report_image_clear(regs_report_image_clear),
+      .regs_report_irq_image  (regs_report_irq_image),
+      .regs_report_stored_sched_write(regs_report_stored_sched_write),
+      .regs_report_stored_sched(regs_report_stored_sched),
+      .report_seq_sched_stored(),
+      .report_regs_image      (report_regs_image),
+      .report_regs_irq_image  (report_regs_irq_image),
+      .report_regs_stored_sched(report_regs_stored_sched),
       .seq_report_mbist_start (1'b0),
       .seq_mbist_start_allowed(1'b0),
       .regs_report_memory_clear(regs_report_memory_clear),

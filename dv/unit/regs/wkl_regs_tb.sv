@@ -100,7 +100,7 @@ module wkl_regs_tb
   logic report_regs_sched_allowed;
   session_event_t seq_report_event;
   logic lbist_soc_irq;
-  logic [MBIST_ERROR_CLASSES-1:0] lbist_soc_alarm;
+  logic [STORED_ERROR_CLASSES-1:0] lbist_soc_alarm;
   logic [NUM_CLUSTERS-1:0] lbist_soc_fence;
 
   // MBIST connections between the register file and reporting, controller idle
@@ -119,7 +119,7 @@ module wkl_regs_tb
   logic [2:0] regs_report_mbist_counter_clear;
   logic regs_report_mbist_sched_write;
   logic [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched;
-  logic [1:0] regs_cdc_mbist_status;
+  tap_mbist_status_t regs_cdc_mbist_status;
   logic report_seq_sched_mbist;
   mbist_result_e seq_regs_mbist_result;
 
@@ -141,6 +141,15 @@ module wkl_regs_tb
       .apb_regs_req(apb_regs_req),
       .regs_apb_rsp(regs_apb_rsp)
   );
+
+  // Stored-pattern registers, idle here
+  logic report_regs_image;
+  logic report_regs_irq_image;
+  logic [STORED_SCHED_WIDTH-1:0] report_regs_stored_sched;
+  logic regs_report_image_clear;
+  logic regs_report_irq_image;
+  logic regs_report_stored_sched_write;
+  logic [STORED_SCHED_WIDTH-1:0] regs_report_stored_sched;
 
   wkl_regs #(
       .HYBRID(HYBRID)
@@ -189,6 +198,24 @@ module wkl_regs_tb
       .regs_report_mbist_counter_clear(regs_report_mbist_counter_clear),
       .regs_report_mbist_sched_write(regs_report_mbist_sched_write),
       .regs_report_mbist_sched(regs_report_mbist_sched),
+      .seq_regs_stored        (1'b0),
+      .seq_regs_stored_allowed(1'b0),
+      .report_regs_image      (report_regs_image),
+      .report_regs_irq_image  (report_regs_irq_image),
+      .report_regs_stored_sched(report_regs_stored_sched),
+      .fetch_regs_cause       (image_cause_e'(4'd0)),
+      .fetch_regs_bad_addr    ('0),
+      .fetch_regs_header_ok   (1'b0),
+      .fetch_regs_skip_periods('0),
+      .fetch_regs_drain       (1'b0),
+      .fetch_regs_bus_reset   (1'b0),
+      .regs_image_cfg         (),
+      .regs_seq_stored        (),
+      .regs_seq_stored_ok     (),
+      .regs_report_image_clear(regs_report_image_clear),
+      .regs_report_irq_image  (regs_report_irq_image),
+      .regs_report_stored_sched_write(regs_report_stored_sched_write),
+      .regs_report_stored_sched(regs_report_stored_sched),
       .regs_cdc_mbist_status  (regs_cdc_mbist_status)
   );
 
@@ -208,6 +235,16 @@ module wkl_regs_tb
       .lbist_soc_alarm        (lbist_soc_alarm),
       .lbist_soc_fence        (lbist_soc_fence),
       .seq_report_memory      (1'b0),
+      .seq_report_image       (1'b0),
+      .seq_stored_start_allowed(1'b0),
+      .regs_report_image_clear(regs_report_image_clear),
+      .regs_report_irq_image  (regs_report_irq_image),
+      .regs_report_stored_sched_write(regs_report_stored_sched_write),
+      .regs_report_stored_sched(regs_report_stored_sched),
+      .report_seq_sched_stored(),
+      .report_regs_image      (report_regs_image),
+      .report_regs_irq_image  (report_regs_irq_image),
+      .report_regs_stored_sched(report_regs_stored_sched),
       .seq_report_mbist_start (1'b0),
       .seq_mbist_start_allowed(1'b0),
       .regs_report_memory_clear(regs_report_memory_clear),
@@ -504,8 +541,14 @@ module wkl_regs_tb
     for (int window = 0; window < 16; window++) begin
       config_words.push_back('{12'(12'h340 + 4 * window), 32'h0, 32'h00FF_FFFF, 1'b1});
     end
-    config_words.push_back('{12'h018, 32'h0, 32'h0000_003F, 1'b0});
+    config_words.push_back('{12'h018, 32'h0, 32'h0000_007F, 1'b0});
     config_words.push_back('{12'h074, 32'h0, 32'h0000_007F, 1'b0});
+    // Image window and bus attributes at the default 40-bit address width
+    config_words.push_back('{12'h4C0, 32'h0, 32'hFFFF_FFF8, 1'b1});
+    config_words.push_back('{12'h4C4, 32'h0, 32'h0000_00FF, 1'b1});
+    config_words.push_back('{12'h4C8, 32'h0, 32'hFFFF_FFF8, 1'b1});
+    config_words.push_back('{12'h4CC, 32'h0, 32'h0000_007F, 1'b1});
+    config_words.push_back('{12'h4E0, 32'h0, 32'h0000_00FF, 1'b0});
     if (HYBRID) begin
       config_words.push_back('{OffsetCompCfg, 32'h0000_0400, 32'h0000_0F1F, 1'b1});
       config_words.push_back('{OffsetChanClusterEnable, 32'h0000_FFFF, 32'h0000_FFFF, 1'b1});

@@ -101,7 +101,29 @@ module wkl_seq_tb;
       .seq_mbist_start_allowed(seq_mbist_start_allowed),
       .seq_regs_mbist_result  (seq_regs_mbist_result),
       .seq_report_memory      (seq_report_memory),
-      .seq_report_mbist_start (seq_report_mbist_start)
+      .seq_report_mbist_start (seq_report_mbist_start),
+      // Stored-pattern sessions are not started here
+      .regs_seq_stored        (1'b0),
+      .report_seq_sched_stored(1'b0),
+      .regs_seq_stored_ok     (1'b0),
+      .seq_fetch_start        (),
+      .seq_fetch_abort        (),
+      .seq_fetch_clear        (),
+      .fetch_seq_header_done  (1'b0),
+      .fetch_seq_header_ok    (1'b0),
+      .fetch_seq_trailer_done (1'b0),
+      .fetch_seq_trailer_ok   (1'b0),
+      .fetch_seq_goldens      ('0),
+      .fetch_seq_abort        (1'b0),
+      .fetch_seq_cause_set    (1'b0),
+      .fetch_seq_drain_busy   (1'b0),
+      .fetch_seq_bus_reset    (1'b0),
+      .occ_seq_frame_begin    (1'b0),
+      .occ_seq_period_taken   (1'b0),
+      .seq_stored_session     (),
+      .seq_stored_start_allowed(),
+      .seq_regs_header_ok     (),
+      .seq_report_image       ()
   );
 
   // Register file stand-in for the start permission
