@@ -1,8 +1,9 @@
 // Formal harness for wkl_quiesce
 //
 // The sequencer phase comes from a free input that may take any transition the
-// sequencer can make, including every abort, and a step that waits on a quiesce status
-// is taken only once that status is high. The acknowledge is free within the
+// sequencer can make, those of a stored-pattern session and every abort included, and a
+// step that waits on a quiesce status is taken only once that status is high. The
+// acknowledge is free within the
 // accelerator's rule, and occ_functional is free while the clocks are in test mode.
 // RELEASE may also end on a stale acknowledge, as the sequencer's release timeout does,
 // and the compressed and ISO_OFF settings are free but hold during a session.
@@ -72,7 +73,8 @@ module wkl_quiesce_formal
 
   always_comb begin
     unique case (phase_q)
-      PHASE_IDLE: phase_legal = phase_next inside {PHASE_IDLE, PHASE_QUIESCE};
+      PHASE_IDLE: phase_legal = phase_next inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_HEADER};
+      PHASE_HEADER: phase_legal = phase_next inside {PHASE_HEADER, PHASE_QUIESCE, PHASE_IDLE};
       PHASE_QUIESCE:
       phase_legal = phase_next inside {PHASE_QUIESCE, PHASE_RELEASE} ||
           (phase_next == PHASE_HOLD && quiesce_seq.acked);
@@ -80,7 +82,9 @@ module wkl_quiesce_formal
       phase_legal = phase_next inside {PHASE_HOLD, PHASE_RELEASE} ||
           (phase_next == PHASE_SWITCH && quiesce_seq.held);
       PHASE_SWITCH: phase_legal = phase_next inside {PHASE_SWITCH, PHASE_SEED, PHASE_RESTORE};
-      PHASE_SEED: phase_legal = phase_next inside {PHASE_SHIFT, PHASE_SYNC, PHASE_RESTORE};
+      PHASE_SEED:
+      phase_legal = phase_next inside {PHASE_SHIFT, PHASE_SYNC, PHASE_FILL, PHASE_RESTORE};
+      PHASE_FILL: phase_legal = phase_next inside {PHASE_FILL, PHASE_SHIFT, PHASE_RESTORE};
       PHASE_SYNC: phase_legal = phase_next inside {PHASE_SYNC, PHASE_SHIFT, PHASE_RESTORE};
       PHASE_SHIFT, PHASE_CAPTURE:
       phase_legal = phase_next inside {PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK, PHASE_RESTORE};
@@ -138,7 +142,7 @@ module wkl_quiesce_formal
   end
 
   always_comb begin
-    if (phase_q inside {PHASE_IDLE, PHASE_QUIESCE, PHASE_HOLD, PHASE_RELEASE}) begin
+    if (phase_q inside {PHASE_IDLE, PHASE_HEADER, PHASE_QUIESCE, PHASE_HOLD, PHASE_RELEASE}) begin
       assume (occ_functional);
     end
     if (phase_q == PHASE_RESTORE && functional_q) begin
@@ -234,6 +238,10 @@ module wkl_quiesce_formal
       end
       if (phase_q == PHASE_IDLE) begin
         assert (!u_quiesce.wrapper_hold_q && (&part_rst_n) && !(|part_wblock));
+      end
+      // A stored-pattern session's header is checked before anything is switched
+      if (phase_q == PHASE_HEADER) begin
+        assert (!request && !u_quiesce.wrapper_hold_q && (&part_rst_n) && !(|part_wblock));
       end
     end
   end
