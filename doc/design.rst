@@ -242,6 +242,105 @@ signal                            meaning
 ``occ_shifter_hold``              hold strobe of the phase shifter, P - 3
 ================================  ========================================================
 
+Stored-pattern sessions in the core
+-----------------------------------
+
+A stored-pattern session is the LBIST session's response path driven by the compressed
+session's stimulus path, with the fetch unit (section "Pattern fetch") in place of the
+tester pins. The sequencer keeps the session type in ``stored_q`` from the start on, and
+the core hands every unit but the register file and the fetch unit a session
+configuration in which ``COMPRESSED`` is clear and N, L, I and E come from the accepted
+header (``fetch_seq_frame``). The select is a flop, and the header fields are held from
+the verdict to the next start, so the mux adds no path of its own. The fetch unit
+compares the header with the registers themselves, so it gets ``regs_cfg``.
+
+Sequencer
+~~~~~~~~~
+
+A stored-pattern start goes from IDLE to HEADER and raises ``seq_fetch_start`` in its
+own cycle. HEADER goes to QUIESCE on an accepted header and straight back to IDLE on a
+refused one or on any abort, and that return ends the session there: ``session_done``
+covers both ends, so the result, the classes and ``IRQ_STATUS.DONE`` are posted as after
+RELEASE. An abort that meets the verdict wins. The quiesce timer starts on the entry to
+QUIESCE, which is the start for the other session types and the header's acceptance
+here. SEED loads no seed, as in a compressed session, and goes on to FILL.
+
+``run`` is raised in FILL already. The clock controller leaves READY when it also sees
+the fetch unit's fill level, and shows ``occ_seq_frame_begin`` two edges later, on the
+edge that begins the first period in the specification's numbering, and the sequencer
+shows SHIFT from that edge. The passes then run and are counted as in LBIST, without
+reseeding. The watchdog restarts on ``occ_seq_period_taken`` as well, so skipped periods
+count against it and taken ones do not.
+
+In CHECK, ``wkl_seq_check`` also waits for the trailer's verdict. With the CRC matched
+and ``GOLDEN_ENABLE`` set it compares the MISRs with the trailer's goldens, and with a
+mismatch it skips the compares, so only the cycle compares and votes can fail a cluster.
+A mismatch alone fails the session without ``ERROR.SIGNATURE``.
+
+The fetch unit's abort (error response, bad record, bus reset) joins the other abort
+sources. ``ERROR.IMAGE`` goes out with the session end whenever the fetch unit's
+``IMAGE_STATUS.CAUSE`` is set, which is exactly the specification's rule: the unit
+records its first error up to the edge that stops it, and the event leaves a cycle after
+that edge. ``seq_fetch_abort`` follows every accepted abort of a stored-pattern session,
+and ``seq_fetch_clear`` the end of CHECK and the end of the session, so no beat or check
+changes anything after either. ``IMAGE_STATUS.HEADER_OK`` is the sequencer's own flop,
+set on the HEADER to QUIESCE step, so that an abort that meets the verdict leaves it
+clear.
+
+Clock controller and decompressor control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The clock controller walks a stored-pattern frame with the compressed session's
+segment register (mask, init, shift), but takes the LBIST path between passes: the
+capture window runs in its window state, the phase restarts at the end of a pass, and the
+next frame begins when the window ends. There is no capture segment and no grid.
+
+At phase 0 of every mask, init and shift period of passes 0 to N - 1, and every mask
+period of pass N, the controller raises ``occ_decomp_request``, and the decompressor
+control passes it on as ``decomp_fetch_request`` and returns the fetch unit's
+``available`` flag. With no word, the period is skipped: ``skip_now`` suppresses the
+take and the advance decided at phase 0, and ``skip_q`` the pulse, the sample, the end
+of the pass and the count of the segment in phases 1 to 3. A skipped period therefore
+has the same four cycles as a taken one. The first shift period of a pass is also
+skipped while ``fetch_seq_record_checked`` is low or ``fetch_seq_record_bad`` is high.
+Such a held period asks the fetch unit only when no word is there, so the unit counts it
+in ``SKIP_PERIODS`` and never hands over a word that the period would not take.
+
+The decompressor control takes the fetch unit's word on the edge that ends phase 0 into
+``fetched_q``, and its word register and mask-stream entries take that register instead
+of the channel input register at the strobe, two edges later. From there the pipeline is
+the compressed session's, so the ring, the phase shifter and the mask stream see the
+words exactly as they would see the tester's. The strobe pin stays low, and the tester
+output channels stay 0 because the session configuration has ``COMPRESSED`` clear.
+The decompressor counts FILL as active, since the first period's take reaches it while
+the sequencer still shows FILL.
+
+X-control applies the mask-stream entries in stored-pattern sessions too
+(``seq_xctl_stored``), on top of the static masks and the windows. The phase shifter
+runs with low toggle off, as in a compressed session, and the quiesce unit holds the
+wrappers through FILL.
+
+Registers and reporting
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``wkl_regs_image`` holds ``IMAGE_BASE_LO``, ``IMAGE_BASE_HI``, ``IMAGE_SIZE`` and
+``IMAGE_CFG`` under the configuration lock and reads the fetch unit's cause, bad address,
+skip count, drain and bus-reset levels. The stored-pattern start permission is a flop in
+``wkl_regs_config``, ``regs_seq_stored_ok``, formed like ``regs_seq_config_ok`` from the
+values the words take at the coming edge: parity, the compare rule without the
+compressed exemption, an ``IMAGE_SIZE`` of at least 128 and ``ISO_OFF`` clear. The
+sequencer ANDs it with its phase, the pins, the stale acknowledge, the chain and the
+fetch unit's drain and bus-reset levels, which leave flops. A ``CTRL`` write with more
+than one start bit fails.
+
+``ERROR.IMAGE`` and ``IRQ_ENABLE.IMAGE`` sit in the reporting unit beside the memory
+class, and drive ``lbist_soc_alarm[5]``. The scheduler's slot types come from two counts,
+one per ``EVERY`` register, and a due flag for the stored-pattern session, all functions
+of flops, so the type of an attempt is known at its start. A slot is used by an accepted
+start and by a stored-pattern attempt that only the stored-pattern rules refuse (the
+LBIST permission holds and the stored one does not), and a write to either register
+restarts both counts and clears the due flag.
+
 Quiesce unit
 ------------
 
