@@ -81,8 +81,25 @@ MBIST_FILES := rtl/wkl_pkg.sv rtl/wkl_fifo.sv rtl/wkl_mbist_march.sv rtl/wkl_mbi
 MBIST_CHECKERS := rtl/checkers/wkl_fifo_checker.sv rtl/checkers/wkl_mbist_checker.sv
 MBIST_LINT_STAGES := 0 2 8
 
+# The pattern fetch unit is linted and elaborated alone too, at the default size, at the
+# smallest size of its proofs and at the widest address
+FETCH_FILES := rtl/wkl_pkg.sv rtl/wkl_reset_sync.sv rtl/wkl_fifo.sv rtl/wkl_regfile_1r1w.sv \
+  rtl/wkl_fetch_drain.sv rtl/wkl_fetch_issue.sv rtl/wkl_fetch_check.sv rtl/wkl_fetch.sv
+FETCH_CHECKERS := rtl/checkers/wkl_fifo_checker.sv rtl/checkers/wkl_regfile_checker.sv \
+  rtl/checkers/wkl_fetch_checker.sv
+FETCH_PARAMS_default :=
+FETCH_PARAMS_small := ADDR_WIDTH=32 BUFFER_DEPTH=8 BURST_BEATS=4 BURSTS_OWED=2
+FETCH_PARAMS_wide := ADDR_WIDTH=64
+FETCH_LINT_SIZES := default small wide
+
 lint: $(addprefix lint-,$(BUILDS)) $(addprefix lint-collar-,$(COLLAR_LINT_SIZES)) \
-  $(addprefix lint-mbist-,$(MBIST_LINT_STAGES))
+  $(addprefix lint-mbist-,$(MBIST_LINT_STAGES)) $(addprefix lint-fetch-,$(FETCH_LINT_SIZES))
+
+lint-fetch-%:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module wkl_fetch \
+	  $(addprefix -G,$(FETCH_PARAMS_$*)) $(FETCH_FILES) $(FETCH_CHECKERS)
+	$(SLANG) -q -Werror --top wkl_fetch $(addprefix -G ,$(FETCH_PARAMS_$*)) $(FETCH_FILES) $(FETCH_CHECKERS)
+	@echo "PASS lint wkl_fetch $*"
 
 lint-mbist-%:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) --top-module wkl_mbist -GMBIST_STAGES=$* \
@@ -105,7 +122,17 @@ lint-%:
 
 # Elaboration
 elab: $(addprefix elab-,$(BUILDS)) $(addprefix elab-collar-,$(COLLAR_LINT_SIZES)) \
-  $(addprefix elab-mbist-,$(MBIST_LINT_STAGES))
+  $(addprefix elab-mbist-,$(MBIST_LINT_STAGES)) $(addprefix elab-fetch-,$(FETCH_LINT_SIZES))
+
+elab-fetch-%:
+	@mkdir -p $(BUILD_DIR)/elab/fetch_$*
+	@{ $(foreach param,$(FETCH_PARAMS_$*),echo "-G $(param)";) printf '%s\n' $(FETCH_FILES); } \
+	  > $(BUILD_DIR)/elab/wkl_fetch_$*.f
+	ELAB_TOP=wkl_fetch ELAB_FILELIST=$(BUILD_DIR)/elab/wkl_fetch_$*.f \
+	  ELAB_DIR=$(BUILD_DIR)/elab/fetch_$* TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(BUILD_DIR)/elab/wkl_fetch_$*.log -c syn/elab.tcl \
+	  || { tail -n 30 $(BUILD_DIR)/elab/wkl_fetch_$*.log; echo "FAIL elab wkl_fetch $*"; exit 1; }
+	@echo "PASS elab wkl_fetch $*"
 
 elab-mbist-%:
 	@mkdir -p $(BUILD_DIR)/elab/mbist_$*

@@ -10,10 +10,10 @@
 module wkl_fetch
   import wkl_pkg::*;
 #(
-    parameter int unsigned ADDR_WIDTH = AXI_ADDR_WIDTH_DEFAULT,
+    parameter int unsigned ADDR_WIDTH   = AXI_ADDR_WIDTH_DEFAULT,
     parameter int unsigned BUFFER_DEPTH = PREFETCH_DEPTH,
-    parameter int unsigned BURST_BEATS = AXI_BURST_BEATS_MAX,
-    parameter int unsigned BURSTS_OWED = AXI_BURSTS_OWED_MAX
+    parameter int unsigned BURST_BEATS  = AXI_BURST_BEATS_MAX,
+    parameter int unsigned BURSTS_OWED  = AXI_BURSTS_OWED_MAX
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -590,7 +590,7 @@ module wkl_fetch
   // Header verdict
   // The limit of the image replaces the header's 16 words on the edge on which the verdict
   // is first seen in VERDICT, so the data bursts follow at once.
-  assign header_accept = running_q && (region_q == REGION_VERDICT) && header_done && header_ok;
+  assign header_accept  = running_q && (region_q == REGION_VERDICT) && header_done && header_ok;
   assign header_refused = running_q && (region_q == REGION_VERDICT) && header_done && !header_ok;
 
   // Trailer word 0

@@ -20,23 +20,23 @@ module wkl_fetch_check
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                   regs_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic              [      WordsWidth-1:0] window_words,
+    input  logic         [         WordsWidth-1:0] window_words,
     // Header words in order
     input  logic                                   header_valid,
-    input  logic              [HeaderIndexWidth-1:0] header_index,
+    input  logic         [   HeaderIndexWidth-1:0] header_index,
     input  axi_data_t                              header_word,
     output logic                                   header_done,
     output logic                                   header_ok,
     output image_cause_e                           header_cause,
-    output logic              [HeaderIndexWidth-1:0] header_bad_index,
+    output logic         [   HeaderIndexWidth-1:0] header_bad_index,
     output image_frame_t                           frame,
-    output logic              [RECORD_STRIDE_WIDTH-1:0] stride,
-    output logic              [      WordsWidth-1:0] image_words,
+    output logic         [RECORD_STRIDE_WIDTH-1:0] stride,
+    output logic         [         WordsWidth-1:0] image_words,
     // Record words
     input  logic                                   number_valid,
     input  logic                                   mask_valid,
     input  logic                                   check_valid,
-    input  logic              [    NUM_CHANNELS-1:0] record_word,
+    input  logic         [       NUM_CHANNELS-1:0] record_word,
     input  pattern_t                               record_number,
     output logic                                   record_checked,
     output logic                                   record_bad,
@@ -169,8 +169,9 @@ module wkl_fetch_check
   logic h1_frame;
 
   // Word 0's and word 1's fields are both read from the stage-1 word
-  assign h1_fields = image_header_t'({{(IMAGE_HEADER_WORDS - 2) * AXI_DATA_WIDTH{1'b0}}, h1_word_q,
-                                      h1_word_q});
+  assign h1_fields = image_header_t'({
+    {(IMAGE_HEADER_WORDS - 2) * AXI_DATA_WIDTH{1'b0}}, h1_word_q, h1_word_q
+  });
   assign h1_first = h1_index_q == header_index_t'(0);
   assign h1_frame = h1_index_q == header_index_t'(1);
 
@@ -200,9 +201,9 @@ module wkl_fetch_check
       format_bad_q   <= 1'b0;
       settings_bad_q <= 1'b0;
     end else if (h1_valid_q) begin
-      h2_index_q     <= h1_index_q;
-      ident_bad_q    <= h1_first && (h1_fields.ident != IMAGE_IDENT);
-      version_bad_q  <= h1_first && (h1_fields.version != IMAGE_VERSION);
+      h2_index_q <= h1_index_q;
+      ident_bad_q <= h1_first && (h1_fields.ident != IMAGE_IDENT);
+      version_bad_q <= h1_first && (h1_fields.version != IMAGE_VERSION);
       format_bad_q   <= ((h1_word_q & h1_reserved_q) != '0) ||
           (h1_frame && ((h1_fields.init_cycles < INIT_CYCLES_WIDTH'(INIT_CYCLES_MIN)) ||
                         (h1_fields.mask_entries > 3'(MASK_ENTRIES_MAX))));
@@ -225,9 +226,9 @@ module wkl_fetch_check
   end
 
   // Image size
-  // R = ceil((2 + 2E + I + L) / 4) and the image is 16 + (N + 1) R + 2 words. The
-  // multiply takes one bit of R per cycle from the edge after word 1 passes stage 1, and
-  // is done long before word 15 gets there. E and I out of range give a wrong size,
+  // R = ceil((2 + 2E + I + L) / 4) and the image is 16 + (N + 1) R + 2 words, with
+  // N + 1 = patterns_m1 + 2 records. The multiply takes one bit of R per cycle from the
+  // edge after word 1 passes stage 1, and is done long before word 15 gets there. E and I out of range give a wrong size,
   // which does not matter because the format check refuses the header first.
   localparam int unsigned SumWidth = RECORD_STRIDE_WIDTH + 2;
 
@@ -270,7 +271,7 @@ module wkl_fetch_check
     end else if (size_load_q) begin
       stride_q       <= stride_sum[SumWidth-1:2];
       multiplier_q   <= stride_sum[SumWidth-1:2];
-      multiplicand_q <= ProductWidth'(frame_q.patterns_m1) + ProductWidth'(1);
+      multiplicand_q <= ProductWidth'(frame_q.patterns_m1) + ProductWidth'(2);
       product_q      <= '0;
       steps_q        <= (RECORD_STRIDE_WIDTH + 1)'(1);
     end else if (steps_q != '0 && !steps_q[RECORD_STRIDE_WIDTH]) begin
@@ -291,8 +292,8 @@ module wkl_fetch_check
     end else begin
       image_words_q <= WordsWidth'(product_q) +
           WordsWidth'(IMAGE_HEADER_WORDS + IMAGE_TRAILER_WORDS);
-      size_done_q   <= steps_q[RECORD_STRIDE_WIDTH] && !size_load_q;
-      window_bad_q  <= image_words_q > window_words;
+      size_done_q <= steps_q[RECORD_STRIDE_WIDTH] && !size_load_q;
+      window_bad_q <= image_words_q > window_words;
     end
   end
 
@@ -439,7 +440,7 @@ module wkl_fetch_check
   // The data term of a word is registered first, and the state takes it in the next
   // cycle with its own term. Both steps are linear, so together they are one CRC step.
   crc32_t data_term_q;
-  logic data_term_valid_q;
+  logic   data_term_valid_q;
   crc32_t crc_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -501,6 +502,6 @@ module wkl_fetch_check
   end
 
   assign trailer_done = trailer_done_q;
-  assign trailer_ok = trailer_ok_q;
+  assign trailer_ok   = trailer_ok_q;
 
 endmodule

@@ -16,31 +16,31 @@ module wkl_fetch_drain
     localparam int unsigned BeatsOwedWidth = $clog2(BURSTS_OWED * BURST_BEATS + 1),
     localparam int unsigned BurstsOwedWidth = $clog2(BURSTS_OWED + 1)
 ) (
-    input  logic                       clk,
-    input  logic                       rst_axi_n,
+    input  logic                            clk,
+    input  logic                            rst_axi_n,
     // Burst from the core side
-    input  logic                       issue_valid,
-    input  logic [     ADDR_WIDTH-1:0] issue_addr,
-    input  logic [       LenWidth-1:0] issue_len,
-    input  logic [AXI_CACHE_WIDTH-1:0] issue_cache,
-    input  logic [ AXI_PROT_WIDTH-1:0] issue_prot,
-    output logic                       issue_ready,
+    input  logic                            issue_valid,
+    input  logic      [     ADDR_WIDTH-1:0] issue_addr,
+    input  logic      [       LenWidth-1:0] issue_len,
+    input  logic      [AXI_CACHE_WIDTH-1:0] issue_cache,
+    input  logic      [ AXI_PROT_WIDTH-1:0] issue_prot,
+    output logic                            issue_ready,
     // AXI4 read channels
-    output axi_ar_t                    lbist_axi_ar,
-    input  logic                       axi_lbist_arready,
+    output axi_ar_t                         lbist_axi_ar,
+    input  logic                            axi_lbist_arready,
     // RLAST and RID are not used, and only the checker looks at them
     /* verilator lint_off UNUSEDSIGNAL */
-    input  axi_r_t                     axi_lbist_r,
+    input  axi_r_t                          axi_lbist_r,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                       lbist_axi_rready,
+    output logic                            lbist_axi_rready,
     // Registered beats to the core side
-    output logic                       beat_valid,
-    output axi_data_t                  beat_data,
-    output axi_resp_e                  beat_resp,
+    output logic                            beat_valid,
+    output axi_data_t                       beat_data,
+    output axi_resp_e                       beat_resp,
     // Port state
-    output logic [ BeatsOwedWidth-1:0] beats_owed,
-    output logic [BurstsOwedWidth-1:0] bursts_owed,
-    output logic                       busy
+    output logic      [ BeatsOwedWidth-1:0] beats_owed,
+    output logic      [BurstsOwedWidth-1:0] bursts_owed,
+    output logic                            busy
 );
 
   if (BURST_BEATS < 2 || (1 << LenWidth) != BURST_BEATS) begin : g_beats_check
@@ -144,8 +144,8 @@ module wkl_fetch_drain
   end
 
   assign beat_valid = beat_valid_q;
-  assign beat_data = beat_data_q;
-  assign beat_resp = beat_resp_q;
+  assign beat_data  = beat_data_q;
+  assign beat_resp  = beat_resp_q;
 
   // Owed beats
   // A beat that arrives while nothing is owed breaks the slave's protocol. It is taken
@@ -153,7 +153,7 @@ module wkl_fetch_drain
   logic [BeatsOwedWidth-1:0] beats_added;
 
   assign beat_counted = r_handshake && (beats_owed_q != '0);
-  assign beats_added = ar_handshake ? BeatsOwedWidth'(arlen_q) + BeatsOwedWidth'(1) : '0;
+  assign beats_added  = ar_handshake ? BeatsOwedWidth'(arlen_q) + BeatsOwedWidth'(1) : '0;
 
   always_ff @(posedge clk or negedge rst_axi_n) begin
     if (!rst_axi_n) begin

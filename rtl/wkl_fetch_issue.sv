@@ -102,8 +102,8 @@ module wkl_fetch_issue
       room_q      <= 1'b0;
       page_next_q <= '0;
     end else begin
-      beats_q     <= plan_beats;
-      more_q      <= left_q != '0;
+      beats_q <= plan_beats;
+      more_q <= left_q != '0;
       room_q      <= ({1'b0, reserved_q} + (CountWidth + 1)'(beats_q)) <=
           (CountWidth + 1)'(BUFFER_DEPTH);
       page_next_q <= page_q + 1'b1;
@@ -190,7 +190,7 @@ module wkl_fetch_issue
   // Burst offered to the drain stage
   // The payload has no reset, since it is read only with request_q.
   logic [ADDR_WIDTH-1:0] request_addr_q;
-  logic [LenWidth-1:0] request_len_q;
+  logic [  LenWidth-1:0] request_len_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
