@@ -983,30 +983,33 @@ and turns it into the word stream that the decompressor control injects. It is a
 read master on ``clk_core`` with one ID and 64-bit data. Bursts go into a 128-word
 prefetch buffer (``wkl_regfile_1r1w``), and every word that leaves the buffer passes
 the image checks before any part of it reaches the ring generator or the mask stream.
-The unit has three parts:
+The unit has three parts besides the buffer:
 
 * ``wkl_fetch_drain`` holds the port state, that is, the address channel register and
   the count of beats and bursts still owed. It is the only part on the bus reset
-  ``rst_axi_n``, which it synchronizes through ``wkl_reset_sync``. It takes a burst
-  from the core side only while its address register is empty, and once ARVALID is up
-  it stays up with the same payload until ARREADY, whatever the core does.
-* ``wkl_fetch_issue`` plans the bursts on the core side: it walks the image addresses,
-  cuts each burst at 16 beats, at the 4 KB boundary and at the end of the window (later
-  of the image), and offers a burst only when the buffer has room for all of its beats
-  beside the beats already owed.
-* ``wkl_fetch_check`` checks the header against the locked registers, the pattern
-  number and check word of each record, and the image CRC-32 against the trailer.
+  ``rst_axi_n``, which ``wkl_fetch`` synchronizes through ``wkl_reset_sync``. It takes
+  a burst from the core side only while its address register is empty, and once
+  ARVALID is up it stays up with the same payload until ARREADY, whatever the core
+  does.
+* ``wkl_fetch_issue`` plans the bursts on the core side. It walks the image addresses,
+  cuts each burst at 16 beats, at the 4 KB boundary and at the words left in the part
+  being read (the header, then the rest of the image), and plans a burst only when the
+  buffer has room for all of its beats.
+* ``wkl_fetch_check`` checks the window, the header against the locked registers, the
+  pattern number and check word of each record, and the image CRC-32 against the
+  trailer.
 
-The core side (``wkl_fetch`` itself) writes the registered beats into the buffer, reads
-the buffer into a two-word queue and unpacks each record into its mask, init and shift
-words. The pattern number, the check word and the padding are used by the checks and
-never reach the decompressor.
+``wkl_fetch`` itself writes the registered beats into the buffer, reads the buffer into
+a two-word queue and unpacks each record into its mask, init and shift words. The
+pattern number, the check word and the padding go to the checks and never reach the
+decompressor. The queue counts as part of the buffer: a word leaves the buffer when the
+unpacker is done with it, and that is where the CRC sees it.
 
 Ports
 ~~~~~
 
-Every port is on ``clk_core``. A pulse is high for one cycle, and "at edge E" means that
-the flop feeding the port changes on E.
+Every port is on ``clk_core``. A pulse is high for one cycle. "Edge E" is a rising edge
+of ``clk_core``, and an output "at edge E" changes on E.
 
 ===============================  =====  ====================  ===========================================
 port                             dir    type                  meaning
@@ -1019,140 +1022,167 @@ port                             dir    type                  meaning
 ``axi_lbist_arready``            in     1                     ARREADY
 ``axi_lbist_r``                  in     ``axi_r_t``           R channel, registered in the drain stage
 ``lbist_axi_rready``             out    1                     RREADY, a flop that is high whenever the
-                                                              bus reset is released
+                                                              drain stage is out of bus reset
 ``regs_cfg``                     in     ``cfg_t``             locked configuration, for the header compare
 ``regs_image_cfg``               in     ``image_cfg_t``       locked IMAGE_BASE, IMAGE_SIZE and IMAGE_CFG
 ``seq_fetch_start``              in     1                     pulse, in the cycle in which a stored-pattern
                                                               start is accepted
-``seq_fetch_abort``              in     1                     the session is aborting (pulse or level)
+``seq_fetch_abort``              in     1                     the session is aborted (pulse or level)
 ``seq_fetch_clear``              in     1                     pulse, the session has ended
 ``fetch_seq_header_done``        out    1                     level, the header verdict is known
-``fetch_seq_header_ok``          out    1                     with done, the header was accepted
+``fetch_seq_header_ok``          out    1                     with done, the header passed every check
 ``fetch_seq_frame``              out    ``image_frame_t``     N - 1, L - 1, I and E of the accepted header
-``fetch_seq_filled``             out    1                     level, the buffer is full or holds the rest
-                                                              of the image
-``fetch_seq_record_checked``     out    1                     level, the check word of the record now
-                                                              being unpacked has been tested
-``fetch_seq_record_bad``         out    1                     level, with checked, the record failed
+``fetch_seq_filled``             out    1                     level, the FILL phase may end
+``fetch_seq_record_checked``     out    1                     level, the record now being unpacked has
+                                                              been checked
+``fetch_seq_record_bad``         out    1                     level, with checked, the record is not good
 ``fetch_seq_trailer_done``       out    1                     level, the trailer CRC has been compared
 ``fetch_seq_trailer_ok``         out    1                     with trailer done, the CRC matched
-``fetch_seq_goldens``            out    ``image_goldens_t``   trailer word 0, valid with trailer done
+``fetch_seq_goldens``            out    ``image_goldens_t``   trailer word T, valid with trailer done
 ``fetch_seq_abort``              out    1                     pulse, an image error that aborts the
-                                                              session
-``fetch_drain_busy``             out    1                     level, ARVALID is high or a beat is owed
-                                                              (``IMAGE_STATUS.DRAIN``)
-``fetch_bus_reset``              out    1                     level, the drain stage is in bus reset
-                                                              (``IMAGE_STATUS.BUS_RESET``)
+                                                              session (error response, bad record, bus
+                                                              reset)
+``fetch_drain_busy``             out    1                     level, ``IMAGE_STATUS.DRAIN``
+``fetch_bus_reset``              out    1                     level, ``IMAGE_STATUS.BUS_RESET``
 ``decomp_fetch_request``         in     1                     pulse, a period needs a word
+``occ_fetch_skip``               in     1                     pulse, a period was skipped without a
+                                                              request (a first shift period held for its
+                                                              record check)
 ``fetch_decomp_available``       out    1                     a word is ready on ``fetch_decomp_word``
 ``fetch_decomp_word``            out    16                    the next mask, init or shift word
 ``fetch_regs_error``             out    1                     pulse, the first image error of the session
-``fetch_regs_cause``             out    ``image_cause_e``     cause of that error, held until the next start
-``fetch_regs_bad_addr``          out    ``axi_addr_t``        byte address of the bad beat or header word,
-                                                              held until the next start
-``fetch_regs_header_ok``         out    1                     IMAGE_STATUS header accepted, held until the
-                                                              next start
-``fetch_regs_skip_periods``      out    32                    skipped periods of the current or last
-                                                              stored-pattern session, saturating
+``fetch_regs_cause``             out    ``image_cause_e``     ``IMAGE_STATUS.CAUSE``, from the edge of the
+                                                              error pulse to the next start
+``fetch_regs_bad_addr``          out    ``axi_addr_t``        ``IMAGE_BAD_ADDR``, with the cause
+``fetch_regs_header_ok``         out    1                     ``IMAGE_STATUS.HEADER_OK``
+``fetch_regs_skip_periods``      out    32                    ``SKIP_PERIODS``, saturating
 ===============================  =====  ====================  ===========================================
 
-The unit does nothing outside a stored-pattern session. On the edge that ends the cycle
-of ``seq_fetch_start``, which is the edge on which the phase becomes HEADER, the unit
-latches ``regs_image_cfg``, empties the buffer and clears every verdict, the error
-flag, the cause, the bad address and the skip count. The header burst is planned from
-that edge on. The data bursts are planned from the edge on which the header is
-accepted, and they end with the trailer, so the unit never reads outside the image or
-its window. The sequencer must raise the start only while ``fetch_drain_busy`` and
-``fetch_bus_reset`` are low, which are the start rules on the drain stage.
+The unit does nothing outside a stored-pattern session. Let the start be accepted in the
+cycle that ends on edge S, so that HEADER begins on S. On S the unit latches
+``regs_image_cfg``, empties the buffer and clears the verdicts, the cause, the bad
+address, ``HEADER_OK`` and the skip count. The window check is done on edge S + 3. A
+window that runs past the top of the address space raises ``fetch_seq_header_done`` on
+S + 4 with cause WINDOW, and nothing is read. Otherwise the header burst is planned in
+the cycle after S + 4 and ARVALID rises on S + 6 at the earliest. The sequencer must
+raise the start only while ``fetch_drain_busy`` and ``fetch_bus_reset`` are low.
 
-``seq_fetch_abort`` and ``seq_fetch_clear`` both stop the unit at the edge that ends
-the cycle in which they are high: no new burst is offered, a burst already in the drain
-stage's address register stays there until its handshake, beats still owed are accepted
-at the port and dropped, ``fetch_decomp_available`` falls, and no verdict or error is
-raised after that edge. The verdicts, the cause, the bad address and the skip count keep
-their values until the next start, so the register file can show them after the
-session. The sequencer raises ``seq_fetch_clear`` when any stored-pattern session ends,
-so a completed session and one refused in HEADER stop the unit too.
+``fetch_seq_header_done`` and ``fetch_seq_header_ok`` are the verdict of the checks
+alone. The header is accepted on the edge that ends the first cycle in which both are
+high, unless ``seq_fetch_abort`` or ``seq_fetch_clear`` is high in that cycle, so the
+sequencer enters QUIESCE on that edge and an abort that meets it wins. ``HEADER_OK``
+rises on that edge, and the data bursts are planned from it on.
+
+``seq_fetch_abort`` and ``seq_fetch_clear`` stop the unit at the edge that ends the
+cycle in which they are high, and so does an image error that aborts. No new burst is
+planned, a burst already handed to the drain stage stays offered until its handshake,
+the beats still owed are accepted at the port and dropped, ``fetch_decomp_available``
+falls, and no beat, verdict or error changes anything after that edge. A burst that
+was planned but not yet handed over is dropped, and it is never seen at the port. The
+verdicts, the cause, the bad address and the skip count keep their values until the
+next start. The sequencer raises ``seq_fetch_clear`` when any stored-pattern session
+ends, so a completed session and one refused in HEADER stop the unit too.
 
 Word stream
 ~~~~~~~~~~~
 
 ``fetch_decomp_available`` and ``fetch_decomp_word`` leave flops. The word holds while
-``available`` is high, and is taken at the edge that ends a cycle with
-``decomp_fetch_request`` and ``available`` both high. The decompressor control raises the
-request once in every mask, init or shift period that needs a word, in the cycle in
+``available`` is high, and it is taken at the edge that ends a cycle with
+``decomp_fetch_request`` and ``available`` both high. The decompressor control raises
+the request once in every mask, init or shift period that takes a word, in the cycle in
 which the clock controller decides the period. A request that finds ``available`` low
-is a skipped period: it takes nothing, and the unit counts it in the skip count. The
-words arrive in image order (for each pass p the 2E mask words and, for p below N, the
-I init and L shift words of record p), and the unit does not say which kind a word is,
+takes nothing and counts one skipped period. A period that the clock controller skips
+without a request, which is only the first shift period of a pass whose record check is
+not done, is counted through ``occ_fetch_skip``, and the two never come in one cycle.
+The words arrive in image order (for each pass p the 2E mask words and, for p below N,
+the I init and L shift words of record p). The port does not say which kind a word is,
 because the clock controller's frame already knows.
 
-After a take the next word is on the port from the next edge, or later when the buffer
-or the two-word queue behind it is empty, so a buffer with data never makes a period
-skip. A record's pattern number, its check word and the padding are consumed at one
-channel word per cycle.
+A beat accepted at the port on edge B is written into the buffer on B + 1 and can be on
+``fetch_decomp_word`` from B + 4. After a take the next word is on the port from the
+next edge, unless the queue is empty, so a buffer with data never makes a period skip.
+The unpacker moves one channel word per cycle through the pattern number, the check word
+and the padding, and it takes the next record's pattern number only after the last word
+of the record before has been taken.
+
+The sequencer ends FILL on ``fetch_seq_filled``. It rises on the edge on which the buffer
+(with the queue) holds 113 words, or on which the last word of the image is written,
+so one edge after the handshake of the beat that completes either.
 
 Checks and verdicts
 ~~~~~~~~~~~~~~~~~~~
 
-The header is checked word by word as it leaves the buffer. Each word is compared with
-the value that the locked registers give for it (the 17-bit enables, the static masks
-and the window table) and with its reserved bits, and word 1's fields are range checked.
-The compare of a word is registered in two stages so that no stage holds more than one
-64-bit compare. The image size 8 (16 + (N + 1) R + 2) is formed by a shift-and-add
-multiply of N + 1 by the stride R, one bit of R per cycle, while the later header words
-arrive. The verdict is raised after the last header word, with the cause of the first
-failing check in the order of ``image_cause_e``. On acceptance, ``fetch_seq_frame``
-holds N - 1, L - 1, I and E, and the unit starts unpacking record 0.
+The window check adds the low 29 bits of the base and of the window size in words, and
+the window runs past the top of the address space when that sum carries, every base bit
+above it is 1 and the sum is not exactly 0. No stage holds more than that 30-bit add.
 
-A record's check is tested when its check word is unpacked, which is after its last mask
+The header is checked word by word as it leaves the buffer. In the first stage the word
+is registered beside the value that the locked registers give for it and two constant
+masks, the compared bits and the reserved bits. In the second stage each check gives
+one flag (identifier, version, format, settings), so no stage holds more than one 64-bit
+compare and reduction. Each check keeps its first failing word. The size 16 + (N + 1) R
++ 2 words is formed by a shift-and-add multiply, one bit of R per cycle, from the edge
+after word 1 passes the first stage, and it is long done when word 15 is checked. The
+verdict follows the last word by three edges, with the first failing check in the
+order of the interface specification.
+
+A record's check is made when its check word is unpacked, which is after its last mask
 word and before its first init word. ``fetch_seq_record_checked`` rises on that edge and
-falls when the last word of the record has been taken, so for pass p it refers to record
-p from the pass's first mask period to its last shift period. The hold of a pass's
-first shift period until ``fetch_seq_record_checked`` is high, and the abort on
-``fetch_seq_record_bad``, belong to the sequencer and the clock controller, because they
-own the frame. Only in pass N can the hold ever wait, since in every other pass the init
-words come after the check word. After a bad record the unit delivers no more words.
+falls when the unpacker takes the next record's pattern number, so for pass p it refers
+to record p from before the pass's first init period to after its last shift period.
+Holding the first shift period of a pass until ``fetch_seq_record_checked`` is high,
+and taking ``fetch_seq_record_bad`` as an abort, belong to the sequencer and the clock
+controller, because they own the frame. Only in pass N can the hold ever wait, since in
+every other pass the init words come after the check word. A bad record also raises
+``fetch_seq_abort`` one edge after ``fetch_seq_record_bad``, and the unit delivers no
+more words.
 
-The CRC-32 runs on every word that leaves the buffer, from header word 0 to trailer word
-0, in two pipeline stages: the data term of a 64-bit word is registered first, and the
-32-bit state then takes it with its own term in the next cycle. Trailer word 1 is
-compared with the result two cycles after it leaves the buffer, and
-``fetch_seq_trailer_done`` rises then. The golden check with the trailer's signatures,
+The CRC-32 runs on every word that leaves the buffer, from header word 0 to trailer
+word T, in two stages: the data term of a 64-bit word is registered first, and the
+32-bit state takes it with its own term in the next cycle. Both terms are linear, so
+together they are one CRC step. ``fetch_seq_trailer_done`` rises three edges after
+trailer word T + 1 leaves the buffer. The golden check with the trailer's signatures,
 and skipping it after a CRC mismatch, belong to the sequencer.
 
-An error response on a beat that the session accepts raises ``fetch_seq_abort`` and
-``fetch_regs_error`` with the beat's byte address, one edge after the beat's handshake.
-So does a bus reset during the session, and a bad record. A refused header raises
-``fetch_regs_error`` with the address of the first failing header word, and the trailer
-CRC mismatch raises it with the address of trailer word 1, but neither raises
-``fetch_seq_abort``, because the sequencer takes the header and trailer verdicts itself.
-Only the first image error of a session is reported.
+``fetch_regs_error`` and the cause come on the edge after the error is found, and only
+the first error of a session is kept. Errors found in one cycle keep the lowest code.
+An error response is found in the cycle after its beat's handshake, so it is reported
+two edges after the handshake edge. A bus reset is found as ``rst_axi_n`` falls and
+reported on the next edge, together with ``fetch_seq_abort``. A refused header raises
+the error, but not ``fetch_seq_abort``, because the sequencer takes the header verdict
+itself, and neither does a CRC mismatch.
 
 Owed beats and room
 ~~~~~~~~~~~~~~~~~~~
 
-The drain stage counts the beats owed (up to 8 bursts of 16, so 0 to 128) and the bursts
-owed (0 to 8). A handshake on AR adds ARLEN + 1 beats and one burst, every beat
-handshake on R takes one beat away, and a beat with RLAST takes one burst away, all in
-the same cycle, the abort cycle included. RREADY is high whenever the bus reset is
-released, so every owed beat is accepted in the cycle it arrives. A burst is taken from
-the core side only while the address register is empty and fewer than 8 bursts are
-owed.
+The drain stage counts the beats owed (up to 8 bursts of 16, so 0 to 128). A handshake
+on AR adds ARLEN + 1, and every beat accepted while the count is not 0 takes one away,
+in every cycle, the abort cycle included. A beat accepted while nothing is owed is
+ignored and never reaches the buffer. RLAST is not used, so the drain stage keeps the
+length of every burst owed in an 8-entry FIFO (``wkl_fifo``) and counts the beats of
+the oldest one. A burst is taken from the core side only while the address register is
+empty and fewer than 8 bursts are owed. RREADY is high whenever the drain stage is out
+of bus reset, so every owed beat is accepted in the cycle it arrives.
 
-The core side reserves the beats of a burst when it plans it, and gives a reservation
-back when a word leaves the buffer. A burst is planned only when the reserved count plus
-its beats fits the buffer, so the words in the buffer plus the beats owed never exceed
-128, and every beat finds a free slot. The plan (address, beats, room) is formed in one
-cycle from registers and used in the next, so the decision to offer a burst reads only
-flops. The 4 KB cut needs no wide compare: a burst starting in the last 128 bytes of a
-4 KB page is cut to the words left in that page, 16 minus address bits [6:3], and every
-other burst is at most 16 beats. The header is therefore one burst of 16 beats unless
-the base lies in the last 120 bytes of a page.
+The core side reserves the beats of a burst when it plans it and gives a reservation
+back when a word leaves the buffer. A burst is planned only when the reservations plus
+its beats fit the buffer, so the words in the buffer plus the beats owed never exceed
+128 and every beat finds a free slot. The plan is formed over two cycles from registers
+(the burst length from the address and the words left, then the room from the
+reservations), and the decision to plan a burst reads only flops. The 4 KB cut needs no
+wide compare: a burst that starts in the last 16 words of a 4 KB page is cut to the
+words left in that page, 16 minus address bits [6:3]. The address counters step their
+low 9 bits and take a precomputed increment of the rest on a wrap, so no stage holds a
+40-bit add.
 
-After a core reset the core side owns no reservation, while the drain stage may still
+After a core reset the core side holds no reservation, while the drain stage may still
 owe beats of the lost session. Those beats are dropped, and the start rule on
 ``fetch_drain_busy`` keeps the next stored-pattern session from starting before they
 have all arrived, so none can land in a new session's buffer. A bus reset alone clears
-the drain stage. If a stored-pattern session is running, it ends with the bus-reset
-image error, since its owed beats will never come.
+the drain stage. A stored-pattern session that is running then ends with cause
+BUS_RESET, since its owed beats will never come.
+
+The bus reset asserts asynchronously, so the drain stage's outputs can change in the
+middle of a core cycle. The core side reads them only as levels that end or refuse a
+stored-pattern session, and any word that such a change corrupts belongs to a session
+that ends with cause BUS_RESET.

@@ -47,6 +47,7 @@ module wkl_fetch
     output logic                                  fetch_bus_reset,
     // Decompressor control
     input  logic                                  decomp_fetch_request,
+    input  logic                                  occ_fetch_skip,
     output logic                                  fetch_decomp_available,
     output logic           [    NUM_CHANNELS-1:0] fetch_decomp_word,
     // Register file
@@ -136,6 +137,18 @@ module wkl_fetch
     end
   end
 
+  // Nothing is read before the window check has passed
+  logic window_ok;
+  logic window_checked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_checked_q <= 1'b0;
+    end else if (seq_fetch_start || window_ok) begin
+      window_checked_q <= window_ok && !seq_fetch_start;
+    end
+  end
+
   // Drain stage and burst planning
   logic issue_valid;
   logic [ADDR_WIDTH-1:0] issue_addr;
@@ -148,8 +161,8 @@ module wkl_fetch
   logic header_accept;
   logic [WordsWidth-1:0] image_words;
   logic beat_write;
-  logic word_pop;
   logic filled;
+  logic queue_pop;
 
   // The counts are read by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -157,6 +170,7 @@ module wkl_fetch
   logic [BurstsOwedWidth-1:0] bursts_owed;
   logic [CountWidth-1:0] reserved;
   logic [CountWidth-1:0] outstanding;
+  logic [CountWidth-1:0] held;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wkl_fetch_drain #(
@@ -193,18 +207,20 @@ module wkl_fetch
       .rst_n       (rst_n),
       .start       (seq_fetch_start),
       .stop        (stop),
+      .hold        (!window_checked_q),
       .base        (regs_image_cfg.base[ADDR_WIDTH-1:0]),
-      .window_words(WordsWidth'(IMAGE_HEADER_WORDS)),
+      .first_words (WordsWidth'(IMAGE_HEADER_WORDS)),
       .limit_valid (header_accept),
       .limit_words (image_words),
       .beat_write  (beat_write),
-      .word_pop    (word_pop),
+      .word_release(queue_pop),
       .issue_valid (issue_valid),
       .issue_addr  (issue_addr),
       .issue_len   (issue_len),
       .issue_ready (issue_ready),
       .reserved    (reserved),
       .outstanding (outstanding),
+      .held        (held),
       .filled      (filled)
   );
 
@@ -291,13 +307,11 @@ module wkl_fetch
   logic [1:0] queue_count_q;
   logic read_pending_q;
   logic queue_push;
-  logic queue_pop;
   logic queue_valid;
   axi_data_t head;
 
   assign read_enable = running_q && (count_q != '0) &&
       ((queue_count_q + 2'(read_pending_q)) < 2'd2);
-  assign word_pop = read_enable;
   assign queue_push = read_pending_q && running_q;
   assign queue_valid = queue_count_q != '0;
   assign head = queue_q[0];
@@ -555,10 +569,14 @@ module wkl_fetch
 
   assign number_step = step && (segment_q == SEGMENT_NUMBER);
 
-  wkl_fetch_check u_check (
+  wkl_fetch_check #(
+      .ADDR_WIDTH(ADDR_WIDTH)
+  ) u_check (
       .clk             (clk),
       .rst_n           (rst_n),
       .start           (seq_fetch_start),
+      .base_words      (base_q),
+      .window_ok       (window_ok),
       .regs_cfg        (regs_cfg),
       .window_words    (window_words_q),
       .header_valid    (header_pop),
@@ -591,7 +609,18 @@ module wkl_fetch
   // The limit of the image replaces the header's 16 words on the edge on which the verdict
   // is first seen in VERDICT, so the data bursts follow at once.
   assign header_accept  = running_q && (region_q == REGION_VERDICT) && header_done && header_ok;
-  assign header_refused = running_q && (region_q == REGION_VERDICT) && header_done && !header_ok;
+  assign header_refused = running_q && header_done && !header_ok;
+
+  // The header counts as accepted only when no abort meets the verdict
+  logic accepted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_q <= 1'b0;
+    end else if (seq_fetch_start || header_accept) begin
+      accepted_q <= header_accept && !stop && !seq_fetch_start;
+    end
+  end
 
   // Trailer word 0
   image_goldens_t goldens_q;
@@ -679,22 +708,23 @@ module wkl_fetch
   assign fatal = beat_error || record_failed || bus_lost;
   assign trailer_failed = running_q && trailer_done && !trailer_ok && !trailer_seen_q;
 
+  // Errors found on the same edge keep the one with the lower code
   always_comb begin
-    if (bus_lost) begin
-      cause_next    = IMAGE_CAUSE_BUS_RESET;
-      bad_addr_next = beat_addr_q;
+    if (header_refused) begin
+      cause_next    = header_cause;
+      bad_addr_next = header_addr;
     end else if (beat_error) begin
       cause_next    = (beat_resp == AXI_RESP_DECERR) ? IMAGE_CAUSE_DECERR : IMAGE_CAUSE_SLVERR;
       bad_addr_next = beat_addr_q;
     end else if (record_failed) begin
       cause_next    = record_cause;
       bad_addr_next = (record_cause == IMAGE_CAUSE_NUMBER) ? number_addr_q : head_addr_q;
-    end else if (header_refused) begin
-      cause_next    = header_cause;
-      bad_addr_next = header_addr;
-    end else begin
+    end else if (trailer_failed) begin
       cause_next    = IMAGE_CAUSE_CRC;
       bad_addr_next = crc_addr_q;
+    end else begin
+      cause_next    = IMAGE_CAUSE_BUS_RESET;
+      bad_addr_next = '0;
     end
   end
 
@@ -743,7 +773,8 @@ module wkl_fetch
       skip_q <= '0;
     end else if (seq_fetch_start) begin
       skip_q <= '0;
-    end else if (decomp_fetch_request && !out_valid_q && running_q && !(&skip_q)) begin
+    end else if ((occ_fetch_skip || (decomp_fetch_request && !out_valid_q)) && running_q &&
+                 !(&skip_q)) begin
       skip_q <= skip_q + 1'b1;
     end
   end
@@ -752,8 +783,7 @@ module wkl_fetch
   assign fetch_seq_header_done = header_done;
   assign fetch_seq_header_ok = header_ok;
   assign fetch_seq_frame = frame;
-  assign fetch_seq_filled = filled && (region_q == REGION_RECORD || region_q == REGION_TRAILER ||
-                                       region_q == REGION_CRC || region_q == REGION_DONE);
+  assign fetch_seq_filled = filled;
   assign fetch_seq_record_checked = record_checked;
   assign fetch_seq_record_bad = record_bad;
   assign fetch_seq_trailer_done = trailer_done;
@@ -769,7 +799,7 @@ module wkl_fetch
   assign fetch_regs_error = error_q;
   assign fetch_regs_cause = cause_q;
   assign fetch_regs_bad_addr = axi_addr_t'({bad_addr_q, 3'b000});
-  assign fetch_regs_header_ok = header_done && header_ok;
+  assign fetch_regs_header_ok = accepted_q;
   assign fetch_regs_skip_periods = skip_q;
 
 endmodule

@@ -1,6 +1,7 @@
 // Image checks of the pattern fetch
 //
-// We check the header one memory word at a time against the value that the locked
+// We first check that the window ends inside the address space, and then the header one
+// memory word at a time against the value that the locked
 // registers give for it, range check its frame fields and work out the image size with a
 // shift-and-add multiply, and give one verdict with the cause of the first failing check.
 // Each record's pattern number and check word are tested as the unpacker passes them, and
@@ -10,12 +11,17 @@
 module wkl_fetch_check
   import wkl_pkg::*;
 #(
+    parameter int unsigned ADDR_WIDTH = AXI_ADDR_WIDTH_DEFAULT,
     localparam int unsigned WordsWidth = IMAGE_SIZE_WIDTH - 3,
+    localparam int unsigned WordAddrWidth = ADDR_WIDTH - 3,
     localparam int unsigned HeaderIndexWidth = $clog2(IMAGE_HEADER_WORDS)
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  logic                                   start,
+    // Window, valid from the edge after the start
+    input  logic         [      WordAddrWidth-1:0] base_words,
+    output logic                                   window_ok,
     // Only the response settings are compared
     /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_t                                   regs_cfg,
@@ -77,6 +83,57 @@ module wkl_fetch_check
     end
     return state;
   endfunction
+
+  // Window
+  // The window runs past the top of the address space when base + size carries out of the
+  // address and the sum is not exactly the top. A carry out of the high base bits needs
+  // them all ones, so only the low part is added.
+  localparam int unsigned HighWidth = WordAddrWidth - WordsWidth;
+
+  logic [1:0] window_step_q;
+  logic [WordsWidth:0] window_sum_q;
+  logic base_top_q;
+  logic window_bad_q;
+  logic window_ok_q;
+  logic base_top;
+
+  if (HighWidth > 0) begin : g_base_high
+    assign base_top = &base_words[WordAddrWidth-1:WordsWidth];
+  end else begin : g_base_low
+    assign base_top = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_step_q <= '0;
+    end else begin
+      window_step_q <= start ? 2'b01 : {window_step_q[0], 1'b0};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_sum_q <= '0;
+      base_top_q   <= 1'b0;
+    end else if (window_step_q[0]) begin
+      window_sum_q <= {1'b0, base_words[WordsWidth-1:0]} + {1'b0, window_words};
+      base_top_q   <= base_top;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_bad_q <= 1'b0;
+      window_ok_q  <= 1'b0;
+    end else begin
+      window_bad_q <= window_step_q[1] && window_sum_q[WordsWidth] && base_top_q &&
+          (window_sum_q[WordsWidth-1:0] != '0);
+      window_ok_q <= window_step_q[1] && !(window_sum_q[WordsWidth] && base_top_q &&
+          (window_sum_q[WordsWidth-1:0] != '0));
+    end
+  end
+
+  assign window_ok = window_ok_q;
 
   // Header as the registers give it
   // expected holds the compared settings, compared marks their bits and reserved the bits
@@ -240,7 +297,7 @@ module wkl_fetch_check
   logic [RECORD_STRIDE_WIDTH:0] steps_q;
   logic [WordsWidth-1:0] image_words_q;
   logic size_done_q;
-  logic window_bad_q;
+  logic size_bad_q;
   // The sum is divided by 4
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SumWidth-1:0] stride_sum;
@@ -286,14 +343,14 @@ module wkl_fetch_check
     if (!rst_n) begin
       image_words_q <= '0;
       size_done_q   <= 1'b0;
-      window_bad_q  <= 1'b0;
+      size_bad_q    <= 1'b0;
     end else if (start) begin
       size_done_q <= 1'b0;
     end else begin
       image_words_q <= WordsWidth'(product_q) +
           WordsWidth'(IMAGE_HEADER_WORDS + IMAGE_TRAILER_WORDS);
       size_done_q <= steps_q[RECORD_STRIDE_WIDTH] && !size_load_q;
-      window_bad_q <= image_words_q > window_words;
+      size_bad_q <= image_words_q > window_words;
     end
   end
 
@@ -367,9 +424,14 @@ module wkl_fetch_check
       header_ok_q        <= 1'b0;
       header_cause_q     <= IMAGE_CAUSE_NONE;
       header_bad_index_q <= '0;
+    end else if (window_bad_q) begin
+      header_done_q      <= 1'b1;
+      header_ok_q        <= 1'b0;
+      header_cause_q     <= IMAGE_CAUSE_WINDOW;
+      header_bad_index_q <= '0;
     end else if (verdict_due_q && !header_done_q) begin
       header_done_q <= 1'b1;
-      header_ok_q   <= !window_bad_q && (failed_q == '0);
+      header_ok_q   <= !size_bad_q && (failed_q == '0);
       if (failed_q[CHECK_IDENT]) begin
         header_cause_q     <= IMAGE_CAUSE_IDENT;
         header_bad_index_q <= first_index_q[CHECK_IDENT];
@@ -379,7 +441,7 @@ module wkl_fetch_check
       end else if (failed_q[CHECK_FORMAT]) begin
         header_cause_q     <= IMAGE_CAUSE_FORMAT;
         header_bad_index_q <= first_index_q[CHECK_FORMAT];
-      end else if (window_bad_q) begin
+      end else if (size_bad_q) begin
         header_cause_q     <= IMAGE_CAUSE_SIZE;
         header_bad_index_q <= header_index_t'(1);
       end else if (failed_q[CHECK_SETTINGS]) begin

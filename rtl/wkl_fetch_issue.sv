@@ -1,11 +1,12 @@
 // Burst planning of the pattern fetch
 //
 // We walk the image from its base address and plan one burst at a time: at most
-// BURST_BEATS beats, cut at the 4 KB boundary and at the words left in the window (or,
-// once the header is accepted, in the image). A burst is planned only when the buffer has
-// room for all of its beats beside the words it holds and the beats already reserved, and
-// the reservation is given back as words leave the buffer. The plan is formed over two
-// cycles from registers, so the decision to offer a burst reads only flops.
+// BURST_BEATS beats, cut at the 4 KB boundary and at the words left in the part being
+// read (the header first, and once it is accepted the rest of the image). A burst is
+// planned only when the buffer has room for all of its beats beside the words it holds
+// and the beats already reserved, and the reservation is given back as words leave the
+// buffer. The plan is formed over two cycles from registers, so the decision to offer a
+// burst reads only flops.
 
 module wkl_fetch_issue
   import wkl_pkg::*;
@@ -22,16 +23,17 @@ module wkl_fetch_issue
     // Session control
     input  logic                  start,
     input  logic                  stop,
+    input  logic                  hold,
     // Only the word address bits of the base are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ADDR_WIDTH-1:0] base,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [WordsWidth-1:0] window_words,
+    input  logic [WordsWidth-1:0] first_words,
     input  logic                  limit_valid,
     input  logic [WordsWidth-1:0] limit_words,
     // Buffer events
     input  logic                  beat_write,
-    input  logic                  word_pop,
+    input  logic                  word_release,
     // Burst to the drain stage
     output logic                  issue_valid,
     output logic [ADDR_WIDTH-1:0] issue_addr,
@@ -40,6 +42,7 @@ module wkl_fetch_issue
     // State
     output logic [CountWidth-1:0] reserved,
     output logic [CountWidth-1:0] outstanding,
+    output logic [CountWidth-1:0] held,
     output logic                  filled
 );
 
@@ -115,7 +118,7 @@ module wkl_fetch_issue
   logic take;
   logic changed;
 
-  assign take = running_q && !stop && !limit_valid && !request_q && (fresh_q == 2'b11) &&
+  assign take = running_q && !stop && !hold && !limit_valid && !request_q && (fresh_q == 2'b11) &&
       more_q && room_q;
   assign changed = start || take || limit_valid;
 
@@ -157,7 +160,7 @@ module wkl_fetch_issue
       left_q   <= '0;
       issued_q <= '0;
     end else if (start) begin
-      left_q   <= window_words;
+      left_q   <= first_words;
       issued_q <= '0;
     end else if (limit_valid) begin
       left_q <= limit_left[WordsWidth] ? '0 : limit_left[WordsWidth-1:0];
@@ -168,9 +171,10 @@ module wkl_fetch_issue
   end
 
   // Reservations
-  // A word is reserved from the plan until it leaves the buffer, and outstanding from
-  // the plan until its beat is written.
+  // A word is reserved from the plan until it leaves the buffer, outstanding from the plan
+  // until its beat is written, and held from then until it leaves.
   count_t added;
+  count_t held_q;
 
   assign added = take ? count_t'(beats_q) : '0;
 
@@ -178,12 +182,15 @@ module wkl_fetch_issue
     if (!rst_n) begin
       reserved_q    <= '0;
       outstanding_q <= '0;
+      held_q        <= '0;
     end else if (start) begin
       reserved_q    <= '0;
       outstanding_q <= '0;
+      held_q        <= '0;
     end else begin
-      reserved_q    <= reserved_q + added - count_t'(word_pop);
+      reserved_q    <= reserved_q + added - count_t'(word_release);
       outstanding_q <= outstanding_q + added - count_t'(beat_write);
+      held_q        <= held_q + count_t'(beat_write) - count_t'(word_release);
     end
   end
 
@@ -208,13 +215,29 @@ module wkl_fetch_issue
   end
 
   assign issue_valid = request_q && !stop;
-  assign issue_addr = request_addr_q;
-  assign issue_len = request_len_q;
+  assign issue_addr  = request_addr_q;
+  assign issue_len   = request_len_q;
 
-  // Buffer filled: nothing owed to it, and no burst that could still be planned
+  // Buffer filled
+  // Once the image limit is in place, the buffer counts as filled when it holds all but
+  // the longest burst that can be kept waiting for room, or when the last word of the
+  // image has been written.
+  localparam int unsigned FillWords = BUFFER_DEPTH - BURST_BEATS + 1;
+
+  logic limited_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limited_q <= 1'b0;
+    end else if (start || limit_valid) begin
+      limited_q <= limit_valid && !start;
+    end
+  end
+
   assign reserved = reserved_q;
   assign outstanding = outstanding_q;
-  assign filled = running_q && !request_q && (outstanding_q == '0) && (fresh_q == 2'b11) &&
-      (!more_q || !room_q);
+  assign held = held_q;
+  assign filled = running_q && limited_q &&
+      ((held_q >= count_t'(FillWords)) || ((left_q == '0) && (outstanding_q == '0)));
 
 endmodule

@@ -30,6 +30,7 @@ module wkl_fetch_checker
     input logic    [BurstsOwedWidth-1:0] bursts_owed,
     input logic    [     CountWidth-1:0] count_q,
     input logic    [     CountWidth-1:0] reserved,
+    input logic    [     CountWidth-1:0] held,
     input logic                          beat_write,
     input logic                          read_enable,
     input logic                          running_q,
@@ -136,13 +137,15 @@ module wkl_fetch_checker
   buffer_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) int'(count_q) <= BUFFER_DEPTH);
 
+  // The buffer's words include the two-word queue behind it
   reserved_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(count_q) <= int'(reserved) && int'(reserved) <= BUFFER_DEPTH);
+      int'(count_q) <= int'(held) && int'(held) <= int'(reserved) &&
+      int'(reserved) <= BUFFER_DEPTH);
 
   owed_fits_buffer_a :
   assert property (@(posedge clk) disable iff (!rst_n || !axi_rst_n)
-      int'(beats_owed) + int'(count_q) <= BUFFER_DEPTH);
+      int'(beats_owed) + int'(held) <= BUFFER_DEPTH);
 
   no_write_when_full_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -191,6 +194,7 @@ bind wkl_fetch wkl_fetch_checker #(
     .bursts_owed           (bursts_owed),
     .count_q               (count_q),
     .reserved              (reserved),
+    .held                  (held),
     .beat_write            (beat_write),
     .read_enable           (read_enable),
     .running_q             (running_q),
