@@ -29,10 +29,6 @@ rtl/wkl_cmp_vote.sv
 rtl/wkl_cmp.sv
 rtl/wkl_quiesce.sv
 rtl/wkl_report.sv
-rtl/wkl_fetch_drain.sv
-rtl/wkl_fetch_issue.sv
-rtl/wkl_fetch_check.sv
-rtl/wkl_fetch.sv
 rtl/wkl_mbist_march.sv
 rtl/wkl_mbist_log.sv
 rtl/wkl_mbist_chain.sv

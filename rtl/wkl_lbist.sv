@@ -419,6 +419,7 @@ module wkl_lbist
   axi_ar_t fetch_axi_ar;
   axi_r_t axi_fetch_r;
   logic decomp_fetch_request;
+  logic occ_fetch_skip;
   logic fetch_decomp_available;
   compact_t fetch_decomp_word;
   // The register file shows the sequencer's header verdict, which an abort can overrule,
@@ -465,6 +466,7 @@ module wkl_lbist
       .fetch_drain_busy        (fetch_drain_busy),
       .fetch_bus_reset         (fetch_bus_reset),
       .decomp_fetch_request    (decomp_fetch_request),
+      .occ_fetch_skip          (occ_fetch_skip),
       .fetch_decomp_available  (fetch_decomp_available),
       .fetch_decomp_word       (fetch_decomp_word),
       .fetch_regs_error        (fetch_regs_error_unused),
@@ -531,6 +533,7 @@ module wkl_lbist
       .fetch_occ_record_ok   (fetch_record_ok),
       .decomp_occ_available  (decomp_occ_available),
       .occ_decomp_request    (occ_decomp_request),
+      .occ_fetch_skip        (occ_fetch_skip),
       .occ_seq_frame_begin   (occ_seq_frame_begin),
       .occ_seq_period_taken  (occ_seq_period_taken),
       .lbist_part_clk        (lbist_part_clk),

@@ -34,6 +34,7 @@ module wkl_occ
     input  logic                             fetch_occ_record_ok,
     input  logic                             decomp_occ_available,
     output logic                             occ_decomp_request,
+    output logic                             occ_fetch_skip,
     output logic                             occ_seq_frame_begin,
     output logic                             occ_seq_period_taken,
     output logic        [NUM_PARTITIONS-1:0] lbist_part_clk,
@@ -249,8 +250,8 @@ module wkl_occ
   // At phase 0 of a mask, init or shift period of a stored-pattern session we ask the
   // fetch unit for the period's word, and the period is skipped when none is there. The
   // first shift period of a pass also waits for its record's check. A held period asks
-  // only when no word is there either, so the fetch unit counts it as skipped and never
-  // hands over the word that the period would take.
+  // for nothing, so that it never takes the word of the period that follows the check,
+  // and tells the fetch unit to count it as skipped instead.
   logic period_slot;
   logic word_needed;
   logic record_hold;
@@ -261,8 +262,8 @@ module wkl_occ
       ((segment_q == SEGMENT_SHIFT) && !frame_last_q);
   assign record_hold = (segment_q == SEGMENT_SHIFT) && (shift_q == '0) && !fetch_occ_record_ok;
   assign skip_now = period_slot && ((word_needed && !decomp_occ_available) || record_hold);
-  assign occ_decomp_request = period_slot &&
-      ((word_needed && !record_hold) || (!decomp_occ_available && (word_needed || record_hold)));
+  assign occ_decomp_request = period_slot && word_needed && !record_hold;
+  assign occ_fetch_skip = period_slot && record_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

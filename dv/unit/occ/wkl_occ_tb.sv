@@ -49,6 +49,7 @@ module wkl_occ_tb
       .fetch_occ_record_ok   (1'b0),
       .decomp_occ_available  (1'b0),
       .occ_decomp_request    (),
+      .occ_fetch_skip        (),
       .occ_seq_frame_begin   (),
       .occ_seq_period_taken  (),
       .lbist_part_clk        (lbist_part_clk),
