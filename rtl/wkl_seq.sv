@@ -602,15 +602,19 @@ module wkl_seq
   assign failed_clusters = mbist_q ? mbist_fence_q : (session_cleared_q && !compressed) ?
       (cmp_seq_failed | golden_failed) : '0;
 
-  // A release timeout ends the session in the cycle it fires, so the outcome takes it
-  // beside the registers it also sets. An abort that met the MBIST commit on its way out
-  // was ignored by the controller, which then reports a completed session.
+  // A release timeout ends the session in the cycle it fires, and so does an abort or a
+  // refused header in HEADER, so the outcome takes them beside the registers they also
+  // set. An abort that met the MBIST commit on its way out was ignored by the controller,
+  // which then reports a completed session.
   logic abort_ignored;
+  logic header_end;
 
+  assign header_end = in_header && (abort_accept || header_refused);
   assign abort_ignored = mbist_q &&
       (mbist_result_q inside {MBIST_RESULT_PASS, MBIST_RESULT_REPAIRED, MBIST_RESULT_FAIL});
-  assign aborted = (aborted_q && !abort_ignored) || release_timeout;
-  assign errors = (abort_ignored ? '0 : errors_q) | (release_timeout ? abort_errors : '0);
+  assign aborted = (aborted_q && !abort_ignored) || release_timeout || header_end;
+  assign errors = (abort_ignored ? '0 : errors_q) |
+      ((release_timeout || header_end) ? abort_errors : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
