@@ -132,7 +132,9 @@ Quiesce and restore
 ~~~~~~~~~~~~~~~~~~~
 
 The sequencer phase is a free input that may take every transition the sequencer can
-make, including every abort. QUIESCE goes to HOLD only once ``acked`` is high, HOLD to
+make, including every abort and those of a stored-pattern session (IDLE to HEADER, HEADER
+to QUIESCE or back to IDLE, SEED to FILL and FILL to SHIFT or RESTORE). QUIESCE goes to
+HOLD only once ``acked`` is high, HOLD to
 SWITCH once ``held`` is high, RESTORE to RELEASE once ``restored`` is high and RELEASE
 to IDLE once ``released`` or ``ack_stale`` is high (the sequencer's release timeout).
 The compressed and ISO_OFF settings are free inputs that hold while the phase is not
@@ -151,6 +153,7 @@ isolation follows the wrapper hold, except in ISO_OFF sessions              ``is
 ``ack_stale`` is the acknowledge high beside a low request, a cycle late    ``ack_stale_follows_a``
 the macro write block is on only while the wrappers hold                    ``wblock_inside_hold_a``
 in IDLE the wrappers are transparent, resets released, write block off      ``idle_functional_a``
+in HEADER the request is low as well, so a refused header switches nothing  (harness only)
 a partition reset is asserted only in RESTORE                               ``resets_only_in_restore_a``
 the shared partition is released before every cluster                       ``shared_released_first_a``
 cluster c is released no later than cluster c + 1                           ``cluster_order_a``
@@ -170,7 +173,10 @@ enable, macro bound, single-pulse and PE force setting. The compressed setting i
 and constant too. In a compressed session the start word's pulse and the decompressor's
 ring advance are free inputs, with up to two patterns, up to one mask entry and four
 init periods, so the padded capture window is proved to keep the settle time before the
-next pass's first shift pulse. The properties are checked at the gate enables and scan
+next pass's first shift pulse. The stored-pattern setting is free and constant as well
+(never together with the compressed one), and the fetch unit's fill level, word arrival
+and record check are free inputs, so that any mask, init or shift period may be skipped
+and any first shift period held. The properties are checked at the gate enables and scan
 enables as they leave the last output stage, for all 17 partitions.
 
 ===============================================================================  =================

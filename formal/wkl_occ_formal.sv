@@ -4,7 +4,9 @@
 // or capture window. The clocking configuration is free but held constant, with the
 // settle time limited to SETTLE_LIMIT and short passes to keep the state space small.
 // Compressed sessions are covered too, with the start word and the decompressor's ring
-// advance free, up to two patterns, one mask entry and the shortest init.
+// advance free, up to two patterns, one mask entry and the shortest init, and so are
+// stored-pattern sessions, with the fill level, the word's arrival and the record check
+// free, so that any period may be skipped.
 // The properties look at the gate enables and scan enables as they leave the last
 // output stage, which is what the partitions see.
 module wkl_occ_formal
@@ -29,7 +31,11 @@ module wkl_occ_formal
     input logic                                     step,
     input logic            [MASK_ENTRIES_WIDTH-1:0] mask_entries,
     input logic            [ INIT_CYCLES_WIDTH-1:0] init_cycles,
-    input pattern_t                                 patterns_m1
+    input pattern_t                                 patterns_m1,
+    input logic                                     stored,
+    input logic                                     filled,
+    input logic                                     available,
+    input logic                                     record_ok
 );
 
   localparam int unsigned AgeWidth = SETTLE_WIDTH + 1;
@@ -77,10 +83,10 @@ module wkl_occ_formal
       .decomp_synced         (synced),
       .decomp_occ            ('{step: step}),
       .occ_decomp            (occ_decomp),
-      .seq_occ_stored        (1'b0),
-      .fetch_occ_filled      (1'b0),
-      .fetch_occ_record_ok   (1'b0),
-      .decomp_occ_available  (1'b0),
+      .seq_occ_stored        (stored),
+      .fetch_occ_filled      (filled),
+      .fetch_occ_record_ok   (record_ok),
+      .decomp_occ_available  (available),
       .occ_decomp_request    (),
       .occ_fetch_skip        (),
       .occ_seq_frame_begin   (),
@@ -113,12 +119,14 @@ module wkl_occ_formal
   partition_mask_t capture_enable_q;
   partition_mask_t macro_bound_q;
   logic compressed_q;
+  logic stored_q;
   logic [MASK_ENTRIES_WIDTH-1:0] mask_entries_q;
   logic [INIT_CYCLES_WIDTH-1:0] init_cycles_q;
   pattern_t patterns_m1_q;
 
   always_ff @(posedge clk) begin
     compressed_q       <= compressed;
+    stored_q           <= stored;
     mask_entries_q     <= mask_entries;
     init_cycles_q      <= init_cycles;
     patterns_m1_q      <= patterns_m1;
@@ -134,11 +142,13 @@ module wkl_occ_formal
     assume (settle >= SETTLE_MIN && settle <= SETTLE_LIMIT);
     assume (shift_length_m1 < SHIFT_LIMIT);
     assume (mask_entries <= 1 && init_cycles == INIT_CYCLES_MIN && patterns_m1 <= 1);
+    assume (!(compressed && stored));
     if (started_q) begin
       assume (settle == settle_q && single_pulse == single_pulse_q);
       assume (pe_force_capture == pe_force_capture_q && shift_length_m1 == shift_length_m1_q);
       assume (capture_enable == capture_enable_q && macro_bound == macro_bound_q);
       assume (compressed == compressed_q && mask_entries == mask_entries_q);
+      assume (stored == stored_q);
       assume (init_cycles == init_cycles_q && patterns_m1 == patterns_m1_q);
     end
   end
