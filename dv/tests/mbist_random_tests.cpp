@@ -986,7 +986,7 @@ WKL_TEST(mbist_register_fields) {
   const std::vector<std::pair<uint32_t, uint32_t>> fields = {
       {kRegMbistDepth, 0x0FFF0FFF}, {kRegMbistPosClu, 0xFFFFFFFF}, {kRegMbistPosShr, 0xFFFFFFFF},
       {kRegPauseLength, 0x000FFFFF}, {kRegMbistSched, 0x000000FF}, {kRegChainSelect, 0x0000001F},
-      {WKL_REG_IRQ_ENABLE, 0x0000003F}};
+      {WKL_REG_IRQ_ENABLE, 0x0000007F}};
   for (const auto& [addr, mask] : fields) {
     const uint32_t reset = read_ok(test, bench.harness, addr);
     write_ok(test, bench.harness, addr, 0xFFFFFFFF);

@@ -57,7 +57,7 @@ struct RegisterWidth {
 };
 
 const RegisterWidth kWidths[] = {
-    {WKL_REG_IRQ_ENABLE, 0x3F, "IRQ_ENABLE"},
+    {WKL_REG_IRQ_ENABLE, 0x7F, "IRQ_ENABLE"},
     {WKL_REG_PATTERNS, 0xFFFF, "PATTERNS"},
     {WKL_REG_SHIFT_LENGTH, 0xFF, "SHIFT_LENGTH"},
     {WKL_REG_CLOCK_CFG, 0x3314, "CLOCK_CFG"},
