@@ -1061,10 +1061,10 @@ port                             dir    type                  meaning
 The unit does nothing outside a stored-pattern session. Let the start be accepted in the
 cycle that ends on edge S, so that HEADER begins on S. On S the unit latches
 ``regs_image_cfg``, empties the buffer and clears the verdicts, the cause, the bad
-address, ``HEADER_OK`` and the skip count. The window check is done on edge S + 3. A
+address, ``HEADER_OK`` and the skip count. The window check is done on edge S + 2. A
 window that runs past the top of the address space raises ``fetch_seq_header_done`` on
-S + 4 with cause WINDOW, and nothing is read. Otherwise the header burst is planned in
-the cycle after S + 4 and ARVALID rises on S + 6 at the earliest. The sequencer must
+S + 3 with cause WINDOW, and nothing is read. Otherwise the header burst is planned in
+the cycle after S + 3 and ARVALID rises on S + 5 at the earliest. The sequencer must
 raise the start only while ``fetch_drain_busy`` and ``fetch_bus_reset`` are low.
 
 ``fetch_seq_header_done`` and ``fetch_seq_header_ok`` are the verdict of the checks
@@ -1122,9 +1122,10 @@ masks, the compared bits and the reserved bits. In the second stage each check g
 one flag (identifier, version, format, settings), so no stage holds more than one 64-bit
 compare and reduction. Each check keeps its first failing word. The size 16 + (N + 1) R
 + 2 words is formed by a shift-and-add multiply, one bit of R per cycle, from the edge
-after word 1 passes the first stage, and it is long done when word 15 is checked. The
-verdict follows the last word by three edges, with the first failing check in the
-order of the interface specification.
+after word 1 passes the first stage, and it is long done when word 15 is checked.
+``fetch_seq_header_done`` rises four edges after the edge on which header word 15
+leaves the buffer, with the first failing check in the order of the interface
+specification.
 
 A record's check is made when its check word is unpacked, which is after its last mask
 word and before its first init word. ``fetch_seq_record_checked`` rises on that edge and
@@ -1146,8 +1147,8 @@ and skipping it after a CRC mismatch, belong to the sequencer.
 
 ``fetch_regs_error`` and the cause come on the edge after the error is found, and only
 the first error of a session is kept. Errors found in one cycle keep the lowest code.
-An error response is found in the cycle after its beat's handshake, so it is reported
-two edges after the handshake edge. A bus reset is found as ``rst_axi_n`` falls and
+An error response is found in the cycle after its beat's handshake edge and reported
+on the next edge, together with ``fetch_seq_abort``. A bus reset is found as ``rst_axi_n`` falls and
 reported on the next edge, together with ``fetch_seq_abort``. A refused header raises
 the error, but not ``fetch_seq_abort``, because the sequencer takes the header verdict
 itself, and neither does a CRC mismatch.

@@ -4,8 +4,9 @@ Wakatipu-LBIST formal proofs
 We use SymbiYosys for the few properties that random simulation is least likely to
 break: the fail FIFO keeping its words in order, the quiesce handshake and the order of
 the functional resets, the settle window and pulse pair of the clock controller with its
-exit bound, the comparator's push schedule, the memory collar's repair rules, and the
-TAP register access across the TCK crossing under a reset of either side. Each proof has
+exit bound, the comparator's push schedule, the memory collar's repair rules, the TAP
+register access across the TCK crossing under a reset of either side, and the AXI4 read
+master's drain stage and burst planning under a core reset, a bus reset and an abort. Each proof has
 a small harness in ``formal/`` that instantiates one unit, drives its inputs from free
 values under the assumptions listed below, and states the properties as immediate
 assertions. The harness reads internal registers by hierarchical name where a property
@@ -25,7 +26,7 @@ Every proof below is unbounded. The ``abc pdr`` proofs find their own inductive
 invariant, and the ``smtbmc yices`` proofs close by k-induction at the stated depth,
 helped by invariants on the pointers and the storage that the harness asserts as well.
 
-The six longest proofs hand PDR a smaller model. In the ones marked reduced, ABC first
+The longest proofs hand PDR a smaller model. In the ones marked reduced, ABC first
 rewrites the logic (``dc2``), merges the flops that provably track each other
 (``scorr``) and rewrites again. The two TAP crossing proofs, marked retimed, retime the
 flops (``dretime``) before that, which takes the status proof from 693 flops to 429.
@@ -68,6 +69,9 @@ collar_bank            ``wkl_mbist_collar``, DEPTH 3, WIDTH 2,    abc pdr, reduc
                        single port, WORDS_PER_ROW 2, two spares
 collar_three_spares    ``wkl_mbist_collar``, DEPTH 2, WIDTH 1,    abc pdr, reduced           PASS     21 s
                        1R1W, three spares
+fetch_drain            ``wkl_fetch_drain`` and                    abc pdr, reduced           PASS     13 s
+                       ``wkl_fetch_issue``, buffer of 8 words,
+                       bursts of up to 4 beats, 3 bursts owed
 =====================  =========================================  =========================  =======  ======
 
 The 64-deep, 45-bit FIFO is the fail FIFO exactly as the comparator instantiates it,
@@ -266,6 +270,65 @@ a kept spare, a released spare left out of a commit, a retirement committed, a f
 pass-2 read, a failing pass-1 read served by a starting spare, and a functional read from
 a spare, all within 22 steps. These runs are not part of ``make formal``.
 
+Pattern fetch drain stage
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness connects ``wkl_fetch_drain`` and ``wkl_fetch_issue`` as ``wkl_fetch`` does,
+at a 16-bit address, bursts of up to 4 beats, at most 3 bursts owed and a buffer of 8
+words. The buffer is smaller than the 12 beats that could be owed, so the room rule is
+what keeps the owed beats inside it. The buffer itself is a count: a beat is written
+while the session runs and has no error response, and a word leaves it in any cycle
+while it holds one and the session runs. The core reset, the bus reset, ARREADY, RVALID
+and RRESP are free in every cycle, and so are the stop (an abort, the session end or an
+image error), the hold of the window check, the header limit and its word count, the
+header's word count, the base address, ARCACHE and ARPROT. RVALID may come while
+nothing is owed, which the drain stage must ignore. The only assumption is the start
+rule: a start comes while the drain stage is idle and out of bus reset and no session
+runs. Both resets are low in the first step.
+
+Three ghost counts follow the design from outside: the beats owed as seen at the port
+alone (ARLEN + 1 on each address handshake, one less on each beat accepted while the
+count is not 0), the words in the buffer, and whether a session has started since the
+last core reset. The last property group is an inductive strengthening that PDR would
+otherwise have to find: the reservations of the burst planner cover the words in the
+buffer and every beat on its way (owed, offered at the port, or planned), and the beats
+that a core reset leaves behind in the drain stage still fit the buffer.
+
+======================================================================================  ====================================
+property                                                                                checker assertion
+======================================================================================  ====================================
+a raised ARVALID holds, with its payload, until the handshake, whatever the core        ``ar_stable_a``
+reset and the stop do (only the bus reset withdraws it)
+no burst crosses a 4 KB boundary, ARLEN + 1 is at most the burst length, and the        ``ar_no_boundary_a``, ``ar_len_a``,
+fixed fields are INCR, 8 bytes and ID 0                                                 ``ar_fixed_fields_a``
+the owed count equals the beats of the bursts handshaken less the beats received        ``owed_follows_port_a``,
+                                                                                        ``owed_in_range_a``
+at most 3 bursts are owed, and none exactly when no beat is owed                        ``bursts_in_range_a``,
+                                                                                        ``bursts_with_beats_a``
+RREADY is high whenever a beat is owed, and busy is ARVALID or a beat owed              ``rready_while_owed_a``,
+                                                                                        ``drain_busy_a``
+the words in the buffer plus the beats owed never exceed the buffer, so it never        ``owed_fits_buffer_a``,
+overflows                                                                               ``buffer_in_range_a``
+ARVALID and RREADY are low while the drain stage is in bus reset                        ``bus_reset_quiet_a``
+the reservations add up and cover every beat on its way (inductive invariant)           ``reservations_add_up_a``,
+                                                                                        ``on_the_way_reserved_a``
+the beats owed and offered fit the buffer, also after a core reset (inductive           ``offered_fits_buffer_a``
+invariant)
+======================================================================================  ====================================
+
+The checker states the bursts rule at the full size (at most 8 bursts and ARLEN at most
+15) and adds rules that need the whole unit: an address is offered only while the
+session runs and lies inside its window, a word on the port holds until it is taken or
+the unit stops, and no word is shown after an abort or the session end.
+
+The proof is unbounded. Before committing it we checked that it can fail, on copies of
+the RTL with one deliberate fault each, run against the harness with ``smtbmc yices``
+in bmc mode at 40 steps: ARVALID dropped when the core side stops offering (caught by
+the hold assertion), the payload reloaded while ARVALID waits (the payload assertion),
+no 4 KB cut (the boundary assertion), a burst planned with one word more room than the
+buffer has (the reservation bound), and ARLEN beats owed instead of ARLEN + 1 (the owed
+count). Each one failed. These runs are not part of ``make formal``.
+
 TAP crossing
 ~~~~~~~~~~~~
 
@@ -423,6 +486,10 @@ What is left out
 * Test reads of a spare word never written are assumed away. A reset ends the session
   in the harness, so operations that go on after a power-on reset alone are covered
   only by the unit tests.
+* The fetch unit is proved only in its drain stage and burst planner, at one small size.
+  The buffer is a count there, and the unpacker, the header, record and CRC checks and
+  the prefetch buffer's storage are left to simulation. The bus reset is the
+  synchronized one, without ``wkl_reset_sync`` in front of it.
 * Nothing else in the block is proved formally.
 
 Simulation twins
@@ -477,7 +544,7 @@ cycles in a row. The model starts once at time zero and no reset clears it.
 Running
 -------
 
-``make formal`` runs the eleven proofs ``FORMAL_JOBS`` at a time (2 by default, because
+``make formal`` runs the twelve proofs ``FORMAL_JOBS`` at a time (2 by default, because
 CI has two cores), longest first, so that the short ones fill the other slot at the end.
 Each proof has a time limit of 600 seconds (``FORMAL_TIMEOUT``) and runs in
 ``build/formal/NAME`` with its log in ``build/formal/NAME.log``. The target prints

@@ -8,8 +8,8 @@ FORMAL_TIMEOUT := 600
 FORMAL_JOBS ?= 2
 
 # Longest first, so that the short proofs fill the other job slot at the end
-FORMAL_PROOFS := collar_three_spares collar_bank collar occ tap_cdc_status tap_cdc_access cmp_push \
-  fifo64 quiesce fifo4 fifo5
+FORMAL_PROOFS := collar_three_spares fetch_drain collar_bank collar occ tap_cdc_status tap_cdc_access \
+  cmp_push fifo64 quiesce fifo4 fifo5
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 
 # A proof counts only if its own target wrote its verdict, so a proof that make never

@@ -11,31 +11,34 @@ module wkl_fetch_checker
     localparam int unsigned CountWidth = $clog2(BUFFER_DEPTH + 1),
     localparam int unsigned WordsWidth = IMAGE_SIZE_WIDTH - 3
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          rst_axi_n,
-    input logic                          axi_rst_n,
-    input axi_ar_t                       lbist_axi_ar,
-    input logic                          axi_lbist_arready,
-    input logic                          axi_lbist_rvalid,
-    input logic                          lbist_axi_rready,
-    input logic                          seq_fetch_start,
-    input logic                          seq_fetch_abort,
-    input logic                          seq_fetch_clear,
-    input logic                          fetch_drain_busy,
-    input logic                          decomp_fetch_request,
-    input logic                          fetch_decomp_available,
-    input logic    [   NUM_CHANNELS-1:0] fetch_decomp_word,
-    input logic    [ BeatsOwedWidth-1:0] beats_owed,
-    input logic    [BurstsOwedWidth-1:0] bursts_owed,
-    input logic    [     CountWidth-1:0] count_q,
-    input logic    [     CountWidth-1:0] reserved,
-    input logic    [     CountWidth-1:0] held,
-    input logic                          beat_write,
-    input logic                          read_enable,
-    input logic                          running_q,
-    input logic    [     ADDR_WIDTH-4:0] base_q,
-    input logic    [     WordsWidth-1:0] window_words_q
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              rst_axi_n,
+    input logic                              axi_rst_n,
+    input axi_ar_t                           lbist_axi_ar,
+    input logic                              axi_lbist_arready,
+    input logic                              axi_lbist_rvalid,
+    input logic                              lbist_axi_rready,
+    input logic                              seq_fetch_start,
+    input logic                              seq_fetch_abort,
+    input logic                              seq_fetch_clear,
+    input logic                              fetch_drain_busy,
+    input logic                              decomp_fetch_request,
+    input logic                              fetch_decomp_available,
+    input logic    [       NUM_CHANNELS-1:0] fetch_decomp_word,
+    input logic    [     BeatsOwedWidth-1:0] beats_owed,
+    input logic    [    BurstsOwedWidth-1:0] bursts_owed,
+    input logic    [         CountWidth-1:0] count_q,
+    input logic    [         CountWidth-1:0] reserved,
+    input logic    [         CountWidth-1:0] held,
+    input logic    [         CountWidth-1:0] outstanding,
+    input logic                              request_q,
+    input logic    [$clog2(BURST_BEATS)-1:0] request_len_q,
+    input logic                              beat_write,
+    input logic                              read_enable,
+    input logic                              running_q,
+    input logic    [         ADDR_WIDTH-4:0] base_q,
+    input logic    [         WordsWidth-1:0] window_words_q
 );
 
   localparam longint unsigned PageBytes = longint'(AXI_BOUNDARY_BYTES);
@@ -54,28 +57,28 @@ module wkl_fetch_checker
 
   // Address channel
   ar_stable_a :
-  assert property (@(posedge clk) disable iff (!axi_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n)
       lbist_axi_ar.valid && !axi_lbist_arready |=> lbist_axi_ar.valid && $stable(
       lbist_axi_ar
   ));
 
   ar_len_a :
-  assert property (@(posedge clk) disable iff (!axi_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n)
       lbist_axi_ar.valid |-> int'(lbist_axi_ar.len) < BURST_BEATS);
 
   ar_fixed_fields_a :
-  assert property (@(posedge clk) disable iff (!axi_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n)
       lbist_axi_ar.valid |-> lbist_axi_ar.size == AXI_SIZE_BEAT &&
       lbist_axi_ar.burst == AXI_BURST_INCR && lbist_axi_ar.id == AXI_READ_ID &&
       lbist_axi_ar.addr[2:0] == 3'b000 && (lbist_axi_ar.addr & ~AddrMask) == '0);
 
   ar_no_boundary_a :
-  assert property (@(posedge clk) disable iff (!axi_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n)
       lbist_axi_ar.valid |-> (ar_first % PageBytes) + ar_bytes <= PageBytes);
 
   // Inside the window of the running session, offered only while it runs
   ar_in_window_a :
-  assert property (@(posedge clk) disable iff (!axi_rst_n || !rst_n) lbist_axi_ar.valid && $rose(
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n || !rst_n) lbist_axi_ar.valid && $rose(
       lbist_axi_ar.valid
   ) |-> running_q && ar_first >= longint'(base_q) * AXI_BEAT_BYTES &&
       ar_first + ar_bytes <= (longint'(base_q) + longint'(window_words_q)) * AXI_BEAT_BYTES);
@@ -95,28 +98,28 @@ module wkl_fetch_checker
   end
 
   owed_follows_port_a :
-  assert property (@(posedge clk) disable iff (!axi_rst_n) int'(beats_owed) == owed_reference_q);
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n) int'(beats_owed) == owed_reference_q);
 
   owed_in_range_a :
-  assert property (@(posedge clk) disable iff (!axi_rst_n) int'(beats_owed) <= OwedMax);
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n) int'(beats_owed) <= OwedMax);
 
   bursts_in_range_a :
-  assert property (@(posedge clk) disable iff (!axi_rst_n) int'(bursts_owed) <= BURSTS_OWED);
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n) int'(bursts_owed) <= BURSTS_OWED);
 
   bursts_with_beats_a :
-  assert property (@(posedge clk) disable iff (!axi_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n)
       (bursts_owed == '0) == (beats_owed == '0));
 
   offered_below_burst_limit_a :
-  assert property (@(posedge clk) disable iff (!axi_rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n) $rose(
       lbist_axi_ar.valid
   ) |-> int'(bursts_owed) < BURSTS_OWED);
 
   rready_while_owed_a :
-  assert property (@(posedge clk) disable iff (!axi_rst_n) beats_owed != '0 |-> lbist_axi_rready);
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n) beats_owed != '0 |-> lbist_axi_rready);
 
   drain_busy_a :
-  assert property (@(posedge clk) disable iff (!axi_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n)
       fetch_drain_busy == (lbist_axi_ar.valid || beats_owed != '0));
 
   // Bus reset
@@ -144,8 +147,37 @@ module wkl_fetch_checker
       int'(reserved) <= BUFFER_DEPTH);
 
   owed_fits_buffer_a :
-  assert property (@(posedge clk) disable iff (!rst_n || !axi_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_axi_n || !axi_rst_n)
       int'(beats_owed) + int'(held) <= BUFFER_DEPTH);
+
+  // The reservations cover the buffer and every beat on its way. What a core reset leaves
+  // in the drain stage was covered before it, so it fits the buffer too.
+  int unsigned offered;
+  int unsigned planned;
+  logic tracked_q;
+
+  assign offered = lbist_axi_ar.valid ? int'(lbist_axi_ar.len) + 1 : 0;
+  assign planned = request_q ? int'(request_len_q) + 1 : 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracked_q <= 1'b0;
+    end else if (seq_fetch_start) begin
+      tracked_q <= 1'b1;
+    end
+  end
+
+  reservations_add_up_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(reserved) == int'(held) + int'(outstanding));
+
+  offered_fits_buffer_a :
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n)
+      int'(beats_owed) + offered <= BUFFER_DEPTH);
+
+  on_the_way_reserved_a :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_axi_n || !axi_rst_n)
+      tracked_q |-> int'(beats_owed) + offered + planned <= int'(outstanding));
 
   no_write_when_full_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -195,6 +227,9 @@ bind wkl_fetch wkl_fetch_checker #(
     .count_q               (count_q),
     .reserved              (reserved),
     .held                  (held),
+    .outstanding           (outstanding),
+    .request_q             (u_issue.request_q),
+    .request_len_q         (u_issue.request_len_q),
     .beat_write            (beat_write),
     .read_enable           (read_enable),
     .running_q             (running_q),
