@@ -93,7 +93,7 @@ void AxiReadSlave::error(const std::string& text) {
   ++errors_;
   const std::string line = "edge " + std::to_string(edge_) + ": " + text;
   if (messages_.size() < kMaxMessages) messages_.push_back(line);
-  if (config_.fail_fast) throw TestFailure("AXI protocol: " + line);
+  if (config_.fail_fast && errors_ == 1) throw TestFailure("AXI protocol: " + line);
 }
 
 void AxiReadSlave::check(const TestContext& test) const {

@@ -72,7 +72,8 @@ struct AxiSlaveConfig {
   // Expected ARCACHE and ARPROT, -1 for any
   int arcache = -1;
   int arprot = -1;
-  // Throw at the first breach instead of only counting it
+  // Throw at the first breach instead of only counting it. Later breaches are counted,
+  // so that a test can go on to its end and report them all.
   bool fail_fast = false;
 };
 

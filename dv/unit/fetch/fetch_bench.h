@@ -3,6 +3,7 @@
 #pragma once
 
 #include <array>
+#include <cstdio>
 #include <cstdint>
 #include <functional>
 #include <memory>
@@ -86,11 +87,13 @@ struct FrameTiming {
   uint64_t fill_limit = 20000;
   uint64_t hold_limit = 20000;
   uint64_t trailer_limit = 20000;
+  // Cycles of the pattern loop without a word taken
+  uint64_t loop_limit = 20000;
   // Cycles from an abort to the end of the session (restore)
   int clear_delay = 8;
 };
 
-enum class Stage { kIdle, kStart, kHeader, kFill, kLoop, kTrailer, kAborting, kEnding, kDone };
+enum class Stage { kIdle, kHeader, kFill, kLoop, kTrailer, kAborting, kEnding, kDone };
 
 // An address as first offered: the edge whose cycle first showed it
 struct Offer {
@@ -132,6 +135,9 @@ struct SessionLog {
   uint64_t unit_abort_edge = 0;
   int errors = 0;
   uint64_t error_edge = 0;
+  // Outputs raised after the session had stopped
+  int after_stop = 0;
+  std::string after_stop_text;
   uint32_t error_cause = 0;
   uint64_t error_addr = 0;
   bool timed_out = false;
@@ -150,8 +156,14 @@ class Bench {
     for (const std::string& arg : test.args()) argv.push_back(arg.c_str());
     context_->commandArgs(static_cast<int>(argv.size()), argv.data());
     context_->fatalOnError(false);
+    trace_ = test.has_arg("+fetch_trace");
     top_ = std::make_unique<Vwkl_fetch_tb>(context_.get(), "top");
+    // Both resets fall after time 0, so that the asynchronous resets act on the random
+    // initial state at once, as they would at power-on
     top_->clk = 0;
+    top_->rst_n = 1;
+    top_->rst_axi_n = 1;
+    top_->eval();
     top_->rst_n = 0;
     top_->rst_axi_n = 0;
     slave_.set_reset(true);
@@ -296,6 +308,7 @@ class Bench {
       check_drain();
       if (edge_ > edge_limit_) test_.fail("bench watchdog: edge " + std::to_string(edge_));
       after_edge();
+      if (trace_) print_ports();
       if (hook_) hook_(*this);
     }
   }
@@ -310,11 +323,17 @@ class Bench {
 
   void set_edge_limit(uint64_t limit) { edge_limit_ = limit; }
 
-  // Session stand-in
+  // Session stand-in. The start is high in the next cycle and taken at the edge that
+  // ends it.
   void start() {
+    // A clear or abort still due in the next cycle must be taken first
+    if (top_->seq_fetch_clear || top_->seq_fetch_abort) step();
     log_ = SessionLog();
-    stage_ = Stage::kStart;
+    stage_ = Stage::kHeader;
     wait_ = 0;
+    top_->seq_fetch_start = 1;
+    log_.start_edge = edge_ + 1;
+    top_->eval();
   }
 
   // Aborts the running session from the next cycle, as the sequencer does on any abort
@@ -326,10 +345,21 @@ class Bench {
 
   bool running() const { return stage_ != Stage::kIdle && stage_ != Stage::kDone; }
 
+  // Ends a session that a failed check left running, so that the next case starts clean
+  void settle() {
+    if (!running()) return;
+    abort();
+    step_until([&] { return !running(); }, 1000);
+    step(2);
+    drain(100000);
+  }
+
   // Runs the session to its end
   const SessionLog& run(uint64_t max_cycles = 2'000'000) {
     if (stage_ == Stage::kIdle || stage_ == Stage::kDone) start();
     if (!step_until([&] { return !running(); }, max_cycles)) test_.fail("session did not end");
+    // Pulses raised on the edge that stopped the unit are seen in the cycles after it
+    step(2);
     return log_;
   }
 
@@ -345,13 +375,35 @@ class Bench {
     const bool available = top_->word_available;
     const uint16_t word = top_->word;
 
+    // Pulses and levels of this cycle were set on the edge before it
+    const uint64_t set_edge = edge_;
     if (top_->fetch_abort) {
       ++log_.unit_aborts;
-      if (log_.unit_abort_edge == 0) log_.unit_abort_edge = edge_ + 1;
+      if (log_.unit_abort_edge == 0) log_.unit_abort_edge = set_edge;
     }
     if (top_->regs_error) {
       ++log_.errors;
-      if (log_.error_edge == 0) log_.error_edge = edge_ + 1;
+      if (log_.error_edge == 0) {
+        log_.error_edge = set_edge;
+        log_.error_cause = top_->regs_cause;
+        log_.error_addr = top_->regs_bad_addr;
+      }
+    }
+    if (top_->record_checked && top_->record_bad && !log_.record_bad && set_edge > log_.start_edge) {
+      log_.record_bad = true;
+      log_.record_bad_pass = stage_ == Stage::kLoop ? pass_ : -1;
+    }
+
+    // Once stopped by an abort or the end, the unit offers no word from the stop edge on,
+    // and raises nothing after it. An error found on the stop edge itself is recorded.
+    const uint64_t stop = log_.abort_edge != 0 ? log_.abort_edge : log_.end_edge;
+    const bool word_late = stop != 0 && set_edge >= stop && available;
+    const bool pulse_late = stop != 0 && set_edge > stop && (top_->fetch_abort || top_->regs_error);
+    if (word_late || pulse_late) {
+      if (log_.after_stop++ == 0)
+        log_.after_stop_text = "edge " + std::to_string(set_edge) + ": " +
+                               (available ? "word available" : top_->fetch_abort ? "abort pulse" : "image error pulse") +
+                               " after the session stopped on edge " + std::to_string(stop);
     }
 
     if (top_->decomp_request) {
@@ -360,6 +412,7 @@ class Bench {
         log_.words.push_back(word);
         log_.word_edges.push_back(edge_ + 1);
         taken_ = true;
+        idle_ = 0;
       } else {
         ++log_.skips;
         taken_ = false;
@@ -394,21 +447,40 @@ class Bench {
     }
   }
 
+  // One line per edge with +fetch_trace: the ports after the edge and the stand-in's
+  // inputs for the next cycle
+  void print_ports() const {
+    const Vwkl_fetch_tb& t = *top_;
+    std::printf(
+        "edge %llu stage %d in %d%d%d%d | hdr %d%d fill %d rec %d%d word %d %04x trl %d%d abort %d err %d cause %d "
+        "addr %llx | ar %d %llx %d rv %d busy %d owed %d\n",
+        static_cast<unsigned long long>(edge_), int(stage_), t.seq_fetch_start, t.seq_fetch_abort, t.seq_fetch_clear,
+        t.decomp_request, t.header_done, t.header_ok, t.filled, t.record_checked, t.record_bad, t.word_available,
+        unsigned(t.word), t.trailer_done, t.trailer_ok, t.fetch_abort, t.regs_error, int(t.regs_cause),
+        static_cast<unsigned long long>(t.regs_bad_addr), t.arvalid, static_cast<unsigned long long>(t.araddr),
+        int(t.arlen), int(slave_.outputs().rvalid), t.drain_busy, slave_.beats_owed());
+  }
+
   void drain_error(const std::string& text) {
     if (drain_errors_++ == 0) first_drain_error_ = "edge " + std::to_string(edge_) + ": " + text;
   }
 
   // After each edge: the busy level follows the offered address and the owed beats of
-  // that edge, and the drain stage is out of reset from the second edge after the
-  // release of rst_axi_n on, with RREADY high from then
+  // that edge. With rst_axi_n released before edge R + 1, the drain stage is in reset
+  // through edge R + 2, and from edge R + 3 on RREADY is high and the bus reset status
+  // is low. The status is high while the pin is low and after edge R + 1, and free after
+  // edge R + 2.
   void check_drain() {
-    if (!top_->rst_axi_n) {
-      if (top_->arvalid || top_->rready) drain_error("ARVALID or RREADY high in the bus reset");
-      return;
-    }
-    const bool drain_out_of_reset = bus_release_edge_ != kNever && edge_ >= bus_release_edge_ + 2;
-    if (!drain_out_of_reset) {
-      if (top_->arvalid || top_->rready) drain_error("ARVALID or RREADY high before the drain stage leaves reset");
+    const bool pin_low = !top_->rst_axi_n;
+    const bool released = !pin_low && bus_release_edge_ != kNever;
+    const bool out_of_reset = released && edge_ >= bus_release_edge_ + 3;
+    const bool status_free = released && edge_ == bus_release_edge_ + 2;
+    if (!status_free && bool(top_->bus_reset_status) == out_of_reset)
+      drain_error(std::string("bus reset status ") + (top_->bus_reset_status ? "high" : "low") + " " +
+                  (pin_low ? "with rst_axi_n low" : "on edge R + " + std::to_string(edge_ - bus_release_edge_)));
+    if (!out_of_reset) {
+      if (top_->arvalid || (top_->rready && !status_free))
+        drain_error("ARVALID or RREADY high before the drain stage leaves reset");
       return;
     }
     if (!top_->rready) drain_error("RREADY low outside the bus reset");
@@ -551,12 +623,6 @@ class Bench {
       case Stage::kIdle:
       case Stage::kDone:
         break;
-      case Stage::kStart:
-        top_->seq_fetch_start = 1;
-        log_.start_edge = edge_ + 1;
-        stage_ = Stage::kHeader;
-        wait_ = 0;
-        break;
       case Stage::kHeader:
         if (top_->header_done) {
           log_.header_done = true;
@@ -585,6 +651,7 @@ class Bench {
           log_.filled = true;
           log_.fill_edge = edge_;
           stage_ = Stage::kLoop;
+          idle_ = 0;
           requested_ = false;
           pass_end_ = false;
           enter_pass(0);
@@ -594,6 +661,12 @@ class Bench {
         }
         break;
       case Stage::kLoop:
+        if (++idle_ > timing_.loop_limit) {
+          log_.timed_out = true;
+          log_.timeout_stage = "next word";
+          begin_abort();
+          break;
+        }
         loop_cycle();
         break;
       case Stage::kTrailer:
@@ -632,6 +705,7 @@ class Bench {
   Registers regs_;
   FrameTiming timing_;
   std::function<void(Bench&)> hook_;
+  bool trace_ = false;
   uint64_t edge_ = 0;
   uint64_t edge_limit_ = 20'000'000;
 
@@ -649,6 +723,7 @@ class Bench {
   bool requested_ = false;
   bool taken_ = false;
   bool pass_end_ = false;
+  uint64_t idle_ = 0;
 
   std::vector<Offer> offers_;
   bool offer_open_ = false;

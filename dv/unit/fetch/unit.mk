@@ -1,8 +1,8 @@
 # Pattern fetch unit tests: the unit on its own with the harness's AXI slave model and a
 # C++ stand-in for the sequencer and the decompressor control
-FETCH_RTL := rtl/wkl_pkg.sv $(sort $(wildcard rtl/wkl_fetch*.sv)) rtl/wkl_regfile_1r1w.sv rtl/wkl_reset_sync.sv \
-  rtl/wkl_sync.sv $(sort $(wildcard rtl/checkers/wkl_fetch*_checker.sv)) rtl/checkers/wkl_regfile_checker.sv \
-  dv/unit/fetch/wkl_fetch_tb.sv
+FETCH_RTL := rtl/wkl_pkg.sv $(sort $(wildcard rtl/wkl_fetch*.sv)) rtl/wkl_fifo.sv rtl/wkl_regfile_1r1w.sv \
+  rtl/wkl_reset_sync.sv rtl/wkl_sync.sv $(sort $(wildcard rtl/checkers/wkl_fetch*_checker.sv)) \
+  rtl/checkers/wkl_fifo_checker.sv rtl/checkers/wkl_regfile_checker.sv dv/unit/fetch/wkl_fetch_tb.sv
 FETCH_CPP := dv/tb/main.cpp dv/tb/axi_slave.cpp dv/tb/env.cpp dv/model/wkl_model.cpp dv/model/wkl_model_comp.cpp \
   dv/model/wkl_model_image.cpp dv/unit/fetch/wkl_fetch_tests.cpp
 FETCH_HEADERS := dv/unit/fetch/fetch_bench.h dv/tb/axi_slave.h dv/tb/test_registry.h dv/model/wkl_model_image.h \

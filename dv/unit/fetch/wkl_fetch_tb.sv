@@ -58,6 +58,7 @@ module wkl_fetch_tb
     output logic [        MISR_WIDTH-1:0] golden_shared,
     output logic                          fetch_abort,
     output logic                          drain_busy,
+    output logic                          bus_reset_status,
     // Decompressor control
     input  logic                          decomp_request,
     output logic                          word_available,
@@ -173,6 +174,7 @@ module wkl_fetch_tb
       .fetch_seq_goldens       (goldens),
       .fetch_seq_abort         (fetch_abort),
       .fetch_drain_busy        (drain_busy),
+      .fetch_bus_reset         (bus_reset_status),
       .decomp_fetch_request    (decomp_request),
       .fetch_decomp_available  (word_available),
       .fetch_decomp_word       (word),
