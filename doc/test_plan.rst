@@ -1173,3 +1173,128 @@ figure                                   target        measured by ``make encode
 cubes that galois encodes                at least 95%  100.0% (1,000 of 1,000)
 cubes on which the two solvers agree     every one     1,000 of 1,000
 =======================================  ============  ===========================
+
+Pattern fetch unit
+------------------
+
+``unit_fetch`` tests ``wkl_fetch`` on its own, built with its bound checkers. A C++
+bench drives the unit's ports from its port list. The harness's AXI4 read slave model
+serves the bus from a sparse memory, with a programmable read latency, random gaps
+between beats, random ARREADY back-pressure or a fixed ARREADY wait, error responses on
+chosen words and a silent mode, and it resets with ``rst_axi_n``. Its protocol monitor
+fails a test at the first rule that the master breaks: ARVALID withdrawn or its payload
+changed before ARREADY, a burst that crosses 4 KB, leaves the window or is not INCR of
+8-byte beats on ID 0, more than 8 bursts or 128 beats owed, RREADY low while a beat is
+owed, or ARVALID high in the bus reset. The bench also checks after every edge that the
+drain status follows the offered address and the owed beats, and that nothing crosses
+the bus before the drain stage leaves a bus reset.
+
+A stand-in for the sequencer and the decompressor control starts the session, waits for
+the header verdict and the fill, and then walks the frame that the accepted header gives:
+one request in the first cycle of every mask, init and shift period, a retry in the next
+period when no word is there, the first shift period of each pass held until the record
+is checked, a capture window between passes, and the trailer verdict after the final
+unload. It aborts on the unit's image error and on its own time limits, and ends every
+session with the clear. Images come from the model's image writer, and the expected
+bursts, words, verdicts, causes and bad addresses from the interface specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it shows
+     - specification section
+   * - axi_slave_model
+     - The slave model against a plain C++ master: the latency of the first beat,
+       beats in order under gaps and back-pressure, the fixed ARREADY wait, error
+       responses on chosen beats, a silent memory that answers late, and a bus reset
+       that drops what is owed. The monitor catches each broken rule alone and passes 8
+       bursts of 16 beats at a 4 KB boundary.
+     - AXI4 read master
+   * - image_model_example
+     - The image writer gives the worked example word by word, and random images of
+       every field extreme read back by bit position with their check words, padding
+       and CRC-32. Each corruption helper breaks exactly its own check.
+     - Image format, Worked example
+   * - fetch_header_accept
+     - Headers with random response settings are accepted at bases on and off 4 KB
+       boundaries (the header split in two bursts), with spare window, with noise in
+       every register field that the check must ignore, with window entries that mask
+       nothing, and with a window that ends exactly at the top of the address space.
+       Every word of the image is read once, in the bursts the specification gives,
+       and no data burst comes before the header is accepted.
+     - AXI4 read master, Header check
+   * - fetch_header_refusals
+     - Each cause of the header check (WINDOW, IDENT, VERSION, FORMAT, SIZE, SETTINGS)
+       with its bad address, every reserved field, the order of the checks when two
+       fail, and the lowest failing word. A refused header delivers no word and is
+       followed by no data burst.
+     - Header check, Image errors
+   * - fetch_stream_order
+     - Images at the extremes of N, L, I and E deliver exactly the mask, init and shift
+       words of the frame in record order, never the pattern number, check word,
+       padding or the unused words of record N.
+     - Frame, Image format
+   * - fetch_record_check
+     - A flipped mask bit, a wrong check word and a wrong pattern number, in record 0, a
+       middle record and record N: causes CHECK and NUMBER with their bad addresses, an
+       abort, and no word after the record's mask words.
+     - Record check, Image errors
+   * - fetch_trailer_crc
+     - A change in a shift word, an init word, a mask word with its check word resealed,
+       an unused word of record N, padding, either golden or the CRC word fails the
+       trailer check with cause CRC and no abort, with the goldens as stored.
+     - Trailer and result, Image errors
+   * - fetch_latency_1, fetch_latency_256, fetch_latency_1024
+     - At a read latency of 1, 256 and 1,024 cycles with one beat per cycle, the fill
+       waits for 113 words or the whole image and no period is skipped after it.
+     - AXI4 read master, Phases of a stored-pattern session, Skipped periods
+   * - fetch_latency_4000
+     - At 4,000 cycles periods are skipped, the words stay right and SKIP_PERIODS
+       counts every skipped request.
+     - Skipped periods
+   * - fetch_gaps_backpressure
+     - Random gaps between beats, ARREADY low 70% of the time and a latency spread of
+       300 cycles, with images at random bases.
+     - AXI4 read master
+   * - fetch_error_responses
+     - SLVERR and DECERR on header words 0, 7 and 15, on records 0, 3 and N and on both
+       trailer words: the cause and the beat's address one edge after its handshake,
+       and an abort for every beat after the header.
+     - Image errors
+   * - fetch_silent_memory
+     - A memory that takes the header address and never answers keeps the drain busy
+       after the abort until it answers. One that falls silent in the loop starves it,
+       and a bus reset then empties the drain stage.
+     - AXI4 read master, Skipped periods, Resets of a stored-pattern session
+   * - fetch_abort_in_flight
+     - Aborts in the header wait, the fill, the loop and the trailer wait at a latency
+       of 1,024 cycles: no burst after the abort, every owed beat accepted and dropped,
+       the drain empty after the last, and the next image at the same base read right.
+     - Abort of a stored-pattern session
+   * - fetch_core_reset_owed
+     - P-01: a core reset alone in the loop at a latency of 1,024 cycles, with about
+       four bursts owed, and one while the header address waits for ARREADY. The address stays offered, the beats are dropped, and
+       a session started in the first cycle after the drain empties reads a new image
+       at the same base.
+     - Resets of a stored-pattern session
+   * - fetch_bus_reset
+     - A bus reset alone in the header wait, the fill, the loop and the trailer wait:
+       cause BUS_RESET with bad address 0, an abort, nothing on the bus until the
+       drain stage leaves reset, and a session started in its first cycle out of reset.
+       A bus reset while idle with beats owed empties the drain stage and is no error.
+     - Resets, Resets of a stored-pattern session
+   * - fetch_abort_around_handshake
+     - P-05: an abort on each edge from 7 before to 3 after the handshake of a data
+       burst whose address waits 4 cycles for ARREADY. The address stays until its
+       handshake, a handshake on the abort edge is owed, and the next session passes.
+     - Abort of a stored-pattern session
+   * - fetch_first_cycle_after_reset
+     - A session started in the first cycle after a core reset, and in the first cycle
+       after the drain stage leaves a bus reset.
+     - Resets, Resets of a stored-pattern session
+
+Every test ends with the monitor's verdict and the drain checks, and a test with several
+cases runs them all and names every one that failed. ``make test-unit_fetch-NAME`` runs
+one test. Run by hand with ``+fetch_trace``, the binary prints the ports at every edge.
