@@ -328,6 +328,7 @@ class Bench {
   void start() {
     // A clear or abort still due in the next cycle must be taken first
     if (top_->seq_fetch_clear || top_->seq_fetch_abort) step();
+    if (top_->drain_busy || top_->bus_reset_status) test_.fail("bench: start while the start rules refuse it");
     log_ = SessionLog();
     stage_ = Stage::kHeader;
     wait_ = 0;
@@ -363,9 +364,12 @@ class Bench {
     return log_;
   }
 
-  // Waits until nothing is offered or owed
+  // Waits until nothing is offered or owed and the drain stage is out of bus reset,
+  // which is when the start rules let a stored-pattern session start
   bool drain(uint64_t max_cycles = 100000) {
-    return step_until([&] { return !top_->drain_busy && slave_.beats_owed() == 0 && !top_->arvalid; }, max_cycles);
+    return step_until(
+        [&] { return !top_->drain_busy && !top_->bus_reset_status && slave_.beats_owed() == 0 && !top_->arvalid; },
+        max_cycles);
   }
 
  private:

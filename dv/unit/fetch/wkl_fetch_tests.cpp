@@ -328,8 +328,8 @@ WKL_TEST(fetch_header_accept) {
   size_t first = 0;
   const SessionLog& log = run_session(bench, &first);
   check_complete(test, bench, odd, log, first, "odd window entries");
+  outcome.run([&] { bench.check_bus(); });
   outcome.done();
-  bench.check_bus();
 }
 
 // Each refusal cause of the header check, alone and beside a later one, with the bad
@@ -472,8 +472,8 @@ WKL_TEST(fetch_header_refusals) {
 
   // And the unit still runs a good session afterwards
   outcome.run([&] { check_next_session(test, bench, random, "after the refusals"); });
+  outcome.run([&] { bench.check_bus(); });
   outcome.done();
-  bench.check_bus();
 }
 
 // Words in frame order at the extremes of every frame field, with record checks passing
@@ -496,8 +496,8 @@ WKL_TEST(fetch_stream_order) {
       outcome.add(failure.what());
     }
   }
+  outcome.run([&] { bench.check_bus(); });
   outcome.done();
-  bench.check_bus();
 }
 
 // A record with a wrong check word or pattern number: the unit reports it bad before the
@@ -567,8 +567,8 @@ WKL_TEST(fetch_record_check) {
     }
   }
   outcome.run([&] { check_next_session(test, bench, random, "after the bad records"); });
+  outcome.run([&] { bench.check_bus(); });
   outcome.done();
-  bench.check_bus();
 }
 
 // The trailer CRC passes on good images and fails on a change anywhere it covers that
@@ -636,8 +636,8 @@ WKL_TEST(fetch_trailer_crc) {
     }
   }
   outcome.run([&] { check_next_session(test, bench, random, "after the CRC mismatches"); });
+  outcome.run([&] { bench.check_bus(); });
   outcome.done();
-  bench.check_bus();
 }
 
 // Read latency 1, 256 and 1,024 with one beat per cycle: once the buffer is full no
@@ -710,8 +710,8 @@ WKL_TEST(fetch_gaps_backpressure) {
   }
   test.check(bench.slave().gap_edges() > 100, "too few gaps");
   test.note(std::to_string(skips) + " skipped periods, " + std::to_string(bench.slave().gap_edges()) + " gap cycles");
+  outcome.run([&] { bench.check_bus(); });
   outcome.done();
-  bench.check_bus();
 }
 
 // SLVERR and DECERR on a header beat, a record beat and each trailer beat
@@ -771,8 +771,8 @@ WKL_TEST(fetch_error_responses) {
     }
   }
   outcome.run([&] { check_next_session(test, bench, random, "after the error responses"); });
+  outcome.run([&] { bench.check_bus(); });
   outcome.done();
-  bench.check_bus();
 }
 
 // A memory that takes addresses and never answers: the header never arrives, the abort
@@ -819,8 +819,8 @@ WKL_TEST(fetch_silent_memory) {
   bench.slave().set_silent(false);
   test.check(bench.drain(10), "silent loop: the bus reset did not empty the drain stage");
   outcome.run([&] { check_next_session(test, bench, random, "after the bus reset"); });
+  outcome.run([&] { bench.check_bus(); });
   outcome.done();
-  bench.check_bus();
 }
 
 // Aborts while bursts are in flight: no burst after the abort, every owed beat accepted
@@ -873,8 +873,8 @@ WKL_TEST(fetch_abort_in_flight) {
       outcome.add(failure.what());
     }
   }
+  outcome.run([&] { bench.check_bus(); });
   outcome.done();
-  bench.check_bus();
 }
 
 // Design review P-01: a core reset alone with beats owed. The drain stage keeps the
@@ -933,8 +933,8 @@ WKL_TEST(fetch_core_reset_owed) {
       outcome.add(failure.what());
     }
   }
+  outcome.run([&] { bench.check_bus(); });
   outcome.done();
-  bench.check_bus();
 }
 
 // A bus reset alone: in HEADER, in the loop and while idle with beats owed. The session
@@ -1006,8 +1006,8 @@ WKL_TEST(fetch_bus_reset) {
   test.check(bench.step_until([&] { return !bench.top().bus_reset_status; }, 10), "idle: still in bus reset");
   test.check_eq(uint32_t(bench.top().regs_cause), uint32_t(kCauseNone), "idle: a bus reset outside a session is an error");
   outcome.run([&] { check_next_session(test, bench, random, "idle bus reset"); });
+  outcome.run([&] { bench.check_bus(); });
   outcome.done();
-  bench.check_bus();
 }
 
 // Design review P-05: an abort on every edge around an address handshake. The offered
@@ -1105,6 +1105,6 @@ WKL_TEST(fetch_first_cycle_after_reset) {
       outcome.add(failure.what());
     }
   }
+  outcome.run([&] { bench.check_bus(); });
   outcome.done();
-  bench.check_bus();
 }
