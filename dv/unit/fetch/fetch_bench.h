@@ -89,6 +89,9 @@ struct FrameTiming {
   uint64_t trailer_limit = 20000;
   // Cycles of the pattern loop without a word taken
   uint64_t loop_limit = 20000;
+  // Abort in the cycle after a bad record shows, as a sequencer may, instead of at the
+  // first shift period of its pass
+  bool abort_on_bad_record = false;
   // Cycles from an abort to the end of the session (restore)
   int clear_delay = 8;
 };
@@ -665,6 +668,11 @@ class Bench {
         }
         break;
       case Stage::kLoop:
+        if (timing_.abort_on_bad_record && top_->record_checked && top_->record_bad) {
+          log_.record_bad_pass = pass_;
+          begin_abort();
+          break;
+        }
         if (++idle_ > timing_.loop_limit) {
           log_.timed_out = true;
           log_.timeout_stage = "next word";

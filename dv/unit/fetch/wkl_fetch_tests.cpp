@@ -502,7 +502,9 @@ WKL_TEST(fetch_stream_order) {
 
 // A record with a wrong check word or pattern number: the unit reports it bad before the
 // pass that uses it shifts, raises the image error with its address and delivers nothing
-// after its mask words
+// after its mask words. Each case runs twice, the second time with the sequencer
+// aborting in the cycle after the bad record shows, so that the abort meets the unit's
+// own image error.
 WKL_TEST(fetch_record_check) {
   Outcome outcome(test);
   std::mt19937_64 random(test.seed() * 0x9E3779B97F4A7C15ULL + 6);
@@ -518,7 +520,9 @@ WKL_TEST(fetch_record_check) {
                                 {{4, 12, 4, 2}, 4, true, false}, {{3, 9, 5, 1}, 1, true, true},
                                 {{3, 9, 5, 0}, 2, true, false},  {{3, 9, 5, 0}, 3, false, true},
                                 {{6, 30, 4, 4}, 5, false, true}, {{6, 30, 4, 3}, 6, true, false}};
-  for (const Case& entry : cases) {
+  for (size_t index = 0; index < 2 * cases.size(); ++index) {
+    const Case& entry = cases[index % cases.size()];
+    bench.timing().abort_on_bad_record = index >= cases.size();
     try {
       Stored stored = make_stored(random, entry.shape);
       const auto& layout = stored.image->layout();
@@ -536,13 +540,15 @@ WKL_TEST(fetch_record_check) {
       place(bench, stored);
       const SessionLog& log = run_session(bench);
       const std::string what = shape_text(entry.shape) + ", record " + std::to_string(entry.pattern) +
-                               (entry.number ? " with a wrong number" : "") + (entry.check ? " with a wrong check" : "");
+                               (entry.number ? " with a wrong number" : "") + (entry.check ? " with a wrong check" : "") +
+                               (bench.timing().abort_on_bad_record ? ", aborted at once by the sequencer" : "");
       ErrorExpect expect;
       expect.cause = entry.number ? kCauseNumber : kCauseCheck;
       const uint64_t record = stored.record_word(entry.pattern);
       expect.addr = entry.number ? stored.addr(record)
                                  : stored.addr(record + uint64_t(2 * entry.shape.entries + 1) / 4);
-      expect.abort_pulse = 1;
+      // The unit's own abort is moot when the sequencer's meets it, but its error is not
+      expect.abort_pulse = bench.timing().abort_on_bad_record ? -1 : 1;
       check_error(test, bench, log, expect, what);
 
       // Every word before the record's check word may be delivered, and none after it
