@@ -1239,7 +1239,9 @@ bursts, words, verdicts, causes and bad addresses from the interface specificati
    * - fetch_record_check
      - A flipped mask bit, a wrong check word and a wrong pattern number, in record 0, a
        middle record and record N: causes CHECK and NUMBER with their bad addresses, an
-       abort, and no word after the record's mask words.
+       abort, and no word after the record's mask words. Every case runs again with the
+       sequencer aborting in the cycle after the bad record shows, and the cause must
+       still be recorded.
      - Record check, Image errors
    * - fetch_trailer_crc
      - A change in a shift word, an init word, a mask word with its check word resealed,
@@ -1290,6 +1292,11 @@ bursts, words, verdicts, causes and bad addresses from the interface specificati
        burst whose address waits 4 cycles for ARREADY. The address stays until its
        handshake, a handshake on the abort edge is owed, and the next session passes.
      - Abort of a stored-pattern session
+   * - fetch_abort_on_header_accept
+     - An abort taken one edge before, on and one edge after the edge on which the
+       header is accepted. The abort wins on and before that edge: no verdict after it,
+       HEADER_OK clear and no data burst.
+     - Requests that meet, Abort of a stored-pattern session
    * - fetch_first_cycle_after_reset
      - A session started in the first cycle after a core reset, and in the first cycle
        after the drain stage leaves a bus reset.

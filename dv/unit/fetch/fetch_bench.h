@@ -402,16 +402,27 @@ class Bench {
     }
 
     // Once stopped by an abort or the end, the unit offers no word from the stop edge on,
-    // and raises nothing after it. An error found on the stop edge itself is recorded.
+    // and raises no pulse or verdict after it. An error found on the stop edge itself is
+    // recorded.
     const uint64_t stop = log_.abort_edge != 0 ? log_.abort_edge : log_.end_edge;
     const bool word_late = stop != 0 && set_edge >= stop && available;
     const bool pulse_late = stop != 0 && set_edge > stop && (top_->fetch_abort || top_->regs_error);
-    if (word_late || pulse_late) {
+    const bool verdict_late = stop != 0 && set_edge > stop &&
+                              ((top_->header_done && !header_done_before_) ||
+                               (top_->trailer_done && !trailer_done_before_) ||
+                               (top_->record_bad && !record_bad_before_) || (top_->regs_header_ok && !header_ok_before_));
+    if (word_late || pulse_late || verdict_late) {
       if (log_.after_stop++ == 0)
         log_.after_stop_text = "edge " + std::to_string(set_edge) + ": " +
-                               (available ? "word available" : top_->fetch_abort ? "abort pulse" : "image error pulse") +
+                               (word_late      ? "word available"
+                                : pulse_late   ? (top_->fetch_abort ? "abort pulse" : "image error pulse")
+                                               : "verdict raised") +
                                " after the session stopped on edge " + std::to_string(stop);
     }
+    header_done_before_ = top_->header_done;
+    trailer_done_before_ = top_->trailer_done;
+    record_bad_before_ = top_->record_bad;
+    header_ok_before_ = top_->regs_header_ok;
 
     if (top_->decomp_request) {
       ++log_.requests;
@@ -736,6 +747,10 @@ class Bench {
   bool taken_ = false;
   bool pass_end_ = false;
   uint64_t idle_ = 0;
+  bool header_done_before_ = false;
+  bool trailer_done_before_ = false;
+  bool record_bad_before_ = false;
+  bool header_ok_before_ = false;
 
   std::vector<Offer> offers_;
   bool offer_open_ = false;

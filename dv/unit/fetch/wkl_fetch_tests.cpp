@@ -1114,3 +1114,53 @@ WKL_TEST(fetch_first_cycle_after_reset) {
   outcome.run([&] { bench.check_bus(); });
   outcome.done();
 }
+
+// An abort taken on the edge on which the header would be accepted wins: HEADER_OK stays
+// clear and no data burst is offered. One edge earlier and one later for contrast.
+WKL_TEST(fetch_abort_on_header_accept) {
+  Outcome outcome(test);
+  std::mt19937_64 random(test.seed() * 0x9E3779B97F4A7C15ULL + 15);
+  const AxiSlaveConfig config = slave_config(test.seed(), 40);
+  const Stored stored = make_stored(random, Shape{6, 50, 4, 2});
+  uint64_t accept = 0;
+  {
+    Bench bench(test, config);
+    place(bench, stored);
+    const SessionLog& log = run_session(bench);
+    accept = log.header_edge;
+    test.check(log.header_ok && accept != 0, "reference run: header not accepted");
+  }
+  for (int offset = -1; offset <= 1; ++offset) {
+    try {
+      const std::string what = "abort on the acceptance edge " + std::string(offset >= 0 ? "+" : "") +
+                               std::to_string(offset);
+      Bench bench(test, config);
+      place(bench, stored);
+      const size_t first = bench.offers().size();
+      const uint64_t abort_edge = accept + uint64_t(int64_t(offset));
+      bench.set_hook([&](Bench& b) {
+        if (b.edge() + 1 == abort_edge) b.abort();
+      });
+      const SessionLog& log = run_session(bench);
+      bench.set_hook(nullptr);
+      Checks checks(test, what);
+      checks.equal(log.abort_edge, abort_edge, "abort edge");
+      size_t data_bursts = 0;
+      for (size_t offer = first; offer < bench.offers().size(); ++offer)
+        if (bench.offers()[offer].addr >= stored.addr(16)) ++data_bursts;
+      if (offset <= 0) {
+        checks.check(!bench.top().regs_header_ok, "header OK shown after the abort won");
+        checks.equal(data_bursts, size_t(0), "data bursts");
+      }
+      checks.check(log.words.empty(), "words delivered");
+      checks.equal(log.errors, 0, "image errors");
+      check_stopped(checks, log);
+      checks.done();
+      test.check(bench.drain(5000), what + ": the drain stage never emptied");
+      bench.check_bus();
+    } catch (const TestFailure& failure) {
+      outcome.add(failure.what());
+    }
+  }
+  outcome.done();
+}
