@@ -125,6 +125,8 @@ struct SessionLog {
   std::vector<uint16_t> words;
   std::vector<uint64_t> word_edges;
   uint64_t requests = 0;
+  // Skipped periods: requests without a word, and first shift periods held for the
+  // record check (holds)
   uint64_t skips = 0;
   uint64_t holds = 0;
   int passes_done = 0;
@@ -161,22 +163,26 @@ class Bench {
     context_->fatalOnError(false);
     trace_ = test.has_arg("+fetch_trace");
     top_ = std::make_unique<Vwkl_fetch_tb>(context_.get(), "top");
-    // Both resets fall after time 0, so that the asynchronous resets act on the random
-    // initial state at once, as they would at power-on
+    // Both resets are low from time 0. A flop whose random initial value already holds
+    // its reset net low sees no falling edge, so it takes its reset value only on the
+    // first clock edge. The bound checkers are off until that edge has passed, because
+    // before it they would judge random values that the hardware never shows.
     top_->clk = 0;
-    top_->rst_n = 1;
-    top_->rst_axi_n = 1;
-    top_->eval();
     top_->rst_n = 0;
     top_->rst_axi_n = 0;
+    context_->assertOn(false);
     slave_.set_reset(true);
     top_->seq_fetch_start = 0;
     top_->seq_fetch_abort = 0;
     top_->seq_fetch_clear = 0;
     top_->decomp_request = 0;
+    top_->occ_fetch_skip = 0;
     set_registers(Registers());
     top_->eval();
-    for (int cycle = 0; cycle < 3; ++cycle) step();
+    if (trace_) print_ports();
+    step();
+    context_->assertOn(true);
+    for (int cycle = 0; cycle < 2; ++cycle) step();
     top_->rst_n = 1;
     bus_reset(false);
     for (int cycle = 0; cycle < 4; ++cycle) step();
@@ -242,6 +248,7 @@ class Bench {
       top_->seq_fetch_abort = 0;
       top_->seq_fetch_clear = 0;
       top_->decomp_request = 0;
+      top_->occ_fetch_skip = 0;
       if (stage_ != Stage::kIdle && stage_ != Stage::kDone) {
         log_.aborted = true;
         log_.ended = true;
@@ -300,6 +307,9 @@ class Bench {
       pins.arcache = top_->arcache;
       pins.arprot = top_->arprot;
       pins.rready = top_->rready;
+      // The first edge takes the random initial state into reset, so its pins are not
+      // judged (see the constructor)
+      if (edge_ == 0) pins = AxiMasterPins();
       track_offers(pins, bus);
       before_edge();
       slave_.tick(pins);
@@ -402,26 +412,21 @@ class Bench {
     }
 
     // Once stopped by an abort or the end, the unit offers no word from the stop edge on,
-    // and raises no pulse or verdict after it. An error found on the stop edge itself is
-    // recorded.
+    // and raises no pulse and no HEADER_OK after it. An error found on the stop edge
+    // itself is recorded. The verdicts to the sequencer may still settle, since nothing
+    // takes them then.
     const uint64_t stop = log_.abort_edge != 0 ? log_.abort_edge : log_.end_edge;
     const bool word_late = stop != 0 && set_edge >= stop && available;
     const bool pulse_late = stop != 0 && set_edge > stop && (top_->fetch_abort || top_->regs_error);
-    const bool verdict_late = stop != 0 && set_edge > stop &&
-                              ((top_->header_done && !header_done_before_) ||
-                               (top_->trailer_done && !trailer_done_before_) ||
-                               (top_->record_bad && !record_bad_before_) || (top_->regs_header_ok && !header_ok_before_));
+    const bool verdict_late = stop != 0 && set_edge > stop && top_->regs_header_ok && !header_ok_before_;
     if (word_late || pulse_late || verdict_late) {
       if (log_.after_stop++ == 0)
         log_.after_stop_text = "edge " + std::to_string(set_edge) + ": " +
                                (word_late      ? "word available"
                                 : pulse_late   ? (top_->fetch_abort ? "abort pulse" : "image error pulse")
-                                               : "verdict raised") +
+                                               : "HEADER_OK raised") +
                                " after the session stopped on edge " + std::to_string(stop);
     }
-    header_done_before_ = top_->header_done;
-    trailer_done_before_ = top_->trailer_done;
-    record_bad_before_ = top_->record_bad;
     header_ok_before_ = top_->regs_header_ok;
 
     if (top_->decomp_request) {
@@ -446,6 +451,7 @@ class Bench {
     wait_ = 1;
     top_->seq_fetch_abort = 1;
     top_->decomp_request = 0;
+    top_->occ_fetch_skip = 0;
     top_->eval();
   }
 
@@ -470,10 +476,10 @@ class Bench {
   void print_ports() const {
     const Vwkl_fetch_tb& t = *top_;
     std::printf(
-        "edge %llu stage %d in %d%d%d%d | hdr %d%d fill %d rec %d%d word %d %04x trl %d%d abort %d err %d cause %d "
+        "edge %llu stage %d in %d%d%d%d%d | hdr %d%d fill %d rec %d%d word %d %04x trl %d%d abort %d err %d cause %d "
         "addr %llx | ar %d %llx %d rv %d busy %d owed %d\n",
         static_cast<unsigned long long>(edge_), int(stage_), t.seq_fetch_start, t.seq_fetch_abort, t.seq_fetch_clear,
-        t.decomp_request, t.header_done, t.header_ok, t.filled, t.record_checked, t.record_bad, t.word_available,
+        t.decomp_request, t.occ_fetch_skip, t.header_done, t.header_ok, t.filled, t.record_checked, t.record_bad, t.word_available,
         unsigned(t.word), t.trailer_done, t.trailer_ok, t.fetch_abort, t.regs_error, int(t.regs_cause),
         static_cast<unsigned long long>(t.regs_bad_addr), t.arvalid, static_cast<unsigned long long>(t.araddr),
         int(t.arlen), int(slave_.outputs().rvalid), t.drain_busy, slave_.beats_owed());
@@ -554,6 +560,7 @@ class Bench {
   // One cycle of the pattern loop
   void loop_cycle() {
     top_->decomp_request = 0;
+    top_->occ_fetch_skip = 0;
     // A period needing a word raised its request in its first cycle; its outcome is known
     // now, at the edge that ended that cycle
     if (requested_) {
@@ -576,9 +583,14 @@ class Bench {
         phase_ = timing_.period - 1;
         return;
       case Slot::kHold:
+        // The first shift period waits for the record check, skipped whole as many times
+        // as needed, each skip told to the unit for its count
         if (!top_->record_checked) {
           ++log_.holds;
-          if (timeout(timing_.hold_limit, "record check")) return;
+          ++log_.skips;
+          if (timeout(timing_.hold_limit / uint64_t(timing_.period), "record check")) return;
+          top_->occ_fetch_skip = 1;
+          phase_ = timing_.period - 1;
           return;
         }
         wait_ = 0;
@@ -629,6 +641,7 @@ class Bench {
     top_->seq_fetch_start = 0;
     top_->seq_fetch_abort = 0;
     top_->seq_fetch_clear = 0;
+    top_->occ_fetch_skip = 0;
     if (stage_ != Stage::kLoop) top_->decomp_request = 0;
     if (!top_->rst_n) return;
 
@@ -747,9 +760,6 @@ class Bench {
   bool taken_ = false;
   bool pass_end_ = false;
   uint64_t idle_ = 0;
-  bool header_done_before_ = false;
-  bool trailer_done_before_ = false;
-  bool record_bad_before_ = false;
   bool header_ok_before_ = false;
 
   std::vector<Offer> offers_;

@@ -61,6 +61,7 @@ module wkl_fetch_tb
     output logic                          bus_reset_status,
     // Decompressor control
     input  logic                          decomp_request,
+    input  logic                          occ_fetch_skip,
     output logic                          word_available,
     output logic [      NUM_CHANNELS-1:0] word,
     // Register file
@@ -176,6 +177,7 @@ module wkl_fetch_tb
       .fetch_drain_busy        (drain_busy),
       .fetch_bus_reset         (bus_reset_status),
       .decomp_fetch_request    (decomp_request),
+      .occ_fetch_skip          (occ_fetch_skip),
       .fetch_decomp_available  (word_available),
       .fetch_decomp_word       (word),
       .fetch_regs_error        (regs_error),

@@ -219,13 +219,14 @@ void check_complete(TestContext& test, Bench& bench, const Stored& stored, const
   check_bursts(checks, bench, stored, first_offer, true);
   check_stopped(checks, log);
 
-  // No data burst before the header is accepted
+  // No data burst before the cycle after the header is accepted, which is on the edge
+  // after the verdict
   for (size_t index = first_offer; index < bench.offers().size(); ++index) {
     const Offer& offer = bench.offers()[index];
-    if (offer.addr >= stored.addr(16) && offer.edge <= log.header_edge) {
+    if (offer.addr >= stored.addr(16) && offer.edge <= log.header_edge + 1) {
       checks.check(false, "data burst at " + hex(offer.addr) + " offered in the cycle ending on edge " +
                               std::to_string(offer.edge) + ", the header was accepted on edge " +
-                              std::to_string(log.header_edge));
+                              std::to_string(log.header_edge + 1));
       break;
     }
   }
@@ -1116,21 +1117,24 @@ WKL_TEST(fetch_first_cycle_after_reset) {
 }
 
 // An abort taken on the edge on which the header would be accepted wins: HEADER_OK stays
-// clear and no data burst is offered. One edge earlier and one later for contrast.
+// clear and no data burst is offered. The header is accepted on the edge after the one
+// that raises the verdict, so the sweep runs from the edge before the verdict to the
+// edge after the acceptance.
 WKL_TEST(fetch_abort_on_header_accept) {
   Outcome outcome(test);
   std::mt19937_64 random(test.seed() * 0x9E3779B97F4A7C15ULL + 15);
   const AxiSlaveConfig config = slave_config(test.seed(), 40);
   const Stored stored = make_stored(random, Shape{6, 50, 4, 2});
-  uint64_t accept = 0;
+  uint64_t verdict = 0;
   {
     Bench bench(test, config);
     place(bench, stored);
     const SessionLog& log = run_session(bench);
-    accept = log.header_edge;
-    test.check(log.header_ok && accept != 0, "reference run: header not accepted");
+    verdict = log.header_edge;
+    test.check(log.header_ok && verdict != 0, "reference run: header not accepted");
   }
-  for (int offset = -1; offset <= 1; ++offset) {
+  const uint64_t accept = verdict + 1;
+  for (int offset = -2; offset <= 1; ++offset) {
     try {
       const std::string what = "abort on the acceptance edge " + std::string(offset >= 0 ? "+" : "") +
                                std::to_string(offset);
@@ -1149,8 +1153,10 @@ WKL_TEST(fetch_abort_on_header_accept) {
       for (size_t offer = first; offer < bench.offers().size(); ++offer)
         if (bench.offers()[offer].addr >= stored.addr(16)) ++data_bursts;
       if (offset <= 0) {
-        checks.check(!bench.top().regs_header_ok, "header OK shown after the abort won");
+        checks.check(!bench.top().regs_header_ok, "HEADER_OK set after the abort won");
         checks.equal(data_bursts, size_t(0), "data bursts");
+      } else {
+        checks.check(bench.top().regs_header_ok, "HEADER_OK clear although the header was accepted");
       }
       checks.check(log.words.empty(), "words delivered");
       checks.equal(log.errors, 0, "image errors");
