@@ -1192,11 +1192,17 @@ the bus before the drain stage leaves a bus reset.
 A stand-in for the sequencer and the decompressor control starts the session, waits for
 the header verdict and the fill, and then walks the frame that the accepted header gives:
 one request in the first cycle of every mask, init and shift period, a retry in the next
-period when no word is there, the first shift period of each pass held until the record
-is checked, a capture window between passes, and the trailer verdict after the final
-unload. It aborts on the unit's image error and on its own time limits, and ends every
-session with the clear. Images come from the model's image writer, and the expected
-bursts, words, verdicts, causes and bad addresses from the interface specification.
+period when no word is there, the first shift period of each pass skipped (and told to
+the unit as a skipped period) while its record is not checked, a capture window between
+passes, and the trailer verdict after the final unload. It aborts on the unit's image
+error and on its own time limits, and ends every session with the clear. Images come
+from the model's image writer, and the expected bursts, words, verdicts, causes and bad
+addresses from the interface specification.
+
+Every run starts from random flop values with both resets low. A flop whose random
+value already holds its reset net low sees no falling edge in simulation and takes its
+reset value on the first clock edge, so the bound checkers and the bus monitor do not
+judge that first edge. They run on every edge after it.
 
 .. list-table::
    :header-rows: 1
