@@ -1278,8 +1278,9 @@ judge that first edge. They run on every edge after it.
      - AXI4 read master, Skipped periods, Resets of a stored-pattern session
    * - fetch_abort_in_flight
      - Aborts in the header wait, the fill, the loop and the trailer wait at a latency
-       of 1,024 cycles: no burst after the abort, every owed beat accepted and dropped,
-       the drain empty after the last, and the next image at the same base read right.
+       of 1,024 cycles: no burst after the abort, every owed beat accepted and dropped
+       (in half the cases with error responses, which raise nothing), the drain empty
+       after the last, and the next image at the same base read right.
      - Abort of a stored-pattern session
    * - fetch_core_reset_owed
      - P-01: a core reset alone in the loop at a latency of 1,024 cycles, with about

@@ -96,7 +96,8 @@ void check_beats(TestContext& test, const Master& master, const std::vector<Requ
       test.check(beat < master.beats.size(), what + ": beats missing");
       const uint64_t word = (burst.addr - kBase) / 8 + uint64_t(index);
       test.check_eq(master.beats[beat].data, memory.at(word), what + ": beat " + std::to_string(beat));
-      test.check_eq(master.beats[beat].last, index + 1 == burst.beats, what + ": RLAST of beat " + std::to_string(beat));
+      test.check_eq(master.beats[beat].last, index + 1 == burst.beats,
+                    what + ": RLAST of beat " + std::to_string(beat));
       test.check_eq(master.beats[beat].resp, kAxiOkay, what + ": RRESP of beat " + std::to_string(beat));
     }
   }

@@ -60,7 +60,8 @@ void check_fields(TestContext& test, const Image& image, const std::vector<Recor
     for (int word = 0; word < length; ++word)
       test.check_eq(channel(index++), pattern < patterns ? records[pattern].shift[word] : uint16_t(0),
                     where + ": shift word");
-    for (; index < first + 4 * uint64_t(stride); ++index) test.check_eq(channel(index), uint16_t(0), where + ": padding");
+    for (; index < first + 4 * uint64_t(stride); ++index)
+      test.check_eq(channel(index), uint16_t(0), where + ": padding");
   }
 
   const uint64_t trailer = 16 + uint64_t(patterns + 1) * uint64_t(stride);

@@ -479,7 +479,8 @@ class Bench {
         "edge %llu stage %d in %d%d%d%d%d | hdr %d%d fill %d rec %d%d word %d %04x trl %d%d abort %d err %d cause %d "
         "addr %llx | ar %d %llx %d rv %d busy %d owed %d\n",
         static_cast<unsigned long long>(edge_), int(stage_), t.seq_fetch_start, t.seq_fetch_abort, t.seq_fetch_clear,
-        t.decomp_request, t.occ_fetch_skip, t.header_done, t.header_ok, t.filled, t.record_checked, t.record_bad, t.word_available,
+        t.decomp_request, t.occ_fetch_skip, t.header_done, t.header_ok, t.filled, t.record_checked, t.record_bad,
+        t.word_available,
         unsigned(t.word), t.trailer_done, t.trailer_ok, t.fetch_abort, t.regs_error, int(t.regs_cause),
         static_cast<unsigned long long>(t.regs_bad_addr), t.arvalid, static_cast<unsigned long long>(t.araddr),
         int(t.arlen), int(slave_.outputs().rvalid), t.drain_busy, slave_.beats_owed());

@@ -25,12 +25,14 @@ class Checks {
   }
   template <typename A, typename B>
   void equal(const A& seen, const B& expected, const std::string& text) {
-    if (!(seen == expected)) failures_.push_back(text + " " + hex(uint64_t(seen)) + ", expected " + hex(uint64_t(expected)));
+    if (!(seen == expected))
+      failures_.push_back(text + " " + hex(uint64_t(seen)) + ", expected " + hex(uint64_t(expected)));
   }
   void done() {
     if (failures_.empty()) return;
     std::string text = what_ + ":";
-    for (size_t index = 0; index < failures_.size() && index < 6; ++index) text += (index ? "; " : " ") + failures_[index];
+    for (size_t index = 0; index < failures_.size() && index < 6; ++index)
+      text += (index ? "; " : " ") + failures_[index];
     if (failures_.size() > 6) text += "; and " + std::to_string(failures_.size() - 6) + " more";
     test_.fail(text);
   }
@@ -285,7 +287,8 @@ void check_error(TestContext& test, Bench& bench, const SessionLog& log, const E
   }
   if (expect.abort_pulse >= 0)
     checks.check(log.unit_aborts == expect.abort_pulse,
-                 "abort pulses " + std::to_string(log.unit_aborts) + ", expected " + std::to_string(expect.abort_pulse));
+                 "abort pulses " + std::to_string(log.unit_aborts) + ", expected " +
+                     std::to_string(expect.abort_pulse));
   check_stopped(checks, log);
   checks.done();
 }
@@ -402,7 +405,8 @@ WKL_TEST(fetch_header_refusals) {
        [](Stored&, Registers& regs) { regs.macro_bound ^= 0x10000; }},
       {"macro bound bit 0", kCauseSettings, 2, flip(2, 32)},
       {"capture enable bit 16", kCauseSettings, 2, flip(2, 16)},
-      {"cluster static mask", kCauseSettings, 3, [](Stored&, Registers& regs) { regs.static_mask_cluster ^= 1ull << 59; }},
+      {"cluster static mask", kCauseSettings, 3,
+       [](Stored&, Registers& regs) { regs.static_mask_cluster ^= 1ull << 59; }},
       {"shared static mask", kCauseSettings, 4, flip(4, 63)},
       {"single pulse in the image", kCauseSettings, 1, flip(1, 32)},
       {"window 9 in the image", kCauseSettings, 9, flip(9, 32 + 23)},
@@ -541,7 +545,8 @@ WKL_TEST(fetch_record_check) {
       place(bench, stored);
       const SessionLog& log = run_session(bench);
       const std::string what = shape_text(entry.shape) + ", record " + std::to_string(entry.pattern) +
-                               (entry.number ? " with a wrong number" : "") + (entry.check ? " with a wrong check" : "") +
+                               (entry.number ? " with a wrong number" : "") +
+                               (entry.check ? " with a wrong check" : "") +
                                (bench.timing().abort_on_bad_record ? ", aborted at once by the sequencer" : "");
       ErrorExpect expect;
       expect.cause = entry.number ? kCauseNumber : kCauseCheck;
@@ -558,7 +563,8 @@ WKL_TEST(fetch_record_check) {
       const size_t delivered = stored.words_through_masks(entry.pattern);
       const size_t masks = 2 * size_t(entry.shape.entries);
       checks.check(log.words.size() + masks >= delivered && log.words.size() <= delivered,
-                   std::to_string(log.words.size()) + " words delivered, expected " + std::to_string(delivered - masks) +
+                   std::to_string(log.words.size()) + " words delivered, expected " +
+                       std::to_string(delivered - masks) +
                        " to " + std::to_string(delivered));
       const auto expected = stored.image->session_words();
       for (size_t index = 0; index < std::min(delivered, log.words.size()); ++index)
@@ -607,7 +613,8 @@ WKL_TEST(fetch_trailer_crc) {
          const int patterns = int(stored.header.patterns);
          stored.image->set_channel_word(stored.image->layout().shift_index(patterns, 2), 0x5A5A);
        }, false},
-      {"padding", [](Stored& stored) { stored.image->flip_bit(stored.record_word(1) + uint64_t(stored.stride()) - 1, 63); },
+      {"padding",
+       [](Stored& stored) { stored.image->flip_bit(stored.record_word(1) + uint64_t(stored.stride()) - 1, 63); },
        false},
       {"golden cluster", [](Stored& stored) { stored.image->flip_bit(stored.trailer_word(), 3); }, true},
       {"golden shared", [](Stored& stored) { stored.image->flip_bit(stored.trailer_word(), 60); }, true},
@@ -831,7 +838,8 @@ WKL_TEST(fetch_silent_memory) {
 }
 
 // Aborts while bursts are in flight: no burst after the abort, every owed beat accepted
-// and dropped, the drain stage empty after the last, and a new image read right
+// and dropped (with its error response, if any), the drain stage empty after the last,
+// and a new image read right
 WKL_TEST(fetch_abort_in_flight) {
   Outcome outcome(test);
   std::mt19937_64 random(test.seed() * 0x9E3779B97F4A7C15ULL + 10);
@@ -852,10 +860,16 @@ WKL_TEST(fetch_abort_in_flight) {
       const size_t first = bench.offers().size();
       uint64_t in_stage = 0;
       int owed_at_abort = -1;
+      // In every other case the beats still owed at the abort come back with error
+      // responses, which the stopped unit must drop with their words
+      const bool errors_after = index % 2 == 0;
       bench.set_hook([&](Bench& b) {
         if (b.stage() == point.first && ++in_stage == uint64_t(point.second)) {
           owed_at_abort = b.slave().beats_owed();
           b.abort();
+          if (errors_after)
+            for (uint64_t word = 0; word < stored.words(); ++word)
+              b.slave().set_error(stored.addr(word), word % 2 ? kAxiSlverr : kAxiDecerr);
         }
       });
       bench.settle();
@@ -864,16 +878,20 @@ WKL_TEST(fetch_abort_in_flight) {
       bench.set_hook(nullptr);
       test.check(log.aborted && owed_at_abort >= 0, what + ": abort never placed");
       Checks checks(test, what);
+      checks.equal(uint32_t(bench.top().regs_cause), uint32_t(kCauseNone), "cause");
       for (size_t offer = first; offer < bench.offers().size(); ++offer)
         checks.check(bench.offers()[offer].edge <= log.abort_edge + 1,
                      "burst at " + hex(bench.offers()[offer].addr) + " first offered in the cycle ending on edge " +
-                         std::to_string(bench.offers()[offer].edge) + ", abort on edge " + std::to_string(log.abort_edge));
+                         std::to_string(bench.offers()[offer].edge) + ", abort on edge " +
+                         std::to_string(log.abort_edge));
       checks.equal(log.errors, 0, "image errors");
       check_stopped(checks, log);
       checks.done();
       test.check(bench.drain(10000), what + ": the drain stage never emptied");
+      test.check_eq(uint32_t(bench.top().regs_cause), uint32_t(kCauseNone), what + ": cause after the drain");
+      bench.slave().clear_all_errors();
       test.note(what + " in stage " + std::to_string(int(point.first)) + " with " + std::to_string(owed_at_abort) +
-                " beats owed");
+                " beats owed" + (errors_after ? ", answered with error responses" : ""));
       // The next image lies at the same base, so a stale beat would be read as its own
       check_next_session(test, bench, random, what, kBase);
     } catch (const TestFailure& failure) {
@@ -905,7 +923,8 @@ WKL_TEST(fetch_core_reset_owed) {
       bench.start();
       if (round < 3) {
         // In the loop, with the data bursts of a 1,024-cycle memory in flight
-        test.check(bench.step_until([&] { return bench.stage() == Stage::kLoop; }, 60000), what + ": loop never reached");
+        test.check(bench.step_until([&] { return bench.stage() == Stage::kLoop; }, 60000),
+                   what + ": loop never reached");
         bench.step(round == 0 ? 1500 : round == 1 ? 3000 : 6000);
       } else {
         // The header address is still waiting for ARREADY
@@ -915,6 +934,9 @@ WKL_TEST(fetch_core_reset_owed) {
       const int owed = bench.slave().beats_owed();
       const bool offered = bench.top().arvalid;
       bench.core_reset(true);
+      // In round 1 the owed beats come back with error responses, dropped like the others
+      if (round == 1)
+        for (uint64_t word = 0; word < stored.words(); ++word) bench.slave().set_error(stored.addr(word), kAxiSlverr);
       bench.step(1 + random() % 8);
       bench.core_reset(false);
       Checks checks(test, what);
@@ -931,6 +953,8 @@ WKL_TEST(fetch_core_reset_owed) {
       // Start in the first cycle that the drain rule allows, with a new image at the same
       // base, so that a stale beat would be read as the new header
       test.check(bench.step_until([&] { return !bench.top().drain_busy; }, 20000), what + ": drain never emptied");
+      test.check_eq(uint32_t(bench.top().regs_cause), uint32_t(kCauseNone), what + ": cause after the drain");
+      bench.slave().clear_all_errors();
       const Stored next = make_stored(random, Shape{3, 20, 4, 1}, kBase);
       place(bench, next);
       size_t first = 0;
@@ -1011,7 +1035,8 @@ WKL_TEST(fetch_bus_reset) {
   bench.step(3);
   bench.bus_reset(false);
   test.check(bench.step_until([&] { return !bench.top().bus_reset_status; }, 10), "idle: still in bus reset");
-  test.check_eq(uint32_t(bench.top().regs_cause), uint32_t(kCauseNone), "idle: a bus reset outside a session is an error");
+  test.check_eq(uint32_t(bench.top().regs_cause), uint32_t(kCauseNone),
+                "idle: a bus reset outside a session is an error");
   outcome.run([&] { check_next_session(test, bench, random, "idle bus reset"); });
   outcome.run([&] { bench.check_bus(); });
   outcome.done();
@@ -1043,7 +1068,8 @@ WKL_TEST(fetch_abort_around_handshake) {
   }
   for (int offset = -7; offset <= 3; ++offset) {
     try {
-      const std::string what = "abort on handshake edge " + std::string(offset >= 0 ? "+" : "") + std::to_string(offset);
+      const std::string what =
+          "abort on handshake edge " + std::string(offset >= 0 ? "+" : "") + std::to_string(offset);
       Bench bench(test, config);
       place(bench, stored);
       const size_t first = bench.offers().size();
