@@ -1177,7 +1177,9 @@ cubes on which the two solvers agree     every one     1,000 of 1,000
 Pattern fetch unit
 ------------------
 
-``unit_fetch`` tests ``wkl_fetch`` on its own, built with its bound checkers. A C++
+``unit_fetch`` tests ``wkl_fetch`` on its own, built with its bound checkers, at the
+default address width of 40 bits, and ``unit_fetch_a32`` runs the same tests at the
+smallest width of 32 bits. A C++
 bench drives the unit's ports from its port list. The harness's AXI4 read slave model
 serves the bus from a sparse memory, with a programmable read latency, random gaps
 between beats, random ARREADY back-pressure or a fixed ARREADY wait, error responses on

@@ -12,9 +12,14 @@ using model::RecordWords;
 
 namespace {
 
-constexpr uint64_t kBase = 0x12'3400'0000ull;
+// The binary is built for one value of the unit's ADDR_WIDTH
+#ifndef WKL_FETCH_ADDR_WIDTH
+#define WKL_FETCH_ADDR_WIDTH 40
+#endif
+constexpr int kAddressWidth = WKL_FETCH_ADDR_WIDTH;
+constexpr uint64_t kAddressTop = 1ull << kAddressWidth;
+constexpr uint64_t kBase = kAddressWidth > 32 ? 0x12'3400'0000ull : 0x8340'0000ull;
 constexpr uint64_t kPage = 4096;
-constexpr uint64_t kAddressTop = 1ull << 40;
 
 // Collects every failed check of a session, so that one run names all that went wrong
 class Checks {
