@@ -198,7 +198,8 @@ inline void stored_header_refused_case(TestContext& test) {
        registers([](Config& c) { c.windows[14] = stored_window(true, 63, 9, 2); })},
   };
 
-  for (const HeaderCase& header_case : cases) {
+  StoredCases log(test, harness);
+  for (const HeaderCase& header_case : cases) log.run([&] {
     StoredCase run = good;
     header_case.change(run);
     const std::string what = "header with " + header_case.name;
@@ -209,12 +210,18 @@ inline void stored_header_refused_case(TestContext& test) {
     const uint32_t fence = read_ok(test, harness, WKL_REG_FENCE);
     const uint32_t hist = read_ok(test, harness, WKL_REG_HIST_STATUS);
     const uint64_t requests = harness.accel().requests();
-    bool touched = false;
+    std::string touched;
     const int callback = harness.add_callback([&](Harness& h) {
       const PortSnapshot& ports = h.ports();
-      if (ports.quiesce_req || ports.part_se || ports.part_iso || ports.part_macro_wblock || ports.pe_clk_force ||
-          ports.part_rst_n != 0x1FFFF)
-        touched = true;
+      if (!touched.empty()) return;
+      if (ports.quiesce_req) touched = "lbist_acc_quiesce_req";
+      if (ports.part_se) touched = "lbist_part_se";
+      if (ports.part_iso) touched = "lbist_part_iso";
+      if (ports.part_macro_wblock) touched = "lbist_part_macro_wblock";
+      if (ports.pe_clk_force) touched = "lbist_clu_pe_clk_force";
+      if (ports.part_rst_n != 0x1FFFF) touched = "lbist_part_rst_n";
+      if (ports.part_pulse != 0x1FFFF) touched = "lbist_part_clk";
+      if (!touched.empty()) touched += " at edge " + std::to_string(h.cycle());
     });
     const StoredPrediction expected = predict_stored(run, setup);
     test.check(expected.header_check == header_case.cause,
@@ -223,7 +230,7 @@ inline void stored_header_refused_case(TestContext& test) {
     wait_idle(test, harness, 20000);
     harness.remove_callback(callback);
     harness.step(4);
-    test.check(!touched, what + ": a partition-facing output or the quiesce request changed");
+    test.check(touched.empty(), what + ": " + touched + " changed");
     test.check_eq(harness.accel().requests(), requests, what + ": quiesce requests");
     check_stored_end(test, harness, run.window.base, expected, before, what);
     test.check_eq(read_ok(test, harness, WKL_REG_FENCE), fence, what + ": FENCE");
@@ -240,10 +247,11 @@ inline void stored_header_refused_case(TestContext& test) {
     wait_drained(test, harness, 4000);
     harness.axi().check(test);
     check_accelerator(test, harness);
-  }
+  });
 
   // The good header still passes after all of them
-  run_stored(test, harness, good, "the good header after the refusals");
+  log.run([&] { run_stored(test, harness, good, "the good header after the refusals"); });
+  log.finish();
 }
 
 // A bad record aborts before its pass shifts (design review P-02). The setup's X cells
@@ -284,7 +292,8 @@ inline void stored_record_check_case(TestContext& test) {
       {"a mask bit of the mask-only record", StoredCause::kCheck, config.patterns},
       {"a flipped check word in record 101", StoredCause::kCheck, 101},
   };
-  for (const RecordCase& record_case : cases) {
+  StoredCases log(test, harness);
+  for (const RecordCase& record_case : cases) log.run([&] {
     StoredCase run = good;
     StoredImage& image = run.image;
     const uint64_t record = record_case.record;
@@ -325,8 +334,9 @@ inline void stored_record_check_case(TestContext& test) {
       test.check_eq(read_ok(test, harness, WKL_REG_SIGNATURE(partition)), expected.session.signature[partition],
                     what + ": SIGNATURE" + std::to_string(partition) + " against the passes before the record");
     wait_drained(test, harness, 20000);
-  }
-  run_stored(test, harness, good, "the good image after the bad records");
+  });
+  log.run([&] { run_stored(test, harness, good, "the good image after the bad records"); });
+  log.finish();
 }
 
 }  // namespace wkl::tests

@@ -145,7 +145,8 @@ WKL_TEST(stored_crc_mismatch) {
       {"a wrong CRC with GOLDEN_ENABLE clear", true, false, true},
       {"a good CRC with GOLDEN_ENABLE clear", true, false, false},
   };
-  for (const CrcCase& crc_case : cases) {
+  StoredCases log(test, harness);
+  for (const CrcCase& crc_case : cases) log.run([&] {
     StoredCase run = good;
     run.config.golden_enable = crc_case.golden_enable;
     if (crc_case.bad_crc) {
@@ -162,7 +163,8 @@ WKL_TEST(stored_crc_mismatch) {
     if (crc_case.fault) test.check(session.failed_clusters == (1u << 12), crc_case.name + ": model's failed clusters");
     test.check_eq(session.result, crc_case.bad_crc || crc_case.fault ? int(model::kResultFail) : int(model::kResultPass),
                   crc_case.name + ": model's result");
-  }
+  });
+  log.finish();
 }
 
 // An error response on a header, a record and a trailer beat
@@ -193,7 +195,8 @@ WKL_TEST(stored_error_response) {
       {"SLVERR on trailer word 0", trailer, kAxiSlverr},
       {"DECERR on trailer word 1", trailer + 1, kAxiDecerr},
   };
-  for (const ErrorCase& error_case : cases) {
+  StoredCases log(test, harness);
+  for (const ErrorCase& error_case : cases) log.run([&] {
     const std::string what = error_case.name;
     const uint64_t addr = good.window.base + 8 * error_case.word;
     harness.axi().clear_all_errors();
@@ -241,10 +244,13 @@ WKL_TEST(stored_error_response) {
     wait_drained(test, harness, 20000);
     harness.axi().check(test);
     check_accelerator(test, harness);
-  }
+  });
 
-  harness.axi().clear_all_errors();
-  run_stored(test, harness, good, "a good session after the error responses", {false});
+  log.run([&] {
+    harness.axi().clear_all_errors();
+    run_stored(test, harness, good, "a good session after the error responses", {false});
+  });
+  log.finish();
 }
 
 // A memory that stops answering: the watchdog ends the session in HEADER, in FILL and in
@@ -272,7 +278,8 @@ WKL_TEST(stored_silent_memory) {
       {"silent after the header", 16, kPhaseFill},
       {"silent in the pattern loop", 400, WKL_PHASE_SHIFT},
   };
-  for (const SilentCase& silent : cases) {
+  StoredCases log(test, harness);
+  for (const SilentCase& silent : cases) log.run([&] {
     const std::string what = silent.name;
     harness.axi().clear_log();
     harness.axi().set_silent(silent.beats_first == 0);
@@ -323,5 +330,6 @@ WKL_TEST(stored_silent_memory) {
     program_stored(test, harness, good);
     run_stored(test, harness, good, what + ": the next stored-pattern session", {false});
     harness.axi().check(test);
-  }
+  });
+  log.finish();
 }

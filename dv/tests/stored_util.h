@@ -186,7 +186,14 @@ inline void check_stored_end(TestContext& test, Harness& harness, uint64_t base,
   const uint32_t status = read_ok(test, harness, WKL_REG_STATUS);
   test.check(!(status & WKL_STATUS_BUSY_MASK), what + ": STATUS.BUSY after the session");
   test.check_eq(status_phase(status), WKL_PHASE_IDLE, what + ": STATUS.PHASE");
-  test.check_eq(status_result(status), uint32_t(session.result), what + ": STATUS.RESULT");
+  if (status_result(status) != uint32_t(session.result)) {
+    test.fail(what + ": STATUS.RESULT: expected " + std::to_string(session.result) + ", seen " +
+              std::to_string(status_result(status)) + ", with ERROR " + hex(read_ok(test, harness, WKL_REG_ERROR)) +
+              ", IMAGE_STATUS " + hex(read_ok(test, harness, kRegImageStatus)) + ", IMAGE_BAD_ADDR " +
+              hex(bad_address(test, harness)) + ", SKIP_PERIODS " + std::to_string(read_ok(test, harness, kRegSkipPeriods)) +
+              ", PROGRESS " + hex(read_ok(test, harness, WKL_REG_PROGRESS)) + ", " +
+              std::to_string(harness.axi().beats().size()) + " beats read");
+  }
   test.check((status & kStatusStored) != 0, what + ": STATUS.STORED clear after a stored-pattern session");
   const uint32_t error = read_ok(test, harness, WKL_REG_ERROR);
   test.check_eq(error & kStoredErrorClasses, session.errors, what + ": ERROR");
@@ -269,6 +276,49 @@ inline StoredRun run_stored(TestContext& test, Harness& harness, const StoredCas
   check_accelerator(test, harness);
   return result;
 }
+
+// Runs the cases of a test one after another, keeps going after a failed one, and fails
+// the test at the end with every failed case, so that one run gives every case
+class StoredCases {
+ public:
+  StoredCases(TestContext& test, Harness& harness) : test_(test), harness_(harness) {}
+
+  void run(const std::function<void()>& body) {
+    try {
+      recover();
+      body();
+    } catch (const TestFailure& failure) {
+      failures_.push_back(failure.what());
+    }
+    ++cases_;
+  }
+
+  void finish() {
+    if (failures_.empty()) return;
+    std::string text = std::to_string(failures_.size()) + " of " + std::to_string(cases_) + " cases failed";
+    for (const std::string& failure : failures_) text += "; " + failure;
+    test_.fail(text);
+  }
+
+ private:
+  // A failed case may leave a session running or beats owed
+  void recover() {
+    if (failures_.empty()) return;
+    if (harness_.ports().busy) {
+      harness_.queue_write(WKL_REG_CTRL, WKL_CTRL_ABORT_MASK);
+      harness_.step_until([](const Harness& h) { return !h.ports().busy; }, 200000);
+    }
+    harness_.axi().set_silent(false);
+    harness_.axi().clear_all_errors();
+    harness_.step(4000);
+    harness_.accel().clear_errors();
+  }
+
+  TestContext& test_;
+  Harness& harness_;
+  std::vector<std::string> failures_;
+  int cases_ = 0;
+};
 
 // Unknown cells of each unload, [pass][class][chain] as shift cycles, from a run of the
 // LBIST model with this image's stimulus and no stream masks
