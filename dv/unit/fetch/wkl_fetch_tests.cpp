@@ -502,7 +502,9 @@ WKL_TEST(fetch_stream_order) {
 
 // A record with a wrong check word or pattern number: the unit reports it bad before the
 // pass that uses it shifts, raises the image error with its address and delivers nothing
-// after its mask words
+// after its mask words. Each case runs twice, the second time with the sequencer
+// aborting in the cycle after the bad record shows, so that the abort meets the unit's
+// own image error.
 WKL_TEST(fetch_record_check) {
   Outcome outcome(test);
   std::mt19937_64 random(test.seed() * 0x9E3779B97F4A7C15ULL + 6);
@@ -518,7 +520,9 @@ WKL_TEST(fetch_record_check) {
                                 {{4, 12, 4, 2}, 4, true, false}, {{3, 9, 5, 1}, 1, true, true},
                                 {{3, 9, 5, 0}, 2, true, false},  {{3, 9, 5, 0}, 3, false, true},
                                 {{6, 30, 4, 4}, 5, false, true}, {{6, 30, 4, 3}, 6, true, false}};
-  for (const Case& entry : cases) {
+  for (size_t index = 0; index < 2 * cases.size(); ++index) {
+    const Case& entry = cases[index % cases.size()];
+    bench.timing().abort_on_bad_record = index >= cases.size();
     try {
       Stored stored = make_stored(random, entry.shape);
       const auto& layout = stored.image->layout();
@@ -536,13 +540,15 @@ WKL_TEST(fetch_record_check) {
       place(bench, stored);
       const SessionLog& log = run_session(bench);
       const std::string what = shape_text(entry.shape) + ", record " + std::to_string(entry.pattern) +
-                               (entry.number ? " with a wrong number" : "") + (entry.check ? " with a wrong check" : "");
+                               (entry.number ? " with a wrong number" : "") + (entry.check ? " with a wrong check" : "") +
+                               (bench.timing().abort_on_bad_record ? ", aborted at once by the sequencer" : "");
       ErrorExpect expect;
       expect.cause = entry.number ? kCauseNumber : kCauseCheck;
       const uint64_t record = stored.record_word(entry.pattern);
       expect.addr = entry.number ? stored.addr(record)
                                  : stored.addr(record + uint64_t(2 * entry.shape.entries + 1) / 4);
-      expect.abort_pulse = 1;
+      // The unit's own abort is moot when the sequencer's meets it, but its error is not
+      expect.abort_pulse = bench.timing().abort_on_bad_record ? -1 : 1;
       check_error(test, bench, log, expect, what);
 
       // Every word before the record's check word may be delivered, and none after it
@@ -1106,5 +1112,55 @@ WKL_TEST(fetch_first_cycle_after_reset) {
     }
   }
   outcome.run([&] { bench.check_bus(); });
+  outcome.done();
+}
+
+// An abort taken on the edge on which the header would be accepted wins: HEADER_OK stays
+// clear and no data burst is offered. One edge earlier and one later for contrast.
+WKL_TEST(fetch_abort_on_header_accept) {
+  Outcome outcome(test);
+  std::mt19937_64 random(test.seed() * 0x9E3779B97F4A7C15ULL + 15);
+  const AxiSlaveConfig config = slave_config(test.seed(), 40);
+  const Stored stored = make_stored(random, Shape{6, 50, 4, 2});
+  uint64_t accept = 0;
+  {
+    Bench bench(test, config);
+    place(bench, stored);
+    const SessionLog& log = run_session(bench);
+    accept = log.header_edge;
+    test.check(log.header_ok && accept != 0, "reference run: header not accepted");
+  }
+  for (int offset = -1; offset <= 1; ++offset) {
+    try {
+      const std::string what = "abort on the acceptance edge " + std::string(offset >= 0 ? "+" : "") +
+                               std::to_string(offset);
+      Bench bench(test, config);
+      place(bench, stored);
+      const size_t first = bench.offers().size();
+      const uint64_t abort_edge = accept + uint64_t(int64_t(offset));
+      bench.set_hook([&](Bench& b) {
+        if (b.edge() + 1 == abort_edge) b.abort();
+      });
+      const SessionLog& log = run_session(bench);
+      bench.set_hook(nullptr);
+      Checks checks(test, what);
+      checks.equal(log.abort_edge, abort_edge, "abort edge");
+      size_t data_bursts = 0;
+      for (size_t offer = first; offer < bench.offers().size(); ++offer)
+        if (bench.offers()[offer].addr >= stored.addr(16)) ++data_bursts;
+      if (offset <= 0) {
+        checks.check(!bench.top().regs_header_ok, "header OK shown after the abort won");
+        checks.equal(data_bursts, size_t(0), "data bursts");
+      }
+      checks.check(log.words.empty(), "words delivered");
+      checks.equal(log.errors, 0, "image errors");
+      check_stopped(checks, log);
+      checks.done();
+      test.check(bench.drain(5000), what + ": the drain stage never emptied");
+      bench.check_bus();
+    } catch (const TestFailure& failure) {
+      outcome.add(failure.what());
+    }
+  }
   outcome.done();
 }
