@@ -62,6 +62,48 @@ WKL_TEST(stored_latency_4000) {
   }
 }
 
+// The worked example of the specification at S = 8: the shift pulses of passes 1 and 2
+// against the last shift pulse of pass 0
+WKL_TEST(stored_frame_timing) {
+  const env::ChainSetup setup = env::uniform_setup(4, 3);
+  Config config;
+  config.patterns = 2;
+  config.shift_length = 4;
+  config.pe_force_capture = true;
+  config.windows[0] = 0x0003021D;
+  StoredCase run;
+  run.config = config;
+  run.image = make_stored_image(stored_header(config, 4, 1), 1);
+  for (uint32_t word = 0; word < 4; ++word) {
+    run.image.set_channel(run.image.record_index(0, run.image.init_offset(word)), uint16_t(0xA001 + word));
+    run.image.set_channel(run.image.record_index(1, run.image.init_offset(word)), uint16_t(0xA101 + word));
+    run.image.set_channel(run.image.record_index(0, run.image.shift_offset(word)), uint16_t(0xB001 + word));
+    run.image.set_channel(run.image.record_index(1, run.image.shift_offset(word)), uint16_t(0xB101 + word));
+  }
+  run.image.set_entry(1, 0, 0x00020115);
+  run.image.set_entry(2, 0, 0x0003000F);
+  run.image.seal();
+  run.window = stored_window_of(run.image);
+  seal_passing(test, run, setup);
+
+  Harness harness(test, setup);
+  harness.reset();
+  stored_memory(harness, 5, 1, &run);
+  std::vector<uint64_t> pulses;
+  StoredRunOptions options;
+  options.skips = false;
+  options.on_edge = [&](Harness& h) {
+    if ((h.ports().part_pulse & 1) && (h.ports().part_se_before & 1)) pulses.push_back(h.cycle());
+  };
+  run_stored(test, harness, run, "worked example", options);
+  test.check_eq(pulses.size(), size_t(12), "shift pulses");
+  const uint64_t last = pulses[3];
+  const uint64_t offsets[] = {43, 47, 51, 55, 82, 86, 90, 94};
+  for (int index = 0; index < 8; ++index)
+    test.check_eq(pulses[size_t(4 + index)] - last, offsets[index],
+                  "shift pulse " + std::to_string(4 + index) + " after the last of pass 0");
+}
+
 WKL_TEST(stored_faulty_cluster) { stored_faulty_cluster_case(test); }
 
 // X cells masked by the image's mask stream alone, with no static mask or window: the
