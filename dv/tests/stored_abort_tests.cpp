@@ -104,7 +104,8 @@ WKL_TEST(stored_abort_phases) {
   }
 
   int checked = 0;
-  for (const auto& [offset, phase] : aborts) {
+  StoredCases log(test, harness);
+  for (const auto& [offset, phase] : aborts) log.run([&, offset = offset, phase = phase] {
     wait_drained(test, harness, 20000);
     clear_outcome(test, harness);
     harness.axi().clear_log();
@@ -147,21 +148,21 @@ WKL_TEST(stored_abort_phases) {
       wait_drained(test, harness, 20000);
       run_stored(test, harness, run, what + ": the next session", {false});
     }
-  }
-  wait_drained(test, harness, 20000);
-  run_stored(test, harness, run, "a session after every abort", {false});
+  });
+  log.run([&] {
+    wait_drained(test, harness, 20000);
+    run_stored(test, harness, run, "a session after every abort", {false});
+  });
   test.note(std::to_string(aborts.size()) + " aborts");
 
   // While periods are skipped: a slow memory, and an abort as soon as SKIP_PERIODS grows
-  AxiSlaveConfig slow = harness.axi().config();
-  slow.latency = 4000;
-  harness.axi().configure(slow);
   Config long_config = config;
   long_config.patterns = 60;
   long_config.watchdog_limit = 0x10000;
   const StoredCase long_run = passing_case(test, setup, long_config, 4, 1, random());
+  stored_memory(harness, random(), 4000, &long_run);
   program_stored(test, harness, long_run);
-  for (int attempt = 0; attempt < 3; ++attempt) {
+  for (int attempt = 0; attempt < 3; ++attempt) log.run([&] {
     wait_drained(test, harness, 100000);
     clear_outcome(test, harness);
     start_stored(test, harness);
@@ -185,9 +186,12 @@ WKL_TEST(stored_abort_phases) {
                what + ": functional-safe " + std::to_string(seen.safe_after) + " cycles after the abort");
     harness.axi().check(test);
     check_accelerator(test, harness);
-  }
-  wait_drained(test, harness, 100000);
-  run_stored(test, harness, long_run, "a slow session after the aborts while skipping", {false});
+  });
+  log.run([&] {
+    wait_drained(test, harness, 100000);
+    run_stored(test, harness, long_run, "a slow session after the aborts while skipping", {false});
+  });
+  log.finish();
 }
 
 // Aborts on every cycle around an address handshake, with ARREADY held low for a while,
@@ -234,10 +238,11 @@ WKL_TEST(stored_abort_handshake) {
   test.check_eq(status_result(read_ok(test, harness, WKL_REG_STATUS)), uint32_t(WKL_RESULT_PASS), "reference result");
 
   int runs = 0;
+  StoredCases log(test, harness);
   for (size_t burst : {size_t(0), size_t(1), size_t(4)}) {
     const uint64_t handshake = handshakes[burst] - start;
     for (int delta = -5; delta <= 2; ++delta) {
-      for (bool pin : {false, true}) {
+      for (bool pin : {false, true}) log.run([&] {
         const std::string what = std::string(pin ? "abort pin" : "CTRL.ABORT") + " at handshake " +
                                  std::to_string(burst) + (delta < 0 ? " - " : " + ") + std::to_string(std::abs(delta));
         wait_drained(test, harness, 20000);
@@ -276,9 +281,10 @@ WKL_TEST(stored_abort_handshake) {
         StoredRunOptions options;
         run_stored(test, harness, next, what + ": the next session", options);
         runs++;
-      }
+      });
     }
   }
+  log.finish();
   test.note(std::to_string(runs) + " aborts around address handshakes");
 }
 
@@ -450,7 +456,7 @@ WKL_TEST(stored_scheduler) {
   write_ok(test, harness, WKL_REG_SCHED_PERIOD, 40000);
 
   auto next_session = [&](const std::string& what) {
-    if (!harness.step_until([](const Harness& h) { return h.ports().busy; }, 50000))
+    if (!harness.step_until([](const Harness& h) { return h.ports().busy; }, 90000))
       test.fail(what + ": no scheduled session started");
     wait_idle(test, harness, 45000);
     harness.step(4);

@@ -128,7 +128,10 @@ inline void stored_faulty_cluster_case(TestContext& test) {
   harness.reset();
   stored_memory(harness, random(), 40, &run);
   uint64_t shifts = 0;
+  env::ChainSetup faulty = setup;
+  faulty.faults = {fault};
   StoredRunOptions options;
+  options.model_setup = &faulty;
   options.on_edge = [&](Harness& h) {
     if ((h.ports().part_pulse & 1) && (h.ports().part_se_before & 1)) {
       shifts++;

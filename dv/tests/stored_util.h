@@ -240,6 +240,9 @@ struct StoredRunOptions {
   bool skips = true;
   // Called on every edge of the session
   std::function<void(Harness&)> on_edge;
+  // Setup that the model predicts with, when the test changes the harness's faults
+  // during the session
+  const env::ChainSetup* model_setup = nullptr;
 };
 
 struct StoredRun {
@@ -254,7 +257,7 @@ struct StoredRun {
 inline StoredRun run_stored(TestContext& test, Harness& harness, const StoredCase& run, const std::string& what,
                             const StoredRunOptions& options = {}, int fault_start = 0) {
   StoredRun result;
-  result.expected = predict_stored(run, harness.setup(), fault_start);
+  result.expected = predict_stored(run, options.model_setup ? *options.model_setup : harness.setup(), fault_start);
   if (options.program) program_stored(test, harness, run);
   clear_outcome(test, harness);
   const StoredCounters before = stored_counters(test, harness);
@@ -304,6 +307,8 @@ class StoredCases {
   // A failed case may leave a session running or beats owed
   void recover() {
     if (failures_.empty()) return;
+    harness_.set_abort_pin(false);
+    if (harness_.bus_reset()) harness_.set_bus_reset(false);
     if (harness_.ports().busy) {
       harness_.queue_write(WKL_REG_CTRL, WKL_CTRL_ABORT_MASK);
       harness_.step_until([](const Harness& h) { return !h.ports().busy; }, 200000);
