@@ -1165,6 +1165,10 @@ requires 0, ERROR with the image class, the counters and STATUS.STORED.
        spread and gaps between beats: the slow run skips periods and leaves the same
        signatures, fail entries, first fails, votes and history as the unstalled one.
      - Skipped periods
+   * - stored_frame_timing
+     - The image of the worked example at S = 8: the shift pulses of passes 1 and 2 fall
+       43 to 55 and 82 to 94 edges after the last shift pulse of pass 0.
+     - Frame
    * - stored_faulty_cluster
      - A fault that appears in cluster 9 before the capture of pattern 90 is named by
        FIRST_FAIL (pattern 90), VOTE_FAIL (interval 1) and FENCE.
