@@ -1153,6 +1153,11 @@ requires 0, ERROR with the image class, the counters and STATUS.STORED.
      - The model agrees with the cycle-by-cycle run of the image, and with the worked
        example.
      - Image format, Frame, Record check, Trailer and result
+   * - stored_smoke
+     - One short session (4 patterns of 16 cells, one mask entry, latency 8) passes end
+       to end with every register, counter and signature the model predicts, no skipped
+       period, and every memory word of the image read once.
+     - Stored-pattern sessions
    * - stored_latency_1, stored_latency_256, stored_latency_1024
      - A full session of 64, 128 and 192 patterns from a memory of that latency, with
        random windows, static masks, stream entries, IMAGE_CFG and a window larger than
