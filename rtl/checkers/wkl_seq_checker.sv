@@ -227,20 +227,27 @@ module wkl_seq_checker
       tag_valid |-> tag_compare == (tag_observe && !compressed));
 
   // Compressed sessions
-  // The configuration is locked for the session, so the mode seen at the start holds.
+  // The configuration is locked for the session, so the mode seen in the first cycle of
+  // the session holds. The start cycle itself still shows the previous session's type,
+  // which clears the mode after a stored-pattern session.
+  logic start_q;
   logic compressed_session_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      start_q              <= 1'b0;
       compressed_session_q <= 1'b0;
-    end else if (start_accept) begin
-      compressed_session_q <= compressed && !start_stored && !start_mbist;
+    end else begin
+      start_q <= start_accept;
+      if (start_q) begin
+        compressed_session_q <= compressed && !mbist_session;
+      end
     end
   end
 
   mode_locked_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_phase != PHASE_IDLE && !mbist_session |-> compressed == compressed_session_q);
+      seq_phase != PHASE_IDLE && !mbist_session && !start_q |-> compressed == compressed_session_q);
 
   sync_only_compressed_a :
   assert property (@(posedge clk) disable iff (!rst_n)
