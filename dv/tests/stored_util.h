@@ -287,13 +287,17 @@ class StoredCases {
   StoredCases(TestContext& test, Harness& harness) : test_(test), harness_(harness) {}
 
   void run(const std::function<void()>& body) {
+    ++cases_;
+    // A failed assertion stops the simulation, so no later case can run
+    if (stopped_) return;
     try {
       recover();
       body();
     } catch (const TestFailure& failure) {
       failures_.push_back(failure.what());
+      stopped_ = failures_.back().find("assertion failed") != std::string::npos;
+      if (stopped_) failures_.back() += " (case " + std::to_string(cases_) + ", later cases not run)";
     }
-    ++cases_;
   }
 
   void finish() {
@@ -323,6 +327,7 @@ class StoredCases {
   Harness& harness_;
   std::vector<std::string> failures_;
   int cases_ = 0;
+  bool stopped_ = false;
 };
 
 // Unknown cells of each unload, [pass][class][chain] as shift cycles, from a run of the
