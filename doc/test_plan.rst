@@ -1314,7 +1314,9 @@ cubes on which the two solvers agree     every one     1,000 of 1,000
 Pattern fetch unit
 ------------------
 
-``unit_fetch`` tests ``wkl_fetch`` on its own, built with its bound checkers. A C++
+``unit_fetch`` tests ``wkl_fetch`` on its own, built with its bound checkers, at the
+default address width of 40 bits, and ``unit_fetch_a32`` runs the same tests at the
+smallest width of 32 bits. A C++
 bench drives the unit's ports from its port list. The harness's AXI4 read slave model
 serves the bus from a sparse memory, with a programmable read latency, random gaps
 between beats, random ARREADY back-pressure or a fixed ARREADY wait, error responses on
@@ -1329,11 +1331,17 @@ the bus before the drain stage leaves a bus reset.
 A stand-in for the sequencer and the decompressor control starts the session, waits for
 the header verdict and the fill, and then walks the frame that the accepted header gives:
 one request in the first cycle of every mask, init and shift period, a retry in the next
-period when no word is there, the first shift period of each pass held until the record
-is checked, a capture window between passes, and the trailer verdict after the final
-unload. It aborts on the unit's image error and on its own time limits, and ends every
-session with the clear. Images come from the model's image writer, and the expected
-bursts, words, verdicts, causes and bad addresses from the interface specification.
+period when no word is there, the first shift period of each pass skipped (and told to
+the unit as a skipped period) while its record is not checked, a capture window between
+passes, and the trailer verdict after the final unload. It aborts on the unit's image
+error and on its own time limits, and ends every session with the clear. Images come
+from the model's image writer, and the expected bursts, words, verdicts, causes and bad
+addresses from the interface specification.
+
+Every run starts from random flop values with both resets low. A flop whose random
+value already holds its reset net low sees no falling edge in simulation and takes its
+reset value on the first clock edge, so the bound checkers and the bus monitor do not
+judge that first edge. They run on every edge after it.
 
 .. list-table::
    :header-rows: 1
@@ -1409,8 +1417,9 @@ bursts, words, verdicts, causes and bad addresses from the interface specificati
      - AXI4 read master, Skipped periods, Resets of a stored-pattern session
    * - fetch_abort_in_flight
      - Aborts in the header wait, the fill, the loop and the trailer wait at a latency
-       of 1,024 cycles: no burst after the abort, every owed beat accepted and dropped,
-       the drain empty after the last, and the next image at the same base read right.
+       of 1,024 cycles: no burst after the abort, every owed beat accepted and dropped
+       (in half the cases with error responses, which raise nothing), the drain empty
+       after the last, and the next image at the same base read right.
      - Abort of a stored-pattern session
    * - fetch_core_reset_owed
      - P-01: a core reset alone in the loop at a latency of 1,024 cycles, with about
