@@ -303,8 +303,8 @@ take and the advance decided at phase 0, and ``skip_q`` the pulse, the sample, t
 of the pass and the count of the segment in phases 1 to 3. A skipped period therefore
 has the same four cycles as a taken one. The first shift period of a pass is also
 skipped while ``fetch_seq_record_checked`` is low or ``fetch_seq_record_bad`` is high.
-Such a held period asks the fetch unit only when no word is there, so the unit counts it
-in ``SKIP_PERIODS`` and never hands over a word that the period would not take.
+Such a held period asks for no word, so that it never takes one it would not use, and
+pulses ``occ_fetch_skip`` instead, which the fetch unit counts in ``SKIP_PERIODS``.
 
 The decompressor control takes the fetch unit's word on the edge that ends phase 0 into
 ``fetched_q``, and its word register and mask-stream entries take that register instead
