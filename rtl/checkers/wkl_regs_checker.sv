@@ -39,8 +39,16 @@ module wkl_regs_checker
     input regs_mbist_t                                 regs_mbist,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                        mbist_chain_busy,
-    input logic             [MEM_FAIL_COUNT_WIDTH-1:0] mbist_fifo_count
+    input logic             [MEM_FAIL_COUNT_WIDTH-1:0] mbist_fifo_count,
+    input logic                                        regs_seq_stored,
+    input logic                                        stored_start_allowed,
+    input logic                                        regs_seq_stored_ok,
+    input image_cfg_t                                  regs_image_cfg
 );
+
+  logic image_size_ok;
+
+  assign image_size_ok = regs_image_cfg.size >= IMAGE_SIZE_WIDTH'(IMAGE_HEADER_BYTES);
 
   logic config_lock;
 
@@ -80,6 +88,15 @@ module wkl_regs_checker
   mbist_locked_a :
   assert property (@(posedge clk) disable iff (!rst_n) config_lock |=> $stable(regs_mbist_cfg));
 
+  image_locked_a :
+  assert property (@(posedge clk) disable iff (!rst_n) config_lock |=> $stable(regs_image_cfg));
+
+  image_failed_write_no_change_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_valid && access_write && access_error |=> $stable(
+      regs_image_cfg
+  ));
+
   mbist_failed_write_no_change_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       access_valid && access_write && access_error |=> $stable(
@@ -118,8 +135,12 @@ module wkl_regs_checker
   // Session control
   start_accepted_a :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_seq_start |-> (regs_seq_mbist ? mbist_start_allowed : start_allowed) &&
+      regs_seq_start |-> (regs_seq_mbist ? mbist_start_allowed :
+                          regs_seq_stored ? stored_start_allowed : start_allowed) &&
       !regs_seq_abort && !access_error);
+
+  start_one_type_a :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_seq_start |-> !(regs_seq_mbist && regs_seq_stored));
 
   control_from_access_a :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -177,6 +198,12 @@ module wkl_regs_checker
   parity_ok_a :
   assert property (@(posedge clk) disable iff (!rst_n) regs_seq_parity_ok == (parity_status == '0));
 
+  // A stored-pattern start takes the compare rule without the compressed exemption
+  stored_ok_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_seq_stored_ok == ((parity_status == '0) && image_size_ok && !regs_cfg.iso_off &&
+                             (regs_cfg.golden_enable || (compare_count >= 3))));
+
   // TAP status, one cycle behind
   cdc_status_a :
   assert property (@(posedge clk) disable iff (!rst_n) ##1 regs_cdc_status == $past(
@@ -227,11 +254,16 @@ bind wkl_regs wkl_regs_checker #(
                              (regs_report_write.fence_clear != '0) ||
                              (regs_report_write.counter_clear != '0) ||
                              regs_report_memory_clear || regs_report_mbist_sched_write ||
-                             (regs_report_mbist_counter_clear != '0)),
+                             (regs_report_mbist_counter_clear != '0) ||
+                             regs_report_image_clear || regs_report_stored_sched_write),
     .regs_seq_mbist(regs_seq_mbist),
     .mbist_start_allowed(seq_regs_mbist_allowed),
     .regs_mbist_cfg(regs_mbist_cfg),
     .regs_mbist(regs_mbist),
     .mbist_chain_busy(mbist_regs_status.chain_busy),
-    .mbist_fifo_count(mbist_regs_status.fifo_count)
+    .mbist_fifo_count(mbist_regs_status.fifo_count),
+    .regs_seq_stored(regs_seq_stored),
+    .stored_start_allowed(seq_regs_stored_allowed),
+    .regs_seq_stored_ok(regs_seq_stored_ok),
+    .regs_image_cfg(regs_image_cfg)
 );
