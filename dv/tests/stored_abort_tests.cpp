@@ -109,6 +109,7 @@ WKL_TEST(stored_abort_phases) {
     wait_drained(test, harness, 20000);
     clear_outcome(test, harness);
     harness.axi().clear_log();
+    HandshakeEdges handshakes(harness);
     const uint64_t requests = harness.accel().requests();
     const uint64_t begin = start_stored(test, harness);
     ApbHandle abort = harness.queue_write(WKL_REG_CTRL, WKL_CTRL_ABORT_MASK, 0xF, begin + offset);
@@ -138,10 +139,10 @@ WKL_TEST(stored_abort_phases) {
                  what + ": BUSY fell " + std::to_string(seen.end - abort->serve_edge) + " cycles after the abort");
     }
     // No new burst after the abort, beyond an address offered by edge A + 4
-    for (const AxiBurstRecord& burst : harness.axi().bursts())
-      test.check(burst.edge <= abort->serve_edge + 5 || seen.result == WKL_RESULT_PASS,
-                 what + ": a burst at " + hex(burst.addr) + " was handshaken " +
-                     std::to_string(burst.edge - abort->serve_edge) + " edges after the abort");
+    for (uint64_t edge : handshakes.edges())
+      test.check(edge <= abort->serve_edge + 5 || seen.result == WKL_RESULT_PASS,
+                 what + ": a burst was handshaken " + std::to_string(edge - abort->serve_edge) +
+                     " edges after the abort");
     harness.axi().check(test);
     check_accelerator(test, harness);
     if (++checked % 6 == 0) {
@@ -225,15 +226,15 @@ WKL_TEST(stored_abort_handshake) {
 
   // Handshake edges of the reference session
   std::vector<uint64_t> handshakes;
-  size_t seen_bursts = 0;
-  int callback = harness.add_callback([&](Harness& h) {
-    for (; seen_bursts < h.axi().bursts().size(); ++seen_bursts) handshakes.push_back(h.cycle());
-  });
   harness.axi().clear_log();
   clear_outcome(test, harness);
-  const uint64_t start = start_stored(test, harness);
-  wait_idle(test, harness, stored_cycle_bound(run, 90));
-  harness.remove_callback(callback);
+  uint64_t start = 0;
+  {
+    HandshakeEdges reference(harness);
+    start = start_stored(test, harness);
+    wait_idle(test, harness, stored_cycle_bound(run, 90));
+    handshakes = reference.edges();
+  }
   test.check(handshakes.size() >= 6, "fewer than six bursts in the reference session");
   test.check_eq(status_result(read_ok(test, harness, WKL_REG_STATUS)), uint32_t(WKL_RESULT_PASS), "reference result");
 
@@ -249,6 +250,7 @@ WKL_TEST(stored_abort_handshake) {
         program_stored(test, harness, run);
         clear_outcome(test, harness);
         harness.axi().clear_log();
+        HandshakeEdges after(harness);
         const uint64_t begin = start_stored(test, harness);
         const uint64_t target = begin + handshake + uint64_t(int64_t(delta));
         uint64_t abort_edge = 0;
@@ -257,7 +259,7 @@ WKL_TEST(stored_abort_handshake) {
           harness.step(target - 2 - harness.cycle());
           harness.set_abort_pin(true);
           harness.step(1);
-          abort_edge = harness.cycle() + 1;
+          abort_edge = harness.cycle();
         } else {
           ApbHandle abort = harness.queue_write(WKL_REG_CTRL, WKL_CTRL_ABORT_MASK, 0xF, target - 1);
           harness.wait(abort);
@@ -266,12 +268,12 @@ WKL_TEST(stored_abort_handshake) {
         const AbortSeen seen = finish(test, harness, abort_edge, stored_cycle_bound(run, 90));
         harness.set_abort_pin(false);
         test.check_eq(seen.result, uint32_t(WKL_RESULT_ABORTED), what + ": STATUS.RESULT");
-        test.check(seen.safe && seen.safe_after <= kStoredSafeBound + 2,
+        test.check(seen.safe && seen.safe_after <= kStoredSafeBound,
                    what + ": functional-safe " + std::to_string(seen.safe_after) + " cycles after the abort");
-        for (const AxiBurstRecord& record : harness.axi().bursts())
-          test.check(record.edge <= abort_edge + 4 + 3 + 1,
-                     what + ": a burst was offered after the abort, handshake " +
-                         std::to_string(record.edge - abort_edge) + " edges after it");
+        // An address offered by edge A + 4 is taken three edges after it is first seen
+        for (uint64_t edge : after.edges())
+          test.check(edge <= abort_edge + 4 + 1 + 3, what + ": a burst was offered after the abort, handshake " +
+                                                         std::to_string(edge - abort_edge) + " edges after it");
         harness.axi().check(test);
         check_accelerator(test, harness);
         harness.step(8);

@@ -70,6 +70,7 @@ WKL_HYBRID_TEST(stored_hybrid_tap) {
     if (h.ports().tester_chan != 0) channel_edges++;
     if (h.ports().tester_strobe) strobe_edges++;
   });
+  test.note("stored-pattern session through the TAP from cycle " + std::to_string(harness.cycle()));
   test.check_eq(tap.write(WKL_REG_CTRL, kCtrlStoredStart).status, uint32_t(kTapOk), "TAP stored-pattern start");
   const uint32_t status = wait_idle_status(test, tap);
   harness.remove_callback(callback);
@@ -87,6 +88,7 @@ WKL_HYBRID_TEST(stored_hybrid_tap) {
   StoredCase refused = run;
   refused.image.words[0] ^= 1;
   harness.axi().load(refused.window.base, refused.image.words);
+  test.note("refused header through the TAP from cycle " + std::to_string(harness.cycle()));
   test.check_eq(tap.write(WKL_REG_CTRL, kCtrlStoredStart).status, uint32_t(kTapOk), "TAP start of a bad header");
   const uint32_t refused_status = wait_idle_status(test, tap);
   test.check((refused_status & (1u << 16)) != 0, "STATUS TDR IMAGE after a refused header");
@@ -95,6 +97,7 @@ WKL_HYBRID_TEST(stored_hybrid_tap) {
   harness.axi().load(run.window.base, run.image.words);
   write_ok(test, harness, WKL_REG_ERROR, kStoredErrorClasses);
 
+  test.note("compressed session after from cycle " + std::to_string(harness.cycle()));
   CompConfig after = comp_config(random(), 2, length, 2, 5);
   run_comp_session(test, harness, after, random_words(after, random()), "compressed session after");
   harness.axi().check(test);

@@ -280,6 +280,32 @@ inline StoredRun run_stored(TestContext& test, Harness& harness, const StoredCas
   return result;
 }
 
+// Core edges of the address handshakes since construction, as harness cycles
+class HandshakeEdges {
+ public:
+  explicit HandshakeEdges(Harness& harness) : harness_(harness) {
+    callback_ = harness.add_callback([this](Harness& h) {
+      for (; seen_ < h.axi().bursts().size(); ++seen_) edges_.push_back(h.cycle());
+    });
+  }
+  ~HandshakeEdges() { harness_.remove_callback(callback_); }
+  HandshakeEdges(const HandshakeEdges&) = delete;
+  HandshakeEdges& operator=(const HandshakeEdges&) = delete;
+
+  // The burst log was cleared
+  void restart() {
+    seen_ = harness_.axi().bursts().size();
+    edges_.clear();
+  }
+  const std::vector<uint64_t>& edges() const { return edges_; }
+
+ private:
+  Harness& harness_;
+  int callback_ = 0;
+  size_t seen_ = 0;
+  std::vector<uint64_t> edges_;
+};
+
 // Runs the cases of a test one after another, keeps going after a failed one, and fails
 // the test at the end with every failed case, so that one run gives every case
 class StoredCases {
