@@ -135,7 +135,7 @@ WKL_TEST(stored_abort_phases) {
     }
     if (phase == kPhaseHeader && at < offsets[kPhaseHeader].back()) {
       test.check_eq(harness.accel().requests(), requests, what + ": the accelerator was requested");
-      test.check(seen.end <= abort->serve_edge + 5,
+      test.check(seen.end <= abort->serve_edge + 4,
                  what + ": BUSY fell " + std::to_string(seen.end - abort->serve_edge) + " cycles after the abort");
     }
     // No new burst after the abort, beyond an address offered by edge A + 4
