@@ -8,6 +8,7 @@ and a review of the memory BIST plan the M cases. The S cases are eight points o
 memory BIST rules that the architecture settles, each given as the case it decides. The
 V cases were found while closing releases 1.0.0, 1.0.1 and 1.1.0, by the proofs, by new
 tests, by the layout runs, by reading the synthesized netlists and by reading the RTL.
+A review of the stored-pattern plan added the P cases.
 Each row gives the failing case, its severity, the fix now in the specification, and the
 test or run that covers it. Test names refer to the tests of ``make test``.
 
@@ -494,3 +495,46 @@ test or run that covers it. Test names refer to the tests of ``make test``.
        ``mbist_stages_k8``, with the fail map, FIFO and PASS2 predicted),
        ``mbist_abort_every_phase``, ``mbist_abort_sweep_predicted``,
        ``mbist_random_aborts``, ``mbist_tap_abort_phases``
+   * - P-01
+     - A core reset with 64 to 128 read beats owed. A fetch unit that forgets them
+       hands the stale beats to the next session's header read, which raises a false
+       image error, and an asynchronous reset drops ARVALID before its handshake.
+     - high
+     - The address handshake and the owed count sit in a drain stage on the bus reset
+       ``rst_axi_n``, never on ``rst_core_n``. A raised ARVALID stays up until its
+       handshake. A stored-pattern start is refused while beats are owed, and LBIST and
+       MBIST starts do not wait.
+     - ``stored_core_reset_drain``, ``stored_silent_memory``, ``stored_bus_reset``,
+       ``unit_fetch`` (``fetch_core_reset_owed``)
+   * - P-02
+     - A flipped bit in a record's mask words unmasks an X cell, six clusters see 1 and
+       ten see 0, the six are fenced and the X enters every cluster MISR before the
+       trailer CRC can tell.
+     - high
+     - Each record carries its pattern number and a check word over its mask words,
+       tested during its init periods. A bad record holds the first shift period of its
+       pass and aborts with the image class before any tag of the unload exists.
+     - ``stored_record_check``, ``stored_hybrid_record_check``, ``unit_fetch`` (``fetch_record_check``)
+   * - P-03
+     - A static mask bit left set from LBIST use masks more than the pattern tool
+       assumed, so every cluster fails the trailer's golden signature and all are fenced.
+     - high
+     - The header repeats every setting that shapes the response, and the header check
+       refuses a mismatch with the locked registers before the quiesce request.
+     - ``stored_header_refused``, ``unit_fetch`` (``fetch_header_refusals``)
+   * - P-04
+     - At 1,024 cycles of latency and a quick acknowledge, the pattern loop starts about
+       50 cycles after the header and skips some 240 periods of the first frame.
+     - medium
+     - The data bursts follow the header burst at once, and FILL waits until the buffer
+       holds 113 words or the rest of the image, under the watchdog.
+     - ``stored_latency_1024``, ``stored_hybrid_latency_1024``
+   * - P-05
+     - An abort that drops ARVALID before ARREADY, or an owed count that stops on the
+       abort and misses a handshake in the abort cycle, so the next header read receives
+       a stale burst.
+     - medium
+     - An abort only stops new bursts. An offered address stays until its handshake,
+       and the owed count follows every handshake and last beat, the abort cycle
+       included.
+     - ``stored_abort_handshake``, ``unit_fetch`` (``fetch_abort_around_handshake``)
