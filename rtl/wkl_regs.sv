@@ -15,69 +15,69 @@ module wkl_regs
     parameter bit HYBRID = 1'b0,
     parameter int unsigned AXI_ADDR_WIDTH = AXI_ADDR_WIDTH_DEFAULT
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  reg_req_t                                 apb_regs_req,
-    output reg_rsp_t                                 regs_apb_rsp,
-    input  reg_req_t                                 tap_regs_req,
-    output reg_rsp_t                                 regs_tap_rsp,
-    input  logic                                     sync_abort_pin,
-    input  logic                                     sync_pll_lock,
-    input  logic                                     report_regs_sched_allowed,
-    input  seq_status_t                              seq_regs_status,
-    input  logic                                     seq_regs_mbist,
-    input  logic                                     seq_regs_mbist_allowed,
-    input  logic                                     seq_regs_stored,
-    input  logic                                     seq_regs_stored_allowed,
-    input  mbist_result_e                            seq_regs_mbist_result,
-    input  cmp_status_t                              cmp_regs_status,
-    input  report_status_t                           report_regs_status,
-    input  logic                                     report_regs_memory,
-    input  logic                                     report_regs_irq_memory,
-    input  logic             [MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched,
-    input  logic             [    COUNTER_WIDTH-1:0] report_regs_count_mbist,
-    input  logic             [    COUNTER_WIDTH-1:0] report_regs_count_repair,
-    input  logic             [    COUNTER_WIDTH-1:0] report_regs_count_transient,
-    input  logic                                     report_regs_image,
-    input  logic                                     report_regs_irq_image,
-    input  logic             [STORED_SCHED_WIDTH-1:0] report_regs_stored_sched,
-    input  image_cause_e                             fetch_regs_cause,
-    input  axi_addr_t                                fetch_regs_bad_addr,
-    input  logic                                     fetch_regs_header_ok,
-    input  logic             [ SKIP_COUNT_WIDTH-1:0] fetch_regs_skip_periods,
-    input  logic                                     fetch_regs_drain,
-    input  logic                                     fetch_regs_bus_reset,
-    input  mbist_status_t                            mbist_regs_status,
-    input  signature_t       [   NUM_PARTITIONS-1:0] misr_regs_signature,
-    output cfg_t                                     regs_cfg,
-    output mbist_cfg_t                               regs_mbist_cfg,
-    output image_cfg_t                               regs_image_cfg,
-    output regs_mbist_t                              regs_mbist,
-    output logic                                     regs_seq_start,
-    output logic                                     regs_seq_mbist,
-    output logic                                     regs_seq_stored,
-    output logic                                     regs_seq_abort,
-    output logic                                     regs_seq_parity_error,
-    output logic                                     regs_seq_config_ok,
-    output logic                                     regs_seq_parity_ok,
-    output logic                                     regs_seq_stored_ok,
-    output logic                                     regs_seq_hist_read,
-    output logic             [ HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
-    output master_e                                  regs_seq_hist_master,
-    output logic                                     regs_cmp_fifo_pop,
-    output report_write_t                            regs_report_write,
-    output logic                                     regs_report_memory_clear,
-    output logic                                     regs_report_irq_memory,
-    output logic             [                  2:0] regs_report_mbist_counter_clear,
-    output logic                                     regs_report_mbist_sched_write,
-    output logic             [MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
-    output logic                                     regs_report_parity_rise,
-    output logic                                     regs_report_image_clear,
-    output logic                                     regs_report_irq_image,
-    output logic                                     regs_report_stored_sched_write,
-    output logic             [STORED_SCHED_WIDTH-1:0] regs_report_stored_sched,
-    output tap_core_status_t                         regs_cdc_status,
-    output tap_mbist_status_t                        regs_cdc_mbist_status
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  reg_req_t                                   apb_regs_req,
+    output reg_rsp_t                                   regs_apb_rsp,
+    input  reg_req_t                                   tap_regs_req,
+    output reg_rsp_t                                   regs_tap_rsp,
+    input  logic                                       sync_abort_pin,
+    input  logic                                       sync_pll_lock,
+    input  logic                                       report_regs_sched_allowed,
+    input  seq_status_t                                seq_regs_status,
+    input  logic                                       seq_regs_mbist,
+    input  logic                                       seq_regs_mbist_allowed,
+    input  logic                                       seq_regs_stored,
+    input  logic                                       seq_regs_stored_allowed,
+    input  mbist_result_e                              seq_regs_mbist_result,
+    input  cmp_status_t                                cmp_regs_status,
+    input  report_status_t                             report_regs_status,
+    input  logic                                       report_regs_memory,
+    input  logic                                       report_regs_irq_memory,
+    input  logic              [ MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched,
+    input  logic              [     COUNTER_WIDTH-1:0] report_regs_count_mbist,
+    input  logic              [     COUNTER_WIDTH-1:0] report_regs_count_repair,
+    input  logic              [     COUNTER_WIDTH-1:0] report_regs_count_transient,
+    input  logic                                       report_regs_image,
+    input  logic                                       report_regs_irq_image,
+    input  logic              [STORED_SCHED_WIDTH-1:0] report_regs_stored_sched,
+    input  image_cause_e                               fetch_regs_cause,
+    input  axi_addr_t                                  fetch_regs_bad_addr,
+    input  logic                                       fetch_regs_header_ok,
+    input  logic              [  SKIP_COUNT_WIDTH-1:0] fetch_regs_skip_periods,
+    input  logic                                       fetch_regs_drain,
+    input  logic                                       fetch_regs_bus_reset,
+    input  mbist_status_t                              mbist_regs_status,
+    input  signature_t        [    NUM_PARTITIONS-1:0] misr_regs_signature,
+    output cfg_t                                       regs_cfg,
+    output mbist_cfg_t                                 regs_mbist_cfg,
+    output image_cfg_t                                 regs_image_cfg,
+    output regs_mbist_t                                regs_mbist,
+    output logic                                       regs_seq_start,
+    output logic                                       regs_seq_mbist,
+    output logic                                       regs_seq_stored,
+    output logic                                       regs_seq_abort,
+    output logic                                       regs_seq_parity_error,
+    output logic                                       regs_seq_config_ok,
+    output logic                                       regs_seq_parity_ok,
+    output logic                                       regs_seq_stored_ok,
+    output logic                                       regs_seq_hist_read,
+    output logic              [  HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
+    output master_e                                    regs_seq_hist_master,
+    output logic                                       regs_cmp_fifo_pop,
+    output report_write_t                              regs_report_write,
+    output logic                                       regs_report_memory_clear,
+    output logic                                       regs_report_irq_memory,
+    output logic              [                   2:0] regs_report_mbist_counter_clear,
+    output logic                                       regs_report_mbist_sched_write,
+    output logic              [ MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
+    output logic                                       regs_report_parity_rise,
+    output logic                                       regs_report_image_clear,
+    output logic                                       regs_report_irq_image,
+    output logic                                       regs_report_stored_sched_write,
+    output logic              [STORED_SCHED_WIDTH-1:0] regs_report_stored_sched,
+    output tap_core_status_t                           regs_cdc_status,
+    output tap_mbist_status_t                          regs_cdc_mbist_status
 );
 
   localparam int unsigned WordAddrWidth = REG_ADDR_WIDTH - 2;
@@ -215,8 +215,7 @@ module wkl_regs
       end
       default: begin
         addr_locked = config_locked || (in_mbist && mbist_locked) || (in_image && image_locked);
-        addr_writable = addr_locked || (in_mbist && mbist_writable) ||
-            (in_image && image_writable);
+        addr_writable = addr_locked || (in_mbist && mbist_writable) || (in_image && image_writable);
         addr_mapped = addr_locked || in_hist_no_majority || in_first_fail || in_vote_fail ||
             in_signature || (in_mbist && mbist_mapped) || (in_image && image_mapped);
       end
@@ -574,15 +573,15 @@ module wkl_regs
       regs_cdc_status       <= '0;
       regs_cdc_mbist_status <= '0;
     end else begin
-      regs_cdc_status.start_allowed    <= seq_regs_status.start_allowed;
-      regs_cdc_status.errors           <= report_regs_status.errors;
-      regs_cdc_status.result           <= seq_regs_status.result;
-      regs_cdc_status.phase            <= seq_regs_status.phase;
-      regs_cdc_status.busy             <= seq_regs_status.busy;
-      regs_cdc_mbist_status.chain_busy <= mbist_regs_status.chain_busy;
-      regs_cdc_mbist_status.memory     <= report_regs_memory;
+      regs_cdc_status.start_allowed        <= seq_regs_status.start_allowed;
+      regs_cdc_status.errors               <= report_regs_status.errors;
+      regs_cdc_status.result               <= seq_regs_status.result;
+      regs_cdc_status.phase                <= seq_regs_status.phase;
+      regs_cdc_status.busy                 <= seq_regs_status.busy;
+      regs_cdc_mbist_status.chain_busy     <= mbist_regs_status.chain_busy;
+      regs_cdc_mbist_status.memory         <= report_regs_memory;
       regs_cdc_mbist_status.stored_allowed <= seq_regs_stored_allowed;
-      regs_cdc_mbist_status.image      <= report_regs_image;
+      regs_cdc_mbist_status.image          <= report_regs_image;
     end
   end
 

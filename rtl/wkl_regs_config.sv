@@ -344,8 +344,7 @@ module wkl_regs_config
     assign chan_cluster_enable = chan_cluster_enable_q;
     assign compressed_next = comp_cfg_write ? comp_cfg_next[CompCompressedBit] :
         comp_cfg_q[CompCompressedBit];
-    assign iso_off_next = comp_cfg_write ? comp_cfg_next[CompIsoOffBit] :
-        comp_cfg_q[CompIsoOffBit];
+    assign iso_off_next = comp_cfg_write ? comp_cfg_next[CompIsoOffBit] : comp_cfg_q[CompIsoOffBit];
   end else begin : g_no_comp_cfg
     assign comp_cfg = CompCfgReset;
     assign chan_cluster_enable = ChanClusterEnableReset;

@@ -10,29 +10,29 @@ module wkl_regs_image
 #(
     parameter int unsigned AXI_ADDR_WIDTH = AXI_ADDR_WIDTH_DEFAULT
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   regs_image_access,
-    input  logic                                   regs_image_write,
-    input  logic         [     REG_ADDR_WIDTH-3:0] regs_image_word_addr,
-    input  logic         [     REG_DATA_WIDTH-1:0] regs_image_write_data,
-    input  logic         [     REG_DATA_WIDTH-1:0] regs_image_write_mask,
-    input  logic                                   regs_image_config_lock,
-    input  image_cause_e                           fetch_regs_cause,
-    input  axi_addr_t                              fetch_regs_bad_addr,
-    input  logic                                   fetch_regs_header_ok,
-    input  logic         [   SKIP_COUNT_WIDTH-1:0] fetch_regs_skip_periods,
-    input  logic                                   fetch_regs_drain,
-    input  logic                                   fetch_regs_bus_reset,
-    input  logic         [ STORED_SCHED_WIDTH-1:0] report_regs_stored_sched,
-    output logic                                   image_regs_mapped,
-    output logic                                   image_regs_writable,
-    output logic                                   image_regs_locked,
-    output logic         [     REG_DATA_WIDTH-1:0] image_regs_read_data,
-    output logic                                   image_regs_size_ok_next,
-    output image_cfg_t                             regs_image_cfg,
-    output logic                                   regs_report_stored_sched_write,
-    output logic         [ STORED_SCHED_WIDTH-1:0] regs_report_stored_sched
+    input  logic                                  clk,
+    input  logic                                  rst_n,
+    input  logic                                  regs_image_access,
+    input  logic                                  regs_image_write,
+    input  logic         [    REG_ADDR_WIDTH-3:0] regs_image_word_addr,
+    input  logic         [    REG_DATA_WIDTH-1:0] regs_image_write_data,
+    input  logic         [    REG_DATA_WIDTH-1:0] regs_image_write_mask,
+    input  logic                                  regs_image_config_lock,
+    input  image_cause_e                          fetch_regs_cause,
+    input  axi_addr_t                             fetch_regs_bad_addr,
+    input  logic                                  fetch_regs_header_ok,
+    input  logic         [  SKIP_COUNT_WIDTH-1:0] fetch_regs_skip_periods,
+    input  logic                                  fetch_regs_drain,
+    input  logic                                  fetch_regs_bus_reset,
+    input  logic         [STORED_SCHED_WIDTH-1:0] report_regs_stored_sched,
+    output logic                                  image_regs_mapped,
+    output logic                                  image_regs_writable,
+    output logic                                  image_regs_locked,
+    output logic         [    REG_DATA_WIDTH-1:0] image_regs_read_data,
+    output logic                                  image_regs_size_ok_next,
+    output image_cfg_t                            regs_image_cfg,
+    output logic                                  regs_report_stored_sched_write,
+    output logic         [STORED_SCHED_WIDTH-1:0] regs_report_stored_sched
 );
 
   localparam int unsigned WordAddrWidth = REG_ADDR_WIDTH - 2;
@@ -101,10 +101,10 @@ module wkl_regs_image
   word_t base_hi_q;
   word_t size_q;
   word_t cfg_q;
-  logic size_write;
+  logic  size_write;
   word_t size_merged;
 
-  assign size_write = locked_write && (word_addr == AddrSize);
+  assign size_write  = locked_write && (word_addr == AddrSize);
   assign size_merged = merge_bytes(size_q, write_data, write_mask) & SizeBits;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -10,46 +10,46 @@
 module wkl_report
   import wkl_pkg::*;
 (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
-    input  session_event_t                           seq_report_event,
-    input  logic                                     seq_report_memory,
-    input  logic                                     seq_report_image,
-    input  logic                                     seq_report_mbist_start,
-    input  logic                                     seq_start_allowed,
-    input  logic                                     seq_mbist_start_allowed,
-    input  logic                                     seq_stored_start_allowed,
-    input  logic                                     regs_seq_start,
-    input  logic                                     regs_seq_abort,
-    input  report_write_t                            regs_report_write,
-    input  logic                                     regs_report_memory_clear,
-    input  logic                                     regs_report_irq_memory,
-    input  logic           [                    2:0] regs_report_mbist_counter_clear,
-    input  logic                                     regs_report_mbist_sched_write,
-    input  logic           [  MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
-    input  logic                                     regs_report_parity_rise,
-    input  logic                                     regs_report_image_clear,
-    input  logic                                     regs_report_irq_image,
-    input  logic                                     regs_report_stored_sched_write,
-    input  logic           [ STORED_SCHED_WIDTH-1:0] regs_report_stored_sched,
-    input  mbist_count_t                             mbist_report_count,
-    output logic                                     report_regs_sched_allowed,
-    output logic                                     report_seq_sched_start,
-    output logic                                     report_seq_sched_mbist,
-    output logic                                     report_seq_sched_stored,
-    output report_status_t                           report_regs_status,
-    output logic                                     report_regs_memory,
-    output logic                                     report_regs_irq_memory,
-    output logic           [  MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched,
-    output logic           [      COUNTER_WIDTH-1:0] report_regs_count_mbist,
-    output logic           [      COUNTER_WIDTH-1:0] report_regs_count_repair,
-    output logic           [      COUNTER_WIDTH-1:0] report_regs_count_transient,
-    output logic                                     report_regs_image,
-    output logic                                     report_regs_irq_image,
-    output logic           [ STORED_SCHED_WIDTH-1:0] report_regs_stored_sched,
-    output logic                                     lbist_soc_irq,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  session_event_t                            seq_report_event,
+    input  logic                                      seq_report_memory,
+    input  logic                                      seq_report_image,
+    input  logic                                      seq_report_mbist_start,
+    input  logic                                      seq_start_allowed,
+    input  logic                                      seq_mbist_start_allowed,
+    input  logic                                      seq_stored_start_allowed,
+    input  logic                                      regs_seq_start,
+    input  logic                                      regs_seq_abort,
+    input  report_write_t                             regs_report_write,
+    input  logic                                      regs_report_memory_clear,
+    input  logic                                      regs_report_irq_memory,
+    input  logic           [                     2:0] regs_report_mbist_counter_clear,
+    input  logic                                      regs_report_mbist_sched_write,
+    input  logic           [   MBIST_SCHED_WIDTH-1:0] regs_report_mbist_sched,
+    input  logic                                      regs_report_parity_rise,
+    input  logic                                      regs_report_image_clear,
+    input  logic                                      regs_report_irq_image,
+    input  logic                                      regs_report_stored_sched_write,
+    input  logic           [  STORED_SCHED_WIDTH-1:0] regs_report_stored_sched,
+    input  mbist_count_t                              mbist_report_count,
+    output logic                                      report_regs_sched_allowed,
+    output logic                                      report_seq_sched_start,
+    output logic                                      report_seq_sched_mbist,
+    output logic                                      report_seq_sched_stored,
+    output report_status_t                            report_regs_status,
+    output logic                                      report_regs_memory,
+    output logic                                      report_regs_irq_memory,
+    output logic           [   MBIST_SCHED_WIDTH-1:0] report_regs_mbist_sched,
+    output logic           [       COUNTER_WIDTH-1:0] report_regs_count_mbist,
+    output logic           [       COUNTER_WIDTH-1:0] report_regs_count_repair,
+    output logic           [       COUNTER_WIDTH-1:0] report_regs_count_transient,
+    output logic                                      report_regs_image,
+    output logic                                      report_regs_irq_image,
+    output logic           [  STORED_SCHED_WIDTH-1:0] report_regs_stored_sched,
+    output logic                                      lbist_soc_irq,
     output logic           [STORED_ERROR_CLASSES-1:0] lbist_soc_alarm,
-    output logic           [       NUM_CLUSTERS-1:0] lbist_soc_fence
+    output logic           [        NUM_CLUSTERS-1:0] lbist_soc_fence
 );
 
   localparam int unsigned NumCounters = 7;
@@ -109,8 +109,7 @@ module wkl_report
 
   // ERROR.IMAGE and IRQ_ENABLE.IMAGE the same way, for stored-pattern sessions
   assign image_next = (image_q && !regs_report_image_clear) || (session_done && seq_report_image);
-  assign irq_image_next = regs_report_write.irq_enable_write ? regs_report_irq_image :
-      irq_image_q;
+  assign irq_image_next = regs_report_write.irq_enable_write ? regs_report_irq_image : irq_image_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,11 +253,10 @@ module wkl_report
     end
   end
 
-  logic [MBIST_SCHED_WIDTH-1:0] mbist_every_next;
+  logic [ MBIST_SCHED_WIDTH-1:0] mbist_every_next;
   logic [STORED_SCHED_WIDTH-1:0] stored_every_next;
 
-  assign mbist_every_next = regs_report_mbist_sched_write ? regs_report_mbist_sched :
-      mbist_every_q;
+  assign mbist_every_next = regs_report_mbist_sched_write ? regs_report_mbist_sched : mbist_every_q;
   assign stored_every_next = regs_report_stored_sched_write ? regs_report_stored_sched :
       stored_every_q;
 

@@ -11,25 +11,25 @@
 module wkl_seq_check
   import wkl_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               seq_check_clear,
-    input  logic                               seq_check_active,
-    input  logic                               regs_compressed,
-    input  logic                               regs_golden_enable,
-    input  cluster_mask_t                      regs_compare_enable,
-    input  signature_t                         regs_golden_cluster,
-    input  signature_t                         regs_golden_shared,
-    input  logic                               seq_check_stored,
-    input  logic                               fetch_check_trailer_done,
-    input  logic                               fetch_check_trailer_ok,
-    input  image_goldens_t                     fetch_check_goldens,
-    input  logic                               history_check_drained,
-    input  signature_t    [NUM_PARTITIONS-1:0] misr_check_signature,
-    output logic                               check_seq_complete,
-    output cluster_mask_t                      check_seq_failed,
-    output logic                               check_seq_shared_mismatch,
-    output logic                               check_seq_trailer_failed
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                seq_check_clear,
+    input  logic                                seq_check_active,
+    input  logic                                regs_compressed,
+    input  logic                                regs_golden_enable,
+    input  cluster_mask_t                       regs_compare_enable,
+    input  signature_t                          regs_golden_cluster,
+    input  signature_t                          regs_golden_shared,
+    input  logic                                seq_check_stored,
+    input  logic                                fetch_check_trailer_done,
+    input  logic                                fetch_check_trailer_ok,
+    input  image_goldens_t                      fetch_check_goldens,
+    input  logic                                history_check_drained,
+    input  signature_t     [NUM_PARTITIONS-1:0] misr_check_signature,
+    output logic                                check_seq_complete,
+    output cluster_mask_t                       check_seq_failed,
+    output logic                                check_seq_shared_mismatch,
+    output logic                                check_seq_trailer_failed
 );
 
   localparam int unsigned CheckIndexWidth = $clog2(NUM_PARTITIONS);
@@ -61,8 +61,7 @@ module wkl_seq_check
   assign golden_trusted = !seq_check_stored || fetch_check_trailer_ok;
   assign golden_cluster = seq_check_stored ? fetch_check_goldens.golden_cluster :
       regs_golden_cluster;
-  assign golden_shared = seq_check_stored ? fetch_check_goldens.golden_shared :
-      regs_golden_shared;
+  assign golden_shared = seq_check_stored ? fetch_check_goldens.golden_shared : regs_golden_shared;
 
   assign check_issue = seq_check_active && (check_state_q == CHECK_GOLDEN);
   assign check_seq_complete = seq_check_active && (check_state_q == CHECK_FINISH) && !check_valid_q;

@@ -44,8 +44,7 @@ module wkl_decomp_checker
 
   // The pin marks tester words only
   tester_strobe_compressed_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lbist_tester_strobe |-> strobe && !stored);
+  assert property (@(posedge clk) disable iff (!rst_n) lbist_tester_strobe |-> strobe && !stored);
 
   // Start word
   synced_in_sync_a :

@@ -116,8 +116,7 @@ module wkl_seq_checker
   assert property (@(posedge clk) disable iff (!rst_n) seq_report_event.start == start_accept);
 
   start_to_quiesce_a :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start_accept |=> seq_phase == ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |=> seq_phase == ($past(
       start_stored && !start_mbist
   ) ? PHASE_HEADER : PHASE_QUIESCE) && lbist_soc_busy);
 
