@@ -29,6 +29,15 @@ Block diagram
                                       |
                                       +--> wkl_tester_io (hybrid) --> lbist_tester_chan
 
+Stored-pattern sessions add one unit, ``wkl_fetch``, in both builds. It holds the AXI4
+read master with its drain stage on the bus reset, the prefetch buffer behind
+``wkl_regfile_1r1w``, and the header, record and CRC checks, and it feeds channel words
+to ``wkl_decomp`` in place of the tester pins. ``wkl_decomp`` is therefore built in both
+builds. ``wkl_seq`` gains the session type and the HEADER and FILL phases, ``wkl_occ``
+skips a period that finds no word, ``wkl_xctl`` applies the mask stream in
+stored-pattern sessions, and ``wkl_regs`` and ``wkl_report`` gain the image registers,
+the image error class and the scheduler's stored-pattern slots.
+
 Shift period timing
 -------------------
 
@@ -232,6 +241,105 @@ signal                            meaning
                                   the cycle ending on Z + 4m + 3
 ``occ_shifter_hold``              hold strobe of the phase shifter, P - 3
 ================================  ========================================================
+
+Stored-pattern sessions in the core
+-----------------------------------
+
+A stored-pattern session is the LBIST session's response path driven by the compressed
+session's stimulus path, with the fetch unit (section "Pattern fetch") in place of the
+tester pins. The sequencer keeps the session type in ``stored_q`` from the start on, and
+the core hands every unit but the register file and the fetch unit a session
+configuration in which ``COMPRESSED`` is clear and N, L, I and E come from the accepted
+header (``fetch_seq_frame``). The select is a flop, and the header fields are held from
+the verdict to the next start, so the mux adds no path of its own. The fetch unit
+compares the header with the registers themselves, so it gets ``regs_cfg``.
+
+Sequencer
+~~~~~~~~~
+
+A stored-pattern start goes from IDLE to HEADER and raises ``seq_fetch_start`` in its
+own cycle. HEADER goes to QUIESCE on an accepted header and straight back to IDLE on a
+refused one or on any abort, and that return ends the session there: ``session_done``
+covers both ends, so the result, the classes and ``IRQ_STATUS.DONE`` are posted as after
+RELEASE. An abort that meets the verdict wins. The quiesce timer starts on the entry to
+QUIESCE, which is the start for the other session types and the header's acceptance
+here. SEED loads no seed, as in a compressed session, and goes on to FILL.
+
+``run`` is raised in FILL already. The clock controller leaves READY when it also sees
+the fetch unit's fill level, and shows ``occ_seq_frame_begin`` two edges later, on the
+edge that begins the first period in the specification's numbering, and the sequencer
+shows SHIFT from that edge. The passes then run and are counted as in LBIST, without
+reseeding. The watchdog restarts on ``occ_seq_period_taken`` as well, so skipped periods
+count against it and taken ones do not.
+
+In CHECK, ``wkl_seq_check`` also waits for the trailer's verdict. With the CRC matched
+and ``GOLDEN_ENABLE`` set it compares the MISRs with the trailer's goldens, and with a
+mismatch it skips the compares, so only the cycle compares and votes can fail a cluster.
+A mismatch alone fails the session without ``ERROR.SIGNATURE``.
+
+The fetch unit's abort (error response, bad record, bus reset) joins the other abort
+sources. ``ERROR.IMAGE`` goes out with the session end whenever the fetch unit's
+``IMAGE_STATUS.CAUSE`` is set, which is exactly the specification's rule: the unit
+records its first error up to the edge that stops it, and the event leaves a cycle after
+that edge. ``seq_fetch_abort`` follows every accepted abort of a stored-pattern session,
+and ``seq_fetch_clear`` the end of CHECK and the end of the session, so no beat or check
+changes anything after either. ``IMAGE_STATUS.HEADER_OK`` is the sequencer's own flop,
+set on the HEADER to QUIESCE step, so that an abort that meets the verdict leaves it
+clear.
+
+Clock controller and decompressor control
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The clock controller walks a stored-pattern frame with the compressed session's
+segment register (mask, init, shift), but takes the LBIST path between passes: the
+capture window runs in its window state, the phase restarts at the end of a pass, and the
+next frame begins when the window ends. There is no capture segment and no grid.
+
+At phase 0 of every mask, init and shift period of passes 0 to N - 1, and every mask
+period of pass N, the controller raises ``occ_decomp_request``, and the decompressor
+control passes it on as ``decomp_fetch_request`` and returns the fetch unit's
+``available`` flag. With no word, the period is skipped: ``skip_now`` suppresses the
+take and the advance decided at phase 0, and ``skip_q`` the pulse, the sample, the end
+of the pass and the count of the segment in phases 1 to 3. A skipped period therefore
+has the same four cycles as a taken one. The first shift period of a pass is also
+skipped while ``fetch_seq_record_checked`` is low or ``fetch_seq_record_bad`` is high.
+Such a held period asks for no word, so that it never takes one it would not use, and
+pulses ``occ_fetch_skip`` instead, which the fetch unit counts in ``SKIP_PERIODS``.
+
+The decompressor control takes the fetch unit's word on the edge that ends phase 0 into
+``fetched_q``, and its word register and mask-stream entries take that register instead
+of the channel input register at the strobe, two edges later. From there the pipeline is
+the compressed session's, so the ring, the phase shifter and the mask stream see the
+words exactly as they would see the tester's. The strobe pin stays low, and the tester
+output channels stay 0 because the session configuration has ``COMPRESSED`` clear.
+The decompressor counts FILL as active, since the first period's take reaches it while
+the sequencer still shows FILL.
+
+X-control applies the mask-stream entries in stored-pattern sessions too
+(``seq_xctl_stored``), on top of the static masks and the windows. The phase shifter
+runs with low toggle off, as in a compressed session, and the quiesce unit holds the
+wrappers through FILL.
+
+Registers and reporting
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``wkl_regs_image`` holds ``IMAGE_BASE_LO``, ``IMAGE_BASE_HI``, ``IMAGE_SIZE`` and
+``IMAGE_CFG`` under the configuration lock and reads the fetch unit's cause, bad address,
+skip count, drain and bus-reset levels. The stored-pattern start permission is a flop in
+``wkl_regs_config``, ``regs_seq_stored_ok``, formed like ``regs_seq_config_ok`` from the
+values the words take at the coming edge: parity, the compare rule without the
+compressed exemption, an ``IMAGE_SIZE`` of at least 128 and ``ISO_OFF`` clear. The
+sequencer ANDs it with its phase, the pins, the stale acknowledge, the chain and the
+fetch unit's drain and bus-reset levels, which leave flops. A ``CTRL`` write with more
+than one start bit fails.
+
+``ERROR.IMAGE`` and ``IRQ_ENABLE.IMAGE`` sit in the reporting unit beside the memory
+class, and drive ``lbist_soc_alarm[5]``. The scheduler's slot types come from two counts,
+one per ``EVERY`` register, and a due flag for the stored-pattern session, all functions
+of flops, so the type of an attempt is known at its start. A slot is used by an accepted
+start and by a stored-pattern attempt that only the stored-pattern rules refuse (the
+LBIST permission holds and the stored one does not), and a write to either register
+restarts both counts and clears the due flag.
 
 Quiesce unit
 ------------
@@ -1016,3 +1124,216 @@ These figures were measured by ``make gls-collars``.
 
 Both sets of figures are of the collar before the sit-out after a power-on reset was
 added (four flops and a few gates). They have not been measured again.
+
+Pattern fetch
+-------------
+
+``wkl_fetch`` reads the pattern image of a stored-pattern session from system memory
+and turns it into the word stream that the decompressor control injects. It is an AXI4
+read master on ``clk_core`` with one ID and 64-bit data. Bursts go into a 128-word
+prefetch buffer (``wkl_regfile_1r1w``), and every word that leaves the buffer passes
+the image checks before any part of it reaches the ring generator or the mask stream.
+The unit has three parts besides the buffer:
+
+* ``wkl_fetch_drain`` holds the port state, that is, the address channel register and
+  the count of beats and bursts still owed. It is the only part on the bus reset
+  ``rst_axi_n``, which ``wkl_fetch`` synchronizes through ``wkl_reset_sync``. It takes
+  a burst from the core side only while its address register is empty, and once
+  ARVALID is up it stays up with the same payload until ARREADY, whatever the core
+  does.
+* ``wkl_fetch_issue`` plans the bursts on the core side. It walks the image addresses,
+  cuts each burst at 16 beats, at the 4 KB boundary and at the words left in the part
+  being read (the header, then the rest of the image), and plans a burst only when the
+  buffer has room for all of its beats.
+* ``wkl_fetch_check`` checks the window, the header against the locked registers, the
+  pattern number and check word of each record, and the image CRC-32 against the
+  trailer.
+
+``wkl_fetch`` itself writes the registered beats into the buffer, reads the buffer into
+a two-word queue and unpacks each record into its mask, init and shift words. The
+pattern number, the check word and the padding go to the checks and never reach the
+decompressor. The queue counts as part of the buffer: a word leaves the buffer when the
+unpacker is done with it, and that is where the CRC sees it.
+
+Ports
+~~~~~
+
+Every port is on ``clk_core``. A pulse is high for one cycle. "Edge E" is a rising edge
+of ``clk_core``, and an output "at edge E" changes on E.
+
+===============================  =====  ====================  ===========================================
+port                             dir    type                  meaning
+===============================  =====  ====================  ===========================================
+``clk``                          in     1                     ``clk_core``
+``rst_n``                        in     1                     synchronized core reset
+``rst_axi_n``                    in     1                     bus reset pin, asynchronous assert,
+                                                              released inside through ``wkl_reset_sync``
+``lbist_axi_ar``                 out    ``axi_ar_t``          AR channel, from flops of the drain stage
+``axi_lbist_arready``            in     1                     ARREADY
+``axi_lbist_r``                  in     ``axi_r_t``           R channel, registered in the drain stage
+``lbist_axi_rready``             out    1                     RREADY, a flop that is high whenever the
+                                                              drain stage is out of bus reset
+``regs_cfg``                     in     ``cfg_t``             locked configuration, for the header compare
+``regs_image_cfg``               in     ``image_cfg_t``       locked IMAGE_BASE, IMAGE_SIZE and IMAGE_CFG
+``seq_fetch_start``              in     1                     pulse, in the cycle in which a stored-pattern
+                                                              start is accepted
+``seq_fetch_abort``              in     1                     the session is aborted (pulse or level)
+``seq_fetch_clear``              in     1                     pulse, the session has ended
+``fetch_seq_header_done``        out    1                     level, the header verdict is known
+``fetch_seq_header_ok``          out    1                     with done, the header passed every check
+``fetch_seq_frame``              out    ``image_frame_t``     N - 1, L - 1, I and E of the accepted header
+``fetch_seq_filled``             out    1                     level, the FILL phase may end
+``fetch_seq_record_checked``     out    1                     level, the record now being unpacked has
+                                                              been checked
+``fetch_seq_record_bad``         out    1                     level, with checked, the record is not good
+``fetch_seq_trailer_done``       out    1                     level, the trailer CRC has been compared
+``fetch_seq_trailer_ok``         out    1                     with trailer done, the CRC matched
+``fetch_seq_goldens``            out    ``image_goldens_t``   trailer word T, valid with trailer done
+``fetch_seq_abort``              out    1                     pulse, an image error that aborts the
+                                                              session (error response, bad record, bus
+                                                              reset)
+``fetch_drain_busy``             out    1                     level, ``IMAGE_STATUS.DRAIN``
+``fetch_bus_reset``              out    1                     level, ``IMAGE_STATUS.BUS_RESET``
+``decomp_fetch_request``         in     1                     pulse, a period needs a word
+``occ_fetch_skip``               in     1                     pulse, a period was skipped without a
+                                                              request (a first shift period held for its
+                                                              record check)
+``fetch_decomp_available``       out    1                     a word is ready on ``fetch_decomp_word``
+``fetch_decomp_word``            out    16                    the next mask, init or shift word
+``fetch_regs_error``             out    1                     pulse, the first image error of the session
+``fetch_regs_cause``             out    ``image_cause_e``     ``IMAGE_STATUS.CAUSE``, from the edge of the
+                                                              error pulse to the next start
+``fetch_regs_bad_addr``          out    ``axi_addr_t``        ``IMAGE_BAD_ADDR``, with the cause
+``fetch_regs_header_ok``         out    1                     ``IMAGE_STATUS.HEADER_OK``
+``fetch_regs_skip_periods``      out    32                    ``SKIP_PERIODS``, saturating
+===============================  =====  ====================  ===========================================
+
+The unit does nothing outside a stored-pattern session. Let the start be accepted in the
+cycle that ends on edge S, so that HEADER begins on S. On S the unit latches
+``regs_image_cfg``, empties the buffer and clears the verdicts, the cause, the bad
+address, ``HEADER_OK`` and the skip count. The window check is done on edge S + 2. A
+window that runs past the top of the address space raises ``fetch_seq_header_done`` on
+S + 3 with cause WINDOW, and nothing is read. Otherwise the header burst is planned in
+the cycle after S + 3 and ARVALID rises on S + 5 at the earliest. The sequencer must
+raise the start only while ``fetch_drain_busy`` and ``fetch_bus_reset`` are low.
+
+``fetch_seq_header_done`` and ``fetch_seq_header_ok`` are the verdict of the checks
+alone. The header is accepted on the edge that ends the first cycle in which both are
+high, unless ``seq_fetch_abort`` or ``seq_fetch_clear`` is high in that cycle, so the
+sequencer enters QUIESCE on that edge and an abort that meets it wins. ``HEADER_OK``
+rises on that edge, and the data bursts are planned from it on.
+
+``seq_fetch_abort`` and ``seq_fetch_clear`` stop the unit at the edge that ends the
+cycle in which they are high, and so does an image error that aborts. No new burst is
+planned, a burst already handed to the drain stage stays offered until its handshake,
+the beats still owed are accepted at the port and dropped, ``fetch_decomp_available``
+falls, and no beat, verdict or error changes anything after that edge. A burst that
+was planned but not yet handed over is dropped, and it is never seen at the port. The
+verdicts, the cause, the bad address and the skip count keep their values until the
+next start. The sequencer raises ``seq_fetch_clear`` when any stored-pattern session
+ends, so a completed session and one refused in HEADER stop the unit too.
+
+Word stream
+~~~~~~~~~~~
+
+``fetch_decomp_available`` and ``fetch_decomp_word`` leave flops. The word holds while
+``available`` is high, and it is taken at the edge that ends a cycle with
+``decomp_fetch_request`` and ``available`` both high. The decompressor control raises
+the request once in every mask, init or shift period that takes a word, in the cycle in
+which the clock controller decides the period. A request that finds ``available`` low
+takes nothing and counts one skipped period. A period that the clock controller skips
+without a request, which is only the first shift period of a pass whose record check is
+not done, is counted through ``occ_fetch_skip``, and the two never come in one cycle.
+The words arrive in image order (for each pass p the 2E mask words and, for p below N,
+the I init and L shift words of record p). The port does not say which kind a word is,
+because the clock controller's frame already knows.
+
+A beat accepted at the port on edge B is written into the buffer on B + 1 and can be on
+``fetch_decomp_word`` from B + 4. After a take the next word is on the port from the
+next edge, unless the queue is empty, so a buffer with data never makes a period skip.
+The unpacker moves one channel word per cycle through the pattern number, the check word
+and the padding, and it takes the next record's pattern number only after the last word
+of the record before has been taken.
+
+The sequencer ends FILL on ``fetch_seq_filled``. It rises on the edge on which the buffer
+(with the queue) holds 113 words, or on which the last word of the image is written,
+so one edge after the handshake of the beat that completes either.
+
+Checks and verdicts
+~~~~~~~~~~~~~~~~~~~
+
+The window check adds the low 29 bits of the base and of the window size in words, and
+the window runs past the top of the address space when that sum carries, every base bit
+above it is 1 and the sum is not exactly 0. No stage holds more than that 30-bit add.
+
+The header is checked word by word as it leaves the buffer. In the first stage the word
+is registered beside the value that the locked registers give for it and two constant
+masks, the compared bits and the reserved bits. In the second stage each check gives
+one flag (identifier, version, format, settings), so no stage holds more than one 64-bit
+compare and reduction. Each check keeps its first failing word. The size 16 + (N + 1) R
++ 2 words is formed by a shift-and-add multiply, one bit of R per cycle, from the edge
+after word 1 passes the first stage, and it is long done when word 15 is checked.
+``fetch_seq_header_done`` rises four edges after the edge on which header word 15
+leaves the buffer, with the first failing check in the order of the interface
+specification.
+
+A record's check is made when its check word is unpacked, which is after its last mask
+word and before its first init word. ``fetch_seq_record_checked`` rises on that edge and
+falls when the unpacker takes the next record's pattern number, so for pass p it refers
+to record p from before the pass's first init period to after its last shift period.
+Holding the first shift period of a pass until ``fetch_seq_record_checked`` is high,
+and taking ``fetch_seq_record_bad`` as an abort, belong to the sequencer and the clock
+controller, because they own the frame. Only in pass N can the hold ever wait, since in
+every other pass the init words come after the check word. A bad record also raises
+``fetch_seq_abort`` one edge after ``fetch_seq_record_bad``, and the unit delivers no
+more words.
+
+The CRC-32 runs on every word that leaves the buffer, from header word 0 to trailer
+word T, in two stages: the data term of a 64-bit word is registered first, and the
+32-bit state takes it with its own term in the next cycle. Both terms are linear, so
+together they are one CRC step. ``fetch_seq_trailer_done`` rises three edges after
+trailer word T + 1 leaves the buffer. The golden check with the trailer's signatures,
+and skipping it after a CRC mismatch, belong to the sequencer.
+
+``fetch_regs_error`` and the cause come on the edge after the error is found, and only
+the first error of a session is kept. Errors found in one cycle keep the lowest code.
+An error response is found in the cycle after its beat's handshake edge and reported
+on the next edge, together with ``fetch_seq_abort``. A bus reset is found as ``rst_axi_n`` falls and
+reported on the next edge, together with ``fetch_seq_abort``. A refused header raises
+the error, but not ``fetch_seq_abort``, because the sequencer takes the header verdict
+itself, and neither does a CRC mismatch.
+
+Owed beats and room
+~~~~~~~~~~~~~~~~~~~
+
+The drain stage counts the beats owed (up to 8 bursts of 16, so 0 to 128). A handshake
+on AR adds ARLEN + 1, and every beat accepted while the count is not 0 takes one away,
+in every cycle, the abort cycle included. A beat accepted while nothing is owed is
+ignored and never reaches the buffer. RLAST is not used, so the drain stage keeps the
+length of every burst owed in an 8-entry FIFO (``wkl_fifo``) and counts the beats of
+the oldest one. A burst is taken from the core side only while the address register is
+empty and fewer than 8 bursts are owed. RREADY is high whenever the drain stage is out
+of bus reset, so every owed beat is accepted in the cycle it arrives.
+
+The core side reserves the beats of a burst when it plans it and gives a reservation
+back when a word leaves the buffer. A burst is planned only when the reservations plus
+its beats fit the buffer, so the words in the buffer plus the beats owed never exceed
+128 and every beat finds a free slot. The plan is formed over two cycles from registers
+(the burst length from the address and the words left, then the room from the
+reservations), and the decision to plan a burst reads only flops. The 4 KB cut needs no
+wide compare: a burst that starts in the last 16 words of a 4 KB page is cut to the
+words left in that page, 16 minus address bits [6:3]. The address counters step their
+low 9 bits and take a precomputed increment of the rest on a wrap, so no stage holds a
+40-bit add.
+
+After a core reset the core side holds no reservation, while the drain stage may still
+owe beats of the lost session. Those beats are dropped, and the start rule on
+``fetch_drain_busy`` keeps the next stored-pattern session from starting before they
+have all arrived, so none can land in a new session's buffer. A bus reset alone clears
+the drain stage. A stored-pattern session that is running then ends with cause
+BUS_RESET, since its owed beats will never come.
+
+The bus reset asserts asynchronously, so the drain stage's outputs can change in the
+middle of a core cycle. The core side reads them only as levels that end or refuse a
+stored-pattern session, and any word that such a change corrupts belongs to a session
+that ends with cause BUS_RESET.

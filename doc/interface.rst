@@ -52,6 +52,9 @@ The block relies on these properties of the accelerator and its integration.
 * A session destroys every scan cell. The functional reset at the end of the session
   restores the flops to their reset values, and the driver must reload the
   accelerator's configuration before the next job. Macro contents are kept.
+* ``rst_axi_n`` is asserted whenever the interconnect behind the AXI4 read master is
+  reset, and only then. It is never tied to ``rst_core_n``, because a core reset must
+  leave the count of read beats still owed in place (section "AXI4 read master").
 
 Ports
 -----
@@ -68,6 +71,8 @@ wrapper cells. ``ACC_OUT_CONTROL_MASK`` marks the accelerator outputs that are c
 bits, ``ACC_OUT_SAFE_VALUE`` gives their value while held, and ``ACC_IN_IDLE_VALUE``
 gives the values forced on the accelerator's inputs while held. ``MBIST_STAGES`` (0 to 8,
 default 2) is the number of register stages on each collar path (section "Round trip").
+``AXI_ADDR_WIDTH`` (32 to 64, default 40) is the address width of the AXI4 read master,
+written ADDR in the table.
 
 ================================  =====  ======  ===============  ==============================================
 port                              dir    width   reset value      meaning
@@ -104,13 +109,33 @@ wrap_acc_in                       out    IN      soc_wrap_in      wrapped inputs
 lbist_soc_busy                    out    1       0                a session is in progress
 lbist_soc_fence                   out    16      0                cluster fence mask (register FENCE)
 lbist_soc_irq                     out    1       0                interrupt, level
-lbist_soc_alarm                   out    5       0                one per error class, bit order as ERROR
+lbist_soc_alarm                   out    6       0                one per error class, bit order as ERROR
 lbist_mem_active                  out    17x32   0                MBIST-active level, bit [p][j] to the collar at position j of partition p
 lbist_mem_cmd                     out    17x20   0                collar command per partition, ``mem_cmd_t``
 mem_lbist_fail                    in     17x32                    collar fail bits per partition, bit j from position j
 lbist_mem_chain                   out    17x4    0                repair-chain control per partition, ``mem_chain_t``
 mem_lbist_chain                   in     17                       repair-chain output per partition
+rst_axi_n                         in     1                        bus reset, asynchronous assert, synchronized release
+lbist_axi_arvalid                 out    1       0                AXI4 read address valid
+lbist_axi_araddr                  out    ADDR    0                byte address of the burst's first beat
+lbist_axi_arlen                   out    8       0                beats of the burst minus 1, 0 to 15
+lbist_axi_arsize                  out    3       3                always 3 (8 bytes a beat)
+lbist_axi_arburst                 out    2       1                always 1 (INCR)
+lbist_axi_arid                    out    4       0                always 0
+lbist_axi_arcache                 out    4       0                ``IMAGE_CFG.ARCACHE``
+lbist_axi_arprot                  out    3       0                ``IMAGE_CFG.ARPROT``
+axi_lbist_arready                 in     1                        AXI4 read address ready
+axi_lbist_rvalid                  in     1                        AXI4 read data valid
+axi_lbist_rdata                   in     64                       one memory word of the image
+axi_lbist_rresp                   in     2                        2 (SLVERR) and 3 (DECERR) are errors
+axi_lbist_rlast                   in     1                        not used by the block
+axi_lbist_rid                     in     4                        not used by the block
+lbist_axi_rready                  out    1       0                high in every cycle outside the bus reset
 ================================  =====  ======  ===============  ==============================================
+
+The AXI4 read master ports (``rst_axi_n`` to ``lbist_axi_rready``) are in the core clock
+domain, but their outputs take the reset values above while the bus reset is asserted,
+not the core reset (section "Resets").
 
 The partition clocks leave through latch-based clock gates on ``clk_core``. A rising
 edge of ``lbist_part_clk[p]`` always coincides with a rising edge of ``clk_core``. Every
@@ -121,7 +146,8 @@ request low).
 wkl_lbist_hybrid
 ~~~~~~~~~~~~~~~~
 
-The hybrid build has every port of the in-system build and these in addition.
+The hybrid build has every port of the in-system build, the AXI4 read master included,
+and these in addition.
 
 ====================  =====  ======  ===========  ===========================================
 port                  dir    width   reset value  meaning
@@ -137,7 +163,8 @@ lbist_tester_chan     out    16      0            tester output channels
 lbist_tester_strobe   out    1       0            marks the core cycle that samples the inputs
 ====================  =====  ======  ===========  ===========================================
 
-The hybrid top has the parameters of the in-system top and ``TAP_IDCODE``. Its
+The hybrid top has the parameters of the in-system top (``AXI_ADDR_WIDTH`` included) and
+``TAP_IDCODE``. Its
 behaviour beyond the in-system build is specified in section "Hybrid build".
 
 Resets
@@ -152,6 +179,25 @@ fourth edge to complete it. A core reset in any session phase ends the session w
 a result: no counter, error class or fence bit changes, and every partition-facing
 output returns at once to its reset value (the accelerator is reset by the same
 signal). Registers return to their reset values.
+
+``rst_axi_n`` resets the read master's drain stage alone (section "AXI4 read master").
+Its release is synchronized in the same way, so the drain stage leaves reset at the
+second rising edge of ``clk_core`` after ``rst_axi_n`` rises, and its first cycle out of
+reset begins at the third. ``lbist_axi_rready`` is high from that third edge, so a beat
+offered in the first cycle is accepted on the edge that ends it, and
+``IMAGE_STATUS.BUS_RESET`` reads 0 from that cycle on at the latest. While the drain
+stage is in reset, ``lbist_axi_arvalid`` and ``lbist_axi_rready`` are low, so the block
+neither offers an address nor accepts a beat. A bus reset alone clears the count of
+beats owed, which is right because the interconnect is reset with it and owes nothing
+afterwards. It aborts a stored-pattern session that is running (section "Image errors")
+and changes nothing else. A core reset alone leaves the drain stage as it is: an address
+already offered stays offered until its handshake, and the beats still owed are accepted
+and dropped, so ``IMAGE_STATUS.DRAIN`` can read 1 in the first cycle after a core reset.
+
+No port accepts a transfer while the logic behind it is in reset. APB and the core's
+side of the TAP crossing wait for the core reset, and the read channels wait for the
+bus reset. The drain stage is the logic behind the read channels, and it is not reset
+by ``rst_core_n``.
 
 In the hybrid build, ``trst_n`` or the Test-Logic-Reset state resets the TAP alone. A
 TAP reset never changes a core register or a running session. A core reset alone leaves
@@ -214,11 +260,12 @@ offset   name                  access  L    reset          fields
 =======  ====================  ======  ===  =============  ================================================
 0x000    ID                    RO           0x574B4C01     block identifier
 0x004    BUILD                 RO           see fields     [0] hybrid build, [15:8] partitions (17), [31:16] chains (1024)
-0x008    CTRL                  WO                          [0] START, [1] ABORT, [2] MBIST_START
+0x008    CTRL                  WO                          [0] START, [1] ABORT, [2] MBIST_START, [3] STORED_START
 0x00C    STATUS                RO           0x0            see below
-0x010    ERROR                 W1C          0x0            [0] SIGNATURE, [1] PARITY, [2] WATCHDOG, [3] ABORT, [4] MEMORY
+0x010    ERROR                 W1C          0x0            [0] SIGNATURE, [1] PARITY, [2] WATCHDOG, [3] ABORT, [4] MEMORY,
+                                                           [5] IMAGE
 0x014    IRQ_STATUS            W1C          0x0            [0] DONE
-0x018    IRQ_ENABLE            RW           0x0            [3:0] error classes as ERROR, [4] DONE, [5] MEMORY
+0x018    IRQ_ENABLE            RW           0x0            [3:0] error classes as ERROR, [4] DONE, [5] MEMORY, [6] IMAGE
 0x01C    FENCE                 W1C          0x0            [15:0] fenced clusters
 0x020    PATTERNS              RW      L    0x00000FFF     [15:0] number of patterns N minus 1
 0x024    SHIFT_LENGTH          RW      L    0x000000FF     [7:0] shift length L minus 1
@@ -275,10 +322,22 @@ offset   name                  access  L    reset          fields
 0x4A0    CHAIN_SELECT          RW           0x0            [4:0] partition of the repair-chain accesses
 0x4A4    CHAIN_CTRL            WO                          [0] CAPTURE, [1] UPDATE
 0x4A8    CHAIN_DATA            RW           0x0            a write shifts 32 bits, a read returns the bits shifted out
+0x4C0    IMAGE_BASE_LO         RW      L    0x0            [31:3] image base address bits 31 to 3
+0x4C4    IMAGE_BASE_HI         RW      L    0x0            [ADDR-33:0] image base address bits ADDR-1 to 32
+0x4C8    IMAGE_SIZE            RW      L    0x0            [31:3] image window size in bytes, bits 31 to 3
+0x4CC    IMAGE_CFG             RW      L    0x0            [3:0] ARCACHE, [6:4] ARPROT
+0x4D0    IMAGE_STATUS          RO           0x0            [3:0] CAUSE, [8] DRAIN, [9] BUS_RESET, [10] HEADER_OK
+0x4D4    IMAGE_BAD_ADDR_LO     RO           0x0            byte address of the first image error, bits 31 to 0
+0x4D8    IMAGE_BAD_ADDR_HI     RO           0x0            [ADDR-33:0] byte address of the first image error, bits ADDR-1 to 32
+0x4DC    SKIP_PERIODS          RO           0x0            skipped periods of the current or last stored-pattern session
+0x4E0    STORED_SCHED          RW           0x0            [7:0] EVERY, scheduler session type
 =======  ====================  ======  ===  =============  ================================================
 
-The hybrid build adds ``COMP_CFG`` at 0x0A0 and ``CHAN_CLUSTER_ENABLE`` at 0x0A4 (section
-"Compressed configuration"). Every other offset is unmapped. Bits not named in a field read as 0 and ignore writes.
+The hybrid build adds ``COMP_CFG`` at 0x0A0 and ``CHAN_CLUSTER_ENABLE`` at 0x0A4
+(section "Compressed configuration"). Every other offset is unmapped. ADDR is the
+parameter ``AXI_ADDR_WIDTH``. At ``AXI_ADDR_WIDTH`` = 32, ``IMAGE_BASE_HI`` and
+``IMAGE_BAD_ADDR_HI`` have no bits. The image registers are described in section "Image
+registers". Bits not named in a field read as 0 and ignore writes.
 
 STATUS
 ~~~~~~
@@ -295,9 +354,11 @@ bits     field             meaning
 [11]     FIFO_OVERFLOW     a fail entry was dropped in the current or last session
 [12]     NO_MAJORITY       a no-majority cycle or interval occurred in the current or last session
 [13]     UNRECORDED        an interval of 128 or more occurred in the current or last session
-[14]     START_ALLOWED     a start would be accepted now
+[14]     START_ALLOWED     an LBIST start would be accepted now
 [15]     MBIST             the current or last session is an MBIST session
 [16]     CHAIN_BUSY        a repair-chain operation is running (section "Repair chain")
+[17]     STORED            the current or last session is a stored-pattern session
+[18]     STORED_ALLOWED    a stored-pattern start would be accepted now
 =======  ================  ==============================================================
 
 ``pll_lock`` and ``soc_lbist_abort`` pass two-flop synchronizers that restart low with a
@@ -329,6 +390,8 @@ code   phase     what happens
 11     MARCH     MBIST session, march passes and their drain
 12     COLLECT   MBIST session, status queries to the collars
 13     COMMIT    MBIST session, COMMIT or DISCARD sent, waiting for the MBIST-active level to fall
+14     HEADER    stored-pattern session, header read and checked, before QUIESCE
+15     FILL      stored-pattern session, after SEED, waiting for the prefetch buffer to fill
 =====  ========  ===================================================================
 
 Fail entry
@@ -414,9 +477,10 @@ Locking
 ~~~~~~~
 
 Registers marked L are locked from the cycle a session starts until the session is back
-in IDLE. A write to a locked register during that time fails with ``apb_pslverr`` and
-has no effect. A write that lands in the same cycle as a scheduler start is locked in the
-same way, so the session always uses the values that were there before it started. A scheduler attempt that is refused starts nothing and
+in IDLE, for every session type. A write to a locked register during that time fails
+with ``apb_pslverr`` and has no effect. A write that lands in the same cycle as a
+scheduler start is locked in the same way, so the session always uses the values that
+were there before it started. A scheduler attempt that is refused starts nothing and
 locks nothing.
 
 Session
@@ -435,12 +499,13 @@ by a TAP register write. A start is accepted only when all of these hold, and
   "Protected words and parity"),
 * ``acc_lbist_quiesce_ack`` was low in the cycle before,
 * ``CHECK_CFG.GOLDEN_ENABLE`` is set or at least three clusters are set in
-  ``COMPARE_ENABLE`` (LBIST sessions only),
+  ``COMPARE_ENABLE`` (LBIST and stored-pattern sessions),
 * no repair-chain operation is running (``STATUS.CHAIN_BUSY`` low).
 
 A start is decided on the register values at its own cycle, so a start in the cycle
-right after a write to ``COMPARE_ENABLE``, ``CHECK_CFG``, ``COMP_CFG``, a protected word
-or ``ERR_INJECT`` already sees the values and the parity that the write leaves.
+right after a write to ``COMPARE_ENABLE``, ``CHECK_CFG``, ``COMP_CFG``, ``IMAGE_SIZE``, a
+protected word or ``ERR_INJECT`` already sees the values and the parity that the write
+leaves.
 
 The acknowledge condition only matters when the accelerator holds its acknowledge high
 outside the handshake, for example after a release timeout (section "Phases"). A
@@ -453,17 +518,21 @@ increments ``COUNT_RUN``. When a TAP or APB start and a scheduler start meet in 
 the session starts once and the scheduler's attempt counts as skipped.
 
 ``CTRL.MBIST_START`` starts an MBIST session under the same rules (section "Memory
-BIST"). A write with both ``START`` and ``MBIST_START`` set fails and starts nothing.
-``CTRL.ABORT`` while idle does nothing. ``CTRL.START`` while busy (including during
-RESTORE and RELEASE) fails and changes nothing, except that the ``ABORT`` bit of the same
-write still aborts the running session.
+BIST"), and ``CTRL.STORED_START`` starts a stored-pattern session under the rules of
+section "Starting a stored-pattern session". A write with more than one of ``START``,
+``MBIST_START`` and ``STORED_START`` set fails and starts nothing. ``CTRL.ABORT`` while
+idle does nothing. A start bit while busy (including during RESTORE and RELEASE) fails
+and changes nothing, except that the ``ABORT`` bit of the same write still aborts the
+running session, and so does the ``ABORT`` bit of a write that sets more than one start
+bit.
 
 Phases
 ~~~~~~
 
 A session walks through QUIESCE, HOLD, SWITCH and SEED once. It then runs N + 1 shift
 passes (SHIFT) with a capture window (CAPTURE) between consecutive passes, then CHECK,
-RESTORE and RELEASE, and returns to IDLE.
+RESTORE and RELEASE, and returns to IDLE. A stored-pattern session adds HEADER before
+QUIESCE and FILL after SEED (section "Phases of a stored-pattern session").
 
 QUIESCE raises ``lbist_acc_quiesce_req`` and waits for ``acc_lbist_quiesce_ack``. If the
 acknowledge has not arrived after ``QUIESCE_TIMEOUT`` cycles, the request is withdrawn,
@@ -702,13 +771,15 @@ Abort
 -----
 
 An abort is requested by ``CTRL.ABORT``, by the abort pin, by ``pll_lock`` falling, by the
-watchdog, or by a standing parity error. The pin, a low ``pll_lock`` and a standing
-parity error are levels: while one is present a start is refused and a session in any
-phase aborts. The watchdog counts core cycles since the last phase change or completed
-shift pass and aborts when the count reaches a nonzero ``WATCHDOG_LIMIT``. It does not
-act in QUIESCE, whose wait is bounded by ``QUIESCE_TIMEOUT`` alone, nor in RESTORE and
-RELEASE. RESTORE has a fixed length, and RELEASE is bounded by the release timeout of
-section "Phases".
+watchdog, or by a standing parity error, and in a stored-pattern session by an image
+error (section "Image errors"). The pin, a low ``pll_lock`` and a standing parity error
+are levels: while one is present a start is refused and a session in any phase aborts.
+The watchdog counts core cycles since the last phase change or completed shift pass and
+aborts when the count reaches a nonzero ``WATCHDOG_LIMIT``. It does not act in QUIESCE,
+whose wait is bounded by ``QUIESCE_TIMEOUT`` alone, nor in RESTORE and RELEASE. RESTORE
+has a fixed length, and RELEASE is bounded by the release timeout of section "Phases".
+In a stored-pattern session the watchdog also acts in HEADER and FILL, and it restarts
+on every period that is taken (section "Phases of a stored-pattern session").
 
 The count restarts at 0 on every edge on which the phase changes, and on edge P - 3 of
 the last shift pulse P of every pass (section "Capture window"). In an MBIST session it
@@ -723,10 +794,11 @@ H + 1 and RELEASE begins on H + 2, with W = 2 they are H + 2 and H + 3, and with
 W = 3 the count restarts on H + 3, where the next phase begins, and the session goes
 on. So a limit of 1 or 2 aborts every session in HOLD.
 
-An abort is accepted in every phase from QUIESCE to CHECK. In QUIESCE and HOLD the
-steps are undone in reverse order: the wrappers are released and the request is
-withdrawn at once, and the session waits in RELEASE until the acknowledge is low. From
-SWITCH on, the session goes through RESTORE.
+An abort is accepted in every phase from QUIESCE to CHECK, and in a stored-pattern
+session in HEADER and FILL too (section "Abort of a stored-pattern session"). In QUIESCE
+and HOLD the steps are undone in reverse order: the wrappers are released and the
+request is withdrawn at once, and the session waits in RELEASE until the acknowledge is
+low. From SWITCH on, the session goes through RESTORE.
 
 The sequencer takes an abort on edge A_s, which is the abort edge A of the bound below
 for a ``CTRL.ABORT`` write from APB or the TAP, A + 2 for the abort pin and
@@ -746,8 +818,9 @@ been committed, the capture pulse follows first. An abort in RESTORE or RELEASE 
 nothing.
 
 An aborted session has result aborted, sets ``ERROR.ABORT``, and increments
-``COUNT_ABORT``. A watchdog abort also sets ``ERROR.WATCHDOG`` and a parity abort
-``ERROR.PARITY``. Cluster failures seen before the abort are fenced.
+``COUNT_ABORT``. A watchdog abort also sets ``ERROR.WATCHDOG``, a parity abort
+``ERROR.PARITY`` and an image error ``ERROR.IMAGE``. Cluster failures seen before the
+abort are fenced.
 
 The block reaches the functional-safe state within 192 core cycles after the abort:
 every partition clock running functionally, scan enable low, isolation, macro and PE
@@ -770,19 +843,20 @@ Errors, interrupt and alarms
 write in the same cycle, it stays set. ``lbist_soc_alarm[i]`` equals ``ERROR[i]``.
 ``IRQ_STATUS.DONE`` is set when a session ends in any result.
 
-The classes are set by the result of a session (sections "Result" and "Abort") and, for
-``ERROR.PARITY``, also whenever a bit of ``PARITY_STATUS`` rises. ``ERROR.PARITY`` is
-set on the core edge that ends the first cycle in which ``PARITY_STATUS`` shows a bit
-that was clear in the cycle before, in any phase. For an ``ERR_INJECT`` write whose
-wait cycle ends at edge E, ``PARITY_STATUS`` shows the bit from E on, and
-``lbist_soc_alarm[1]`` rises at E + 1, the edge that completes the write. An error that stands after software has cleared
-``ERROR.PARITY`` does not set it again. It is set again when another bit of
-``PARITY_STATUS`` rises, or when the error goes away (``PARITY_STATUS`` bit clear) and
-comes back. A session aborted by a parity error also reports ``ERROR.PARITY`` with its
-result, as any aborted session reports its classes.
+The classes are set by the result of a session (sections "Result", "Abort" and "Image
+errors") and, for ``ERROR.PARITY``, also whenever a bit of ``PARITY_STATUS`` rises.
+``ERROR.PARITY`` is set on the core edge that ends the first cycle in which
+``PARITY_STATUS`` shows a bit that was clear in the cycle before, in any phase. For an
+``ERR_INJECT`` write whose wait cycle ends at edge E, ``PARITY_STATUS`` shows the bit
+from E on, and ``lbist_soc_alarm[1]`` rises at E + 1, the edge that completes the write.
+An error that stands after software has cleared ``ERROR.PARITY`` does not set it again.
+It is set again when another bit of ``PARITY_STATUS`` rises, or when the error goes away
+(``PARITY_STATUS`` bit clear) and comes back. A session aborted by a parity error also
+reports ``ERROR.PARITY`` with its result, as any aborted session reports its classes.
 ``lbist_soc_irq`` is high while any bit of ``ERROR`` or ``IRQ_STATUS`` is set whose
-``IRQ_ENABLE`` bit is set, where ``ERROR.MEMORY`` is enabled by ``IRQ_ENABLE.MEMORY``. Fail-FIFO overflow, no majority and an unrecorded interval are
-status, not errors.
+``IRQ_ENABLE`` bit is set, where ``ERROR.MEMORY`` is enabled by ``IRQ_ENABLE.MEMORY``
+and ``ERROR.IMAGE`` by ``IRQ_ENABLE.IMAGE``. Fail-FIFO overflow, no majority and an
+unrecorded interval are status, not errors.
 
 Scheduler
 ---------
@@ -790,17 +864,45 @@ Scheduler
 While ``SCHED_PERIOD`` is nonzero the scheduler counts core cycles and attempts a start
 every ``SCHED_PERIOD`` cycles. A write to ``SCHED_PERIOD`` restarts the count, so the
 first attempt comes ``SCHED_PERIOD`` cycles after the write. An attempt that is not
-accepted (section "Starting a session") increments ``COUNT_SKIP``. The type of the
-session an attempt starts is set by ``MBIST_SCHED`` (section "Memory BIST").
+accepted (section "Starting a session") increments ``COUNT_SKIP``.
+
+The type of the session an attempt starts is set by ``MBIST_SCHED.EVERY`` (E_m) and
+``STORED_SCHED.EVERY`` (E_s). Every attempt belongs to a slot k (k = 1, 2, ... since the
+last write to ``MBIST_SCHED`` or ``STORED_SCHED`` or the last core reset). Slot k is an
+MBIST slot when E_m is not 0 and k is a multiple of E_m. A stored-pattern session
+becomes *due* at slot k when E_s is not 0 and k is a multiple of E_s, and it stays due
+until a slot has been used for it. A slot that is not an MBIST slot is a stored-pattern
+slot while a stored-pattern session is due, and an LBIST slot otherwise. So when an
+MBIST and a stored-pattern session are due at the same slot, the MBIST session runs
+first and the stored-pattern session takes the next slot that is not an MBIST slot, in
+place of an LBIST session. Two stored-pattern sessions that are due at once run once.
+
+An accepted start uses its slot, and the next attempt belongs to slot k + 1. An attempt
+refused by a rule that also holds for an LBIST session (for example a standing parity
+error, or a session already running) does not use its slot, so the next attempt tries
+the same type again. An attempt at a stored-pattern slot that is refused only by a rule
+of stored-pattern sessions (section "Starting a stored-pattern session") uses its slot,
+and the stored-pattern session is no longer due. So a memory that never answers holds
+back stored-pattern sessions alone. Both kinds of refused attempt increment
+``COUNT_SKIP``.
+
+For example, with E_m = 2 and E_s = 4 the slots run LBIST, MBIST, LBIST, MBIST,
+stored-pattern, MBIST, LBIST, MBIST, stored-pattern, MBIST and so on. E_m = 1 runs MBIST
+sessions alone and never a stored-pattern session, and E_s = 1 with E_m = 0 runs
+stored-pattern sessions alone. A write to either register or a core reset also clears a
+due stored-pattern session.
 
 Counters
 --------
 
 ``COUNT_RUN``, ``COUNT_FAIL``, ``COUNT_ABORT``, ``COUNT_SKIP``, ``COUNT_MBIST``,
 ``COUNT_REPAIR`` and ``COUNT_TRANSIENT`` are 32 bits and wrap. ``COUNT_RUN`` counts
-sessions of both types.
+sessions of every type.
 ``COUNTER_CLEAR`` sets the counters whose bit is written 1 to 0. A clear in the same
-cycle as an increment clears.
+cycle as an increment clears. A stored-pattern session counts in ``COUNT_RUN`` and, by
+its result, in ``COUNT_FAIL`` or ``COUNT_ABORT`` (section "Image errors").
+``SKIP_PERIODS`` is not one of these counters. It saturates, and a stored-pattern start
+clears it.
 
 Hybrid build
 ------------
@@ -1021,12 +1123,14 @@ bits       field             meaning
 [13]       ACCESS_PENDING    a register access is outstanding
 [14]       MEMORY            as ``ERROR.MEMORY``
 [15]       CHAIN_BUSY        as ``STATUS.CHAIN_BUSY``
-[31:16]                      0
+[16]       IMAGE             as ``ERROR.IMAGE``
+[17]       STORED_ALLOWED    as ``STATUS.STORED_ALLOWED``
+[31:18]                      0
 =========  ================  ====================================================
 
-Bits 11 to 0, 14 and 15 come from a snapshot that the crossing refreshes continuously. At
-Capture-DR the snapshot is no older than 8 TCK periods, and it reads 0 while the core is
-in reset.
+Bits 11 to 0 and 14 to 17 come from a snapshot that the crossing refreshes continuously.
+At Capture-DR the snapshot is no older than 8 TCK periods, and it reads 0 while the core
+is in reset.
 
 Register access from the TAP
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1165,14 +1269,12 @@ the scheduler. The start rules of section "Starting a session" apply, without th
 on ``GOLDEN_ENABLE`` and ``COMPARE_ENABLE``, and a start from any source is refused
 while a repair-chain operation runs. ``COMP_CFG.COMPRESSED`` has no effect on an MBIST
 session. An accepted start increments ``COUNT_RUN`` and ``COUNT_MBIST`` and sets
-``STATUS.MBIST``, which stays set until an LBIST session starts. The registers marked L
-are locked during an MBIST session as during an LBIST session.
+``STATUS.MBIST``, which stays set until an LBIST or a stored-pattern session starts. The
+registers marked L are locked during an MBIST session as during an LBIST session.
 
-``MBIST_SCHED.EVERY`` (E_s) sets the type of the sessions the scheduler starts. With
-E_s = 0 every scheduled session is an LBIST session. Otherwise the scheduler counts its
-accepted starts, and start number k (k = 1, 2, ... since the last write to
-``MBIST_SCHED`` or core reset) is an MBIST session when k is a multiple of E_s, so
-E_s = 1 runs MBIST sessions alone. A skipped attempt does not advance the count.
+``MBIST_SCHED.EVERY`` and ``STORED_SCHED.EVERY`` set the type of the sessions the
+scheduler starts (section "Scheduler"). With both at 0 every scheduled session is an
+LBIST session.
 
 Phases of an MBIST session
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1785,3 +1887,577 @@ mem_lbist_chain     in     17                  as at the tops
 ==================  =====  ==================  ============================================
 
 The controller's parameter is ``MBIST_STAGES``, passed down from the top.
+
+Stored-pattern sessions
+-----------------------
+
+A stored-pattern session applies compressed deterministic patterns that are stored in
+system memory, so that the faults that pseudo-random patterns miss are reached in the
+field too. Both builds have it. The patterns are an *image*: exactly the channel words
+that a tester would drive in a compressed session (mask, init and shift words, 16 bits
+each), packed four to a 64-bit memory word, with a header, a check word per pattern and
+a trailer. The block reads the image through an AXI4 read master into a 128-word
+prefetch buffer, and the ring generator, the phase shifter and the mask stream take the
+words from the buffer instead of the tester channels. Unlike a compressed session, a
+stored-pattern session runs the response path as an LBIST session does: MISRs,
+comparator, interval vote, history, golden check and fence.
+
+Starting a stored-pattern session
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stored-pattern session is started by a ``CTRL.STORED_START`` write from APB or the TAP,
+or by the scheduler (section "Scheduler"). A start is accepted only when every rule of
+section "Starting a session" holds, the rule on ``GOLDEN_ENABLE`` and ``COMPARE_ENABLE``
+included, and also these rules of stored-pattern sessions:
+
+* ``IMAGE_STATUS.DRAIN`` is low, so no address is offered and no beat is owed,
+* ``IMAGE_STATUS.BUS_RESET`` is low, so the drain stage is out of bus reset,
+* ``IMAGE_SIZE`` is at least 128, the size of the header,
+* in the hybrid build, ``COMP_CFG.ISO_OFF`` is clear, because the comparator needs
+  clusters that capture alike.
+
+``STATUS.STORED_ALLOWED`` shows the conjunction. Like the other rules, these are decided
+on the values of the start's own cycle: a start in the cycle whose ending edge accepts
+the last beat owed is refused, and one in the next cycle is accepted. A ``CTRL`` write
+whose stored-pattern start is refused fails with ``apb_pslverr`` (TAP status ERROR).
+
+A start accepted in cycle t shows ``BUSY`` and the phase HEADER from cycle t + 1,
+increments ``COUNT_RUN`` and sets ``STATUS.STORED``, which stays set until an LBIST or an
+MBIST session starts. On the same edge it clears ``IMAGE_STATUS.CAUSE``,
+``IMAGE_STATUS.HEADER_OK``, ``IMAGE_BAD_ADDR_LO``, ``IMAGE_BAD_ADDR_HI`` and
+``SKIP_PERIODS``. The registers marked L are locked as in any session.
+
+The header sets the frame in place of ``PATTERNS``, ``SHIFT_LENGTH``,
+``COMP_CFG.MASK_ENTRIES`` and ``COMP_CFG.INIT_CYCLES``, and the trailer holds the golden
+signatures in place of ``GOLDEN_CLUSTER`` and ``GOLDEN_SHARED``. ``COMP_CFG.COMPRESSED``,
+``CHAN_CLUSTER_ENABLE``, ``LOW_TOGGLE``, ``RESEED_CFG`` and the seeds have no effect on a
+stored-pattern session. ``SETTLE``, ``COMPARE_ENABLE``, ``CHECK_CFG``,
+``QUIESCE_TIMEOUT`` and ``WATCHDOG_LIMIT`` apply as in an LBIST session, and so do the
+response settings (``SINGLE_PULSE``, ``PE_FORCE_CAPTURE``, ``CAPTURE_ENABLE``,
+``MACRO_BOUND``, the static masks and the window table), which the header must repeat.
+A standing parity error refuses the start and aborts the session as for every session
+type, although the seeds and golden registers are not used.
+
+Image registers
+~~~~~~~~~~~~~~~
+
+``IMAGE_BASE_LO`` and ``IMAGE_BASE_HI`` hold the byte address of the image's first
+memory word, with bits 2 to 0 reading 0. ``IMAGE_SIZE`` holds the size of the window
+that software grants the image, in bytes and a multiple of 8. The window is the bytes
+from ``IMAGE_BASE`` to ``IMAGE_BASE`` + ``IMAGE_SIZE`` - 1, and the block never reads
+outside it. ``IMAGE_CFG.ARCACHE`` and ``IMAGE_CFG.ARPROT`` are driven on every burst.
+
+=======  ==========  ==================================================================
+bits     field       meaning
+=======  ==========  ==================================================================
+[3:0]    CAUSE       first image error of the current or last stored-pattern session,
+                     0 for none (section "Image errors")
+[8]      DRAIN       an address is offered or a beat is owed
+[9]      BUS_RESET   the drain stage is in bus reset
+[10]     HEADER_OK   the header of the current or last stored-pattern session was
+                     accepted
+=======  ==========  ==================================================================
+
+``IMAGE_BAD_ADDR_LO`` and ``IMAGE_BAD_ADDR_HI`` hold the byte address of the memory word
+that caused the first image error, as given for each cause in section "Image errors",
+and 0 when there was none. ``SKIP_PERIODS`` counts the skipped periods of the current or
+last stored-pattern session (section "Skipped periods") and saturates at 0xFFFFFFFF.
+``CAUSE``, ``HEADER_OK``, the bad address and ``SKIP_PERIODS`` change only in a
+stored-pattern session and are cleared when one starts. ``DRAIN`` and ``BUS_RESET``
+show the drain stage in every cycle. ``STORED_SCHED.EVERY`` sets how often the scheduler
+runs a stored-pattern session (section "Scheduler").
+
+Image format
+~~~~~~~~~~~~
+
+The image lies at ``IMAGE_BASE`` (a byte address, 8-byte aligned) and occupies whole
+64-bit memory words. Memory word w is at byte address ``IMAGE_BASE`` + 8w and is
+little-endian: bits 7 to 0 are byte 0. A channel word (16 bits, bit c for channel c)
+takes a quarter of a memory word. Channel word j of a record is bits
+[16 (j mod 4) + 15 : 16 (j mod 4)] of the record's memory word floor(j / 4), so four
+channel words share a memory word with the first in the low bits.
+
+The image is, in address order: the header (16 words), records 0 to N - 1 (one per
+pattern), record N (the mask-only record of the final unload), and the trailer (2
+words). The header is:
+
+======  =========  ==================================================================
+word    bits       field
+======  =========  ==================================================================
+0       [31:0]     identifier, 0x574B5350
+0       [47:32]    format version, 1
+0       [63:48]    0
+1       [15:0]     N - 1, patterns (N from 1 to 65,536)
+1       [23:16]    L - 1, shift length (L from 1 to 256)
+1       [27:24]    I, init words per pattern, 4 to 15
+1       [30:28]    E, mask-stream entries per pattern, 0 to 4
+1       [31]       0
+1       [32]       SINGLE_PULSE, as ``CLOCK_CFG.SINGLE_PULSE``
+1       [33]       PE_FORCE_CAPTURE, as ``CLOCK_CFG.PE_FORCE_CAPTURE``
+1       [63:34]    0
+2       [16:0]     CAPTURE_ENABLE, as the register
+2       [31:17]    0
+2       [48:32]    MACRO_BOUND, as the register
+2       [63:49]    0
+3       [59:0]     static mask of the cluster-class chains, as ``STATIC_MASK_CLU1`` and
+                   ``STATIC_MASK_CLU0`` (chain k in bit k)
+3       [63:60]    0
+4       [63:0]     static mask of the shared chains, as ``STATIC_MASK_SHR1`` and
+                   ``STATIC_MASK_SHR0``
+5 + k   [31:0]     window entry 2k, as ``WINDOW(2k)`` (k = 0 to 7), bits [31:24] 0
+5 + k   [63:32]    window entry 2k + 1, as ``WINDOW(2k+1)``, bits [63:56] 0
+13-15   [63:0]     0
+======  =========  ==================================================================
+
+N, L, I and E set the frame of the session in place of ``PATTERNS``, ``SHIFT_LENGTH`` and
+the compressed configuration. The other fields are the settings that shape the response
+and that the trailer's golden signatures assume. The header check compares them with the
+registers (section "Header check").
+
+Each record has the same stride of R = ceil((2 + 2E + I + L) / 4) memory words, and
+record p (p = 0 to N) starts at memory word 16 + p R. Its channel words, in order, are:
+
+1. the pattern number, p mod 65,536,
+2. the 2E mask words (section "Mask stream"),
+3. the check word,
+4. the I init words,
+5. the L shift words,
+6. zero padding up to the stride.
+
+The init and shift words of record N should be 0. The block does not use or test them,
+but the CRC covers them.
+
+The check word is the CRC-16/CCITT (polynomial 0x1021, initial value 0xFFFF, not
+reflected, no final XOR, also known as CRC-16/IBM-3740, whose check value for the ASCII
+string "123456789" is 0x29B1) over the pattern number and the 2E mask words, each word
+taken most significant bit first. It is the CRC of the bytes of those words in big-endian
+order. With E = 0 it covers the pattern number alone.
+
+The trailer starts at memory word T = 16 + (N + 1) R. Word T holds the golden cluster
+signature in bits [31:0] and the golden shared signature in bits [63:32]. Word T + 1 holds
+the image CRC in bits [31:0] and 0 in bits [63:32]. The image CRC is the usual reflected
+CRC-32 (polynomial 0x04C11DB7, reflected 0xEDB88320, initial value 0xFFFFFFFF, final XOR
+0xFFFFFFFF, as zlib's ``crc32``) over the bytes of memory words 0 to T in order, each
+word byte 0 first. The block computes it on the words as they leave the prefetch
+buffer, so it covers the buffer as well as the bus.
+
+The image occupies 8 (16 + (N + 1) R + 2) bytes. For example, with N = 4,096, L = 256,
+I = 4 and E = 2 the stride is 67 words and the image takes 2,196,136 bytes.
+
+Worked example
+~~~~~~~~~~~~~~
+
+Take N = 2, L = 4, I = 4 and E = 1, so R = ceil(12 / 4) = 3 with no padding, and the
+image has 16 + 3 * 3 + 2 = 27 words (216 bytes). The registers hold their reset values
+except ``WINDOW0`` = 0x0003021D (cluster-class chain 7, shift cycles 2 and 3), so
+SINGLE_PULSE is 0, PE_FORCE_CAPTURE is 1 and both partition masks are 0x1FFFF. Record 1
+carries the mask-stream entry 0x00020115 (cluster-class chain 5, shift cycles 1 and 2)
+for the unload of pattern 0, and record 2 carries 0x0003000F (shared chain 3, shift
+cycles 0 to 3) for the final unload. Record 0's mask words are 0, since pass 0's unload
+is not compacted. The init words are 0xA001 to 0xA004 for pattern 0 and 0xA101 to 0xA104
+for pattern 1, and the shift words 0xB001 to 0xB004 and 0xB101 to 0xB104. The trailer's
+golden signatures 0x89ABCDEF (cluster) and 0x01234567 (shared) are placeholders, not
+the signatures of these patterns.
+
+=====  ======  ====================  =============================================
+word   offset  value                 content
+=====  ======  ====================  =============================================
+0      0x000   0x00000001574B5350    identifier, version 1
+1      0x008   0x0000000214030001    N - 1 = 1, L - 1 = 3, I = 4, E = 1, PE_FORCE_CAPTURE
+2      0x010   0x0001FFFF0001FFFF    CAPTURE_ENABLE, MACRO_BOUND
+3      0x018   0x0000000000000000    cluster-class static mask
+4      0x020   0x0000000000000000    shared static mask
+5      0x028   0x000000000003021D    WINDOW0, WINDOW1
+6-15   0x030   0x0000000000000000    WINDOW2 to WINDOW15, reserved words
+16     0x080   0x0E10000000000000    record 0: number 0, masks 0 and 0, check 0x0E10
+17     0x088   0xA004A003A002A001    record 0: init words
+18     0x090   0xB004B003B002B001    record 0: shift words
+19     0x098   0x5A24000201150001    record 1: number 1, masks 0x0115 and 0x0002, check 0x5A24
+20     0x0A0   0xA104A103A102A101    record 1: init words
+21     0x0A8   0xB104B103B102B101    record 1: shift words
+22     0x0B0   0x56C10003000F0002    record 2: number 2, masks 0x000F and 0x0003, check 0x56C1
+23     0x0B8   0x0000000000000000    record 2: init words, not used
+24     0x0C0   0x0000000000000000    record 2: shift words, not used
+25     0x0C8   0x0123456789ABCDEF    trailer: golden shared, golden cluster
+26     0x0D0   0x00000000596097C8    trailer: CRC-32 of words 0 to 25
+=====  ======  ====================  =============================================
+
+Words 6 to 15 each hold 0 (offsets 0x030 to 0x078). Record 0's check word is the CRC-16
+of the words 0x0000, 0x0000 and 0x0000, record 1's of 0x0001, 0x0115 and 0x0002, and
+record 2's of 0x0002, 0x000F and 0x0003. The CRC-32 is taken over the 208 bytes at
+offsets 0x000 to 0x0CF, starting 0x50, 0x53, 0x4B, 0x57, 0x01, 0x00.
+With L = 5 instead, the record has 13 channel words and a stride of 4, and three
+padding words follow the shift words of every record.
+
+AXI4 read master
+~~~~~~~~~~~~~~~~
+
+The read master runs on ``clk_core`` with 64-bit data. Every burst is INCR, with
+``lbist_axi_arsize`` 3 and ``lbist_axi_arid`` 0, has 1 to 16 beats and never crosses a
+4 KB boundary. ``lbist_axi_arcache`` and ``lbist_axi_arprot`` carry the fields of
+``IMAGE_CFG``, which is locked during a session.
+
+In a stored-pattern session the block reads every memory word of the image exactly once,
+in ascending address order, and no other address. It first reads the header (words 0 to
+15). From the cycle after the header is accepted (section "Header check") it reads
+words 16 to the last trailer word. Each burst starts at the first word not yet requested
+and has as many beats as the smallest of 16, the words left before the next 4 KB
+boundary, and the words left in the part being read (header, or the rest of the
+image). So the header is one burst, or two when it crosses a 4 KB boundary, and the data
+bursts follow at once while the accelerator is still being quiesced.
+
+An address is offered only when fewer than 8 bursts are owed and the prefetch buffer has
+room for its beats beside the words it holds and every beat owed (128 words in all). A
+burst is owed from its address handshake until its last beat has been accepted. So at
+most 8 bursts and 128 beats are owed at any time, and ``lbist_axi_rready``, which is high
+in every cycle outside the bus reset, never holds a beat back.
+
+The address handshake and the count of beats owed sit in a *drain stage* that
+``rst_axi_n`` resets and ``rst_core_n`` does not. Once ``lbist_axi_arvalid`` has risen, it
+stays high with ``lbist_axi_araddr``, ``lbist_axi_arlen``, ``lbist_axi_arcache`` and
+``lbist_axi_arprot`` unchanged until the handshake, also across an abort and a core
+reset. The count goes up by ``arlen`` + 1 on every address handshake and down by one on
+every beat accepted, in every cycle, including the cycle of an abort and the cycles of a
+core reset. ``IMAGE_STATUS.DRAIN`` is high while an address is offered or the count is
+not 0.
+
+An abort, from any source, stops new bursts, but an address already offered stays until
+its handshake (section "Abort of a stored-pattern session" gives the edges). AXI cannot
+cancel a read, so the beats of every burst in flight are still accepted. A
+beat that arrives after the session was aborted or ended, or while the core is in reset,
+is accepted and dropped together with its response. A beat that arrives while no beat is
+owed is accepted and ignored. The block counts beats itself and does not use
+``axi_lbist_rlast`` or ``axi_lbist_rid``, but a slave must drive them as AXI4 requires.
+``axi_lbist_rresp`` of 0 (OKAY) or 1 (EXOKAY) accepts the beat's word, and 2 (SLVERR)
+or 3 (DECERR) is an image error (section "Image errors").
+
+A stored-pattern start is refused while ``IMAGE_STATUS.DRAIN`` is high, so every beat
+that a session receives belongs to its own reads. LBIST and MBIST starts do not wait
+for the drain, so a memory that never answers holds back only stored-pattern sessions.
+
+The words leave the prefetch buffer in address order. With a memory whose read latency
+is at most 1,024 core cycles, counted from the address handshake to the first beat, and
+that returns one beat per core cycle after it, no period of a session is skipped. A
+slower memory costs skipped periods (section "Skipped periods") but changes no result.
+
+Phases of a stored-pattern session
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A stored-pattern session walks through HEADER, QUIESCE, HOLD, SWITCH, SEED and FILL
+once. It then runs N + 1 passes (SHIFT) with a capture window (CAPTURE) between
+consecutive passes, then CHECK, RESTORE and RELEASE, and returns to IDLE. QUIESCE, HOLD,
+SWITCH, RESTORE and RELEASE are as in an LBIST session. SEED clears the response path as
+there, but loads no seed.
+
+HEADER begins on the edge after the start. The block checks the window, reads the header
+and checks it (section "Header check"). When the header is accepted, the session enters
+QUIESCE, ``IMAGE_STATUS.HEADER_OK`` is set, and the data bursts begin. The quiesce
+request never rises before then, so a session whose header is refused never disturbs the
+accelerator.
+
+FILL begins after SEED and waits for the prefetch buffer. It ends when at least 113 of
+the buffer's 128 words hold image words, or when the last word of the image (trailer
+word T + 1) has been received. 113 is 128 less the longest burst that can be kept
+waiting for room, so a buffer that has stopped issuing bursts for lack of room always
+ends FILL. The first period of pass 0 begins on the edge on which FILL
+ends, and ``STATUS.PHASE`` shows SHIFT from that edge.
+
+The watchdog of section "Abort" also acts in HEADER and FILL, so a memory that never
+answers ends the session there. During the passes it also restarts on every period that
+is taken (section "Skipped periods"), so a slow memory that costs skipped periods does
+not end the session, and one that stops answering does.
+
+Header check
+~~~~~~~~~~~~
+
+Before it reads anything, the block refuses a window that runs past the top of the
+address space, that is, ``IMAGE_BASE`` + ``IMAGE_SIZE`` above 2 to the power of
+``AXI_ADDR_WIDTH`` (cause WINDOW). Otherwise it reads the 16 header words and checks
+them. The first check in this order that fails names the cause:
+
+=====  ========  ====================================================================
+order  cause     the header is refused when
+=====  ========  ====================================================================
+1      IDENT     word 0 [31:0] is not 0x574B5350
+2      VERSION   word 0 [47:32] is not 1
+3      FORMAT    I is below 4, E is above 4, or a bit that the header table gives as
+                 0 is set
+4      SIZE      the image, 8 (16 + (N + 1) R + 2) bytes, is larger than ``IMAGE_SIZE``
+5      SETTINGS  ``SINGLE_PULSE``, ``PE_FORCE_CAPTURE``, ``CAPTURE_ENABLE``,
+                 ``MACRO_BOUND``, a static mask or a window entry (bits [23:0]) differs
+                 from its locked register
+=====  ========  ====================================================================
+
+The bad address is ``IMAGE_BASE`` for WINDOW, IDENT and VERSION, the address of word 1
+for SIZE, and the address of the lowest header word that breaks the rule for FORMAT and
+SETTINGS. An error response on a header beat ends the check with cause SLVERR or DECERR
+before the words are checked. A window entry of the header is compared with all 24 bits
+of its register, a chain above 59 and LAST below FIRST included, since those are legal
+entries that mask nothing.
+
+Frame
+~~~~~
+
+The passes of a stored-pattern session follow the frame of section "Compressed session",
+with N, L, I and E from the header, but without the SYNC phase, the start word and the
+period grid:
+
+=========  ===================================================================
+pass       its frame, in order
+=========  ===================================================================
+0          2E mask periods, I init periods, L shift periods
+1 to N-1   capture window, 2E mask periods, I init periods, L shift periods
+N          capture window, 2E mask periods, L shift periods (no word taken)
+=========  ===================================================================
+
+A period is four core cycles, and the periods of a frame follow one another without a
+gap. In a shift period that begins on edge Q, ``lbist_chain_scan_in`` changes on edge
+Q + 1, scan-out is sampled on edge Q + 2 and the shift pulse falls on edge Q + 3, as in
+section "Shift period". Mask and init periods have no pulse, and scan enable stays high
+through them. ``STATUS.PHASE`` shows CAPTURE during a capture window and SHIFT in every
+period. The capture window has the timing of section "Capture window" and is not padded
+to whole periods. With the last shift pulse of a pass on edge P, the next frame's
+first period begins on edge P + 2S (P + 2S - 1 in single-pulse mode), so a shift pulse
+in it would fall where the first shift pulse of an LBIST session's next pass falls.
+
+Every mask, init and shift period of passes 0 to N - 1, and every mask period of pass N,
+takes the next channel word of the image in record order. The pattern number and the
+check word are taken by the block itself and have no period. The shift periods of pass N
+take no word, and the init and shift words of record N are never taken, so the periods of
+a session take 2E (N + 1) + (I + L) N words, as in a compressed session. The words reach
+the ring generator as in section "Decompressor" and the mask stream as in section "Mask
+stream", so the stimulus of pass N is 0 and mask-stream entries apply only to the pass
+whose frame carried them.
+
+For example, the image of section "Worked example" at S = 8 with no skipped period
+runs pass 0 in 10 periods. With the last shift pulse of pass 0 on edge P, pass 1's
+first mask period begins on edge P + 16, its shift pulses fall on edges P + 43, P + 47,
+P + 51 and P + 55, and pass 2's fall on edges P + 82, P + 86, P + 90 and P + 94.
+
+Skipped periods
+~~~~~~~~~~~~~~~
+
+A mask, init or shift period that needs a word that the buffer does not yet hold is
+skipped whole. It lasts four core cycles like any period, but the ring does not advance,
+no mask-stream entry changes, no shift pulse falls, scan-out is not sampled, no tag
+enters the response path and scan enable stays high. The next period then tries the
+same word again. The first shift period of a pass is also skipped while the check of
+its record is not done (section "Record check"), in pass N too. Capture windows and the
+other shift periods of pass N are never skipped. A period that is not skipped is
+*taken*. Every skipped period increments ``SKIP_PERIODS``.
+
+Skipping is safe because only the launch and capture pulses carry timing, and a capture
+window needs no word. No signature, history entry, fail entry, first fail or vote
+depends on the skipped periods, and a session that skips gives exactly the results of
+one that does not. ``lbist_chain_scan_in`` may take the next shift cycle's stimulus in a
+skipped period, and it is still stable from two cycles before to two cycles after every
+shift pulse. Which periods are skipped depends on when the beats arrive, so the count is
+not predicted exactly. A memory within the read latency of section "AXI4 read master"
+skips none.
+
+Record check
+~~~~~~~~~~~~
+
+The block checks every record before the pass that uses its masks shifts. Record p is
+good when its pattern number is p mod 65,536 and its check word equals the CRC-16 of its
+pattern number and mask words (section "Image format"). A wrong pattern number is cause
+NUMBER, and a wrong check word with the right number is cause CHECK. The words arrive in
+record order, so the check is done during the record's init periods, and for record N
+at the end of its mask periods. The first shift period of pass p is taken only once
+record p has been found good. Record 0 is checked too, although pass 0's unload is not
+compacted.
+
+A record that is not good aborts the session with the image class no later than the
+edge on which the first shift period of its pass would begin. No shift pulse of that pass
+falls and no tag of its unload exists. So the MISRs, the comparator, the fail FIFO, the
+first-fail and vote registers, the snapshots and the history keep what the passes before
+it left, and a corrupted mask word can neither let an unknown value into a MISR nor fence
+a good cluster. The bad address is that of the memory word holding the pattern number
+(``IMAGE_BASE`` + 8 (16 + p R)) for NUMBER, and of the memory word holding the check word
+(``IMAGE_BASE`` + 8 (16 + p R + floor((2E + 1) / 4))) for CHECK.
+
+Response path
+~~~~~~~~~~~~~
+
+The response path runs as in an LBIST session (sections "Response path" to "Result"):
+pass 0's unload is not compacted, and from pass 1 on every shift cycle is compacted into
+the MISRs and compared across the clusters, with the intervals snapshotted, voted and
+written to the history, and failing clusters fenced. The tag's pattern is p - 1 in pass
+p, as there. A chain is masked in a shift cycle when its static mask bit is set, when a
+valid window entry covers it, or when a valid mask-stream entry of the current frame
+covers it. The static masks and the window table thus stay in force on top of the
+image's mask stream, so an unknown value that software has described stays masked under
+an image that forgets it. ``PROGRESS`` counts as in an LBIST session.
+
+Trailer and result
+~~~~~~~~~~~~~~~~~~
+
+After pass N the session enters CHECK, where the last interval is voted as in an LBIST
+session. The block takes the rest of the image from the buffer (the init and shift words
+of record N and the trailer) and compares the CRC-32 it has computed over words 0 to T
+with trailer word T + 1. When they match and ``GOLDEN_ENABLE`` is set, the golden check of
+section "Result" follows, with trailer word T's golden cluster and golden shared
+signatures in place of ``GOLDEN_CLUSTER`` and ``GOLDEN_SHARED``. With ``GOLDEN_ENABLE``
+clear the CRC is still checked and the golden check is skipped.
+
+A CRC mismatch is cause CRC, with trailer word T + 1 as the bad address. The golden check
+is then skipped, because the golden signatures can't be trusted. The results of the
+cycle compares and interval votes stand, because every cluster received the same
+stimulus. The session is not aborted:
+
+=========================================  ======  ================  ==========  ===================
+CRC and failures                           RESULT  ERROR             counter     FENCE gains
+=========================================  ======  ================  ==========  ===================
+match, nothing failed                      pass
+match, a cluster or the shared signature   fail    SIGNATURE         COUNT_FAIL  the failed clusters
+failed (golden check included)
+mismatch, no cluster failed                fail    IMAGE             COUNT_FAIL
+mismatch, a cluster failed                 fail    IMAGE, SIGNATURE  COUNT_FAIL  the failed clusters
+=========================================  ======  ================  ==========  ===================
+
+With a CRC mismatch a cluster fails by a cycle compare or an interval vote only, and the
+shared signature is not checked.
+
+Image errors
+~~~~~~~~~~~~
+
+An image error is one of the causes below. The first one of a session sets
+``IMAGE_STATUS.CAUSE`` and the bad address from the cycle after it is found, and later
+ones change nothing. Once a session has been aborted, from any source, or has ended,
+no beat or check changes anything.
+
+=====  =========  ============================================  ===============================
+code   cause      found when                                    bad address
+=====  =========  ============================================  ===============================
+0      none
+1      WINDOW     the window runs past the top of the           ``IMAGE_BASE``
+                  address space (HEADER)
+2      IDENT      header check                                  ``IMAGE_BASE``
+3      VERSION    header check                                  ``IMAGE_BASE``
+4      FORMAT     header check                                  the lowest failing header word
+5      SIZE       header check                                  header word 1
+6      SETTINGS   header check                                  the lowest failing header word
+7      SLVERR     a beat has ``axi_lbist_rresp`` 2              the beat's word
+8      DECERR     a beat has ``axi_lbist_rresp`` 3              the beat's word
+9      NUMBER     record check, wrong pattern number            the record's first word
+10     CHECK      record check, wrong check word                the word holding the check word
+11     CRC        trailer CRC mismatch (CHECK)                  trailer word T + 1
+12     BUS_RESET  the bus reset is asserted (section            0
+                  "Resets of a stored-pattern session")
+=====  =========  ============================================  ===============================
+
+The outcome depends on where the error is found:
+
+* In HEADER (causes 1 to 8 and 12), the session goes from HEADER straight to IDLE.
+  Nothing has been switched: the quiesce request never rises and no partition-facing
+  output changes. The result is aborted, ``ERROR.IMAGE`` and ``ERROR.ABORT`` are set,
+  ``COUNT_ABORT`` is incremented and ``IRQ_STATUS.DONE`` is set. ``FENCE`` and the
+  registers that SEED clears keep their values.
+* From QUIESCE to CHECK, an error response, a bad record or a bus reset aborts the
+  session through the abort path of section "Abort". The result is aborted,
+  ``ERROR.IMAGE`` and ``ERROR.ABORT`` are set, ``COUNT_ABORT`` is incremented, and
+  cluster failures seen before are fenced.
+* A CRC mismatch completes the session with result fail (section "Trailer and result").
+
+The functional-safe state is reached within the bound of section "Abort", counted from
+the edge that accepts a beat with an error response, the edge on which a bad record is
+taken as an abort (section "Record check"), or the first rising edge of ``clk_core``
+after ``rst_axi_n`` falls. ``ERROR.IMAGE`` drives ``lbist_soc_alarm[5]``, and
+``lbist_soc_irq`` is high while it is set and ``IRQ_ENABLE.IMAGE`` is set.
+
+Abort of a stored-pattern session
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every abort source of section "Abort" acts in a stored-pattern session, and the image
+errors above add their own. An abort taken in HEADER ends the session at once, because
+nothing has been switched: ``BUSY`` falls and the result is posted within 4 core cycles
+of the abort, with result aborted, ``ERROR.ABORT`` and the class of the cause, and
+``COUNT_ABORT`` incremented. In QUIESCE and HOLD the steps are undone as in an LBIST
+session. From SWITCH on, FILL included, the session goes through RESTORE. A skipped
+period has no pulse pending, so an abort while periods are being skipped goes to RESTORE
+as from a mask or init period, and in a capture window whose launch pulse has been
+committed the capture pulse follows first. An abort in RESTORE or RELEASE changes
+nothing. The functional-safe state is reached within the bound of section "Abort" in
+every phase, and it does not depend on the memory.
+
+An abort stops new bursts. Let A be the abort edge as defined in section "Abort". No
+address rises on ``lbist_axi_arvalid`` after edge A + 4. An address that was offered by
+then stays offered with the same payload until its handshake, however long
+``axi_lbist_arready`` stays low, and a handshake in the abort cycle makes its burst owed
+like any other (design review P-05). The beats of every owed burst are accepted and
+dropped. ``IMAGE_STATUS.DRAIN`` falls in the cycle after the last of them is accepted,
+and a stored-pattern start is accepted from that cycle on. Restore does not wait for the
+drain.
+
+Resets of a stored-pattern session
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A core reset alone ends a stored-pattern session without a result, as it ends an LBIST
+session (section "Resets"), and the image registers, ``IMAGE_STATUS.CAUSE``,
+``HEADER_OK``, the bad address and ``SKIP_PERIODS`` return to 0. The drain stage is not
+reset: an address already offered stays offered until its handshake, and the beats owed
+are accepted and dropped, in reset and after it. ``IMAGE_STATUS.DRAIN`` stays high until
+the last of them has been accepted. Until then a stored-pattern start is refused, and
+LBIST and MBIST starts are accepted. For example (design review P-01), a core reset in
+SHIFT with a memory latency of 1,024 cycles leaves 64 to 128 beats owed. They are
+dropped, and the header read of the next stored-pattern session, which can start only
+after ``DRAIN`` falls, receives its own beats only.
+
+A bus reset alone resets the drain stage. While ``rst_axi_n`` is low and until the drain
+stage leaves reset, ``lbist_axi_arvalid`` and ``lbist_axi_rready`` are low and
+``IMAGE_STATUS.BUS_RESET`` is high, so no transfer is accepted on either channel. The
+count of beats owed returns to 0, since the interconnect is reset too and owes nothing.
+An address that was offered is withdrawn, which is legal only because the interconnect
+is in reset with it. A stored-pattern session in any phase from HEADER to CHECK is
+aborted with cause BUS_RESET (section "Image errors"). An LBIST or MBIST session, the
+registers and the rest of the block are not affected, and a stored-pattern start is
+refused while ``BUS_RESET`` is high.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+These outcomes complete the rules above where two requests meet on one register, phase
+or resource.
+
+* A configuration write and a stored-pattern start follow section "Locking". A write to
+  a locked register (``IMAGE_BASE_LO`` for example) served in the cycle that a scheduler
+  start is accepted fails, and the session reads the image at the old base. An APB
+  write served in the same cycle as a TAP access that starts a session is served first,
+  so the start sees the new value, and a TAP write that meets an APB start is served in
+  the next cycle and fails. A write served in the cycle before the start is seen by the
+  start rules (``IMAGE_SIZE`` for example) and by the session.
+* A write to ``MBIST_SCHED`` or ``STORED_SCHED`` served in the cycle of a scheduler
+  attempt takes effect after it: the attempt's type comes from the old values and the
+  old slot, and the next attempt belongs to slot 1.
+* An abort and a stored-pattern start in the same cycle: the abort wins and nothing
+  starts, as for every session type.
+* An abort taken on the edge on which the header would be accepted wins. The session
+  ends from HEADER, ``HEADER_OK`` stays clear and no data burst is issued.
+* Two image errors found on the same edge record the one with the lower code. An image
+  error found on the edge that takes another abort is recorded and sets ``ERROR.IMAGE``
+  beside the other classes.
+* A session whose trailer CRC has already mismatched and that is then aborted in CHECK
+  has result aborted and sets ``ERROR.IMAGE`` beside ``ERROR.ABORT``, because
+  ``ERROR.IMAGE`` is posted at the end of every session whose ``IMAGE_STATUS.CAUSE`` was
+  set.
+* An LBIST or MBIST session may start and run while beats are still owed. The drain
+  stage drops them meanwhile, and nothing of that session depends on them.
+* A stored-pattern start that is accepted while ``rst_axi_n`` is falling is aborted from
+  HEADER with cause BUS_RESET, as is every stored-pattern session that a bus reset
+  meets. A bus reset and a core reset that overlap reset both parts, each as it does
+  alone.
+
+Stored-pattern sessions in the hybrid build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The session type selects the word source: a stored-pattern session takes its words
+from the prefetch buffer and ignores ``tester_lbist_chan``, and a compressed session
+takes them from the tester channels. ``lbist_tester_chan`` stays 0 and
+``lbist_tester_strobe`` stays low for the whole of a stored-pattern session. A
+stored-pattern start is refused while ``COMP_CFG.ISO_OFF`` is set, and
+``COMP_CFG.COMPRESSED`` has no effect on it. A TAP register write to ``CTRL`` with
+``STORED_START`` set starts a stored-pattern session under the rules of section
+"Starting a stored-pattern session", and one that is refused completes with status
+ERROR. The STATUS TDR shows ``ERROR.IMAGE`` and ``STATUS.STORED_ALLOWED``. A compressed
+session before or after a stored-pattern session runs as in section "Compressed
+session", with the frame of ``COMP_CFG``.

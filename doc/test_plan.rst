@@ -1221,6 +1221,148 @@ drawn faults give sessions with and without it.
        with the outcome predicted as in mbist_random_aborts and A taken from the DISCARD.
      - Memory BIST: Abort
 
+Stored-pattern sessions
+-----------------------
+
+The stored-pattern model reads the image as the block does, from the memory words, and
+feeds the LBIST model with each record's stimulus through the decompressor and each
+record's mask-stream entries on top of the static masks and windows. The response path
+is then the LBIST one, so the model predicts every signature, history entry, fail
+entry, first fail and vote of a stored-pattern session. It has no notion of time, and
+skipped periods, which the specification says change no result, cannot change its
+prediction. It also checks the header in the specification's order and gives the cause
+and the bad address, finds the first bad record and stops the session before that
+record's pass, and compares the trailer CRC, skipping the golden check and failing the
+session on a mismatch as section "Trailer and result" says.
+
+``stored_model_reference`` checks it against a plain cycle-by-cycle run of the image,
+which decodes the header again, reads the records through a buffer that runs empty at
+random (an empty period moves nothing), computes both CRCs its own way and shares only
+the capture function with the model. It runs 24 random images with X cells, faults,
+static masks, windows and stream entries, some with a bad record or a bad CRC, each
+with and without the empty buffer. It also checks the CRC-32 and CRC-16 of "12345678",
+the header checks and bad words of every cause, the worked example of the
+specification, and the tests' own image builder against that example and against the
+model's image writer.
+
+The top-level tests run on the harness's AXI4 read slave, whose protocol monitor runs
+in every test and fails it on any breach by the master (ARVALID or its payload changing
+before ARREADY, a 4 KB crossing, more than 8 bursts or 128 beats owed, RREADY low with a
+beat owed, a burst outside the window, ARCACHE or ARPROT other than IMAGE_CFG). Every
+session that the model predicts is checked as in the LBIST tests, and also for
+IMAGE_STATUS (cause and header accepted), the bad address, SKIP_PERIODS where a test
+requires 0, ERROR with the image class, the counters and STATUS.STORED.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it shows
+     - specification section
+   * - stored_model_reference
+     - The model agrees with the cycle-by-cycle run of the image, and with the worked
+       example.
+     - Image format, Frame, Record check, Trailer and result
+   * - stored_smoke
+     - One short session (4 patterns of 16 cells, one mask entry, latency 8) passes end
+       to end with every register, counter and signature the model predicts, no skipped
+       period, and every memory word of the image read once.
+     - Stored-pattern sessions
+   * - stored_latency_1, stored_latency_256, stored_latency_1024
+     - A full session of 64, 128 and 192 patterns from a memory of that latency, with
+       random windows, static masks, stream entries, IMAGE_CFG and a window larger than
+       the image, passes with no skipped period, and every memory word of the image is
+       read exactly once in ascending order. The accelerator acknowledges on the first
+       cycle, so the 1,024-cycle case is design review P-04.
+     - AXI4 read master, Phases of a stored-pattern session, Skipped periods
+   * - stored_latency_4000
+     - The same image with a faulty cluster at latency 1 and at 4,000 with a random
+       spread and gaps between beats: the slow run skips periods and leaves the same
+       signatures, fail entries, first fails, votes and history as the unstalled one.
+     - Skipped periods
+   * - stored_frame_timing
+     - The image of the worked example at S = 8: the shift pulses of passes 1 and 2 fall
+       43 to 55 and 82 to 94 edges after the last shift pulse of pass 0.
+     - Frame
+   * - stored_faulty_cluster
+     - A fault that appears in cluster 9 before the capture of pattern 90 is named by
+       FIRST_FAIL (pattern 90), VOTE_FAIL (interval 1) and FENCE.
+     - Response path
+   * - stored_xmask_stream
+     - X cells in both classes masked only by the image's mask stream, with no static
+       mask or window. The model without the stream cannot predict the signatures,
+       and with it every signature matches.
+     - Response path, Mask stream
+   * - stored_header_refused
+     - A refused header of every kind (window past the top of the address space,
+       identifier, version, reserved bits in four words, I and E out of range, an image
+       over IMAGE_SIZE) and every response setting that differs from its register
+       (design review P-03): the session ends from HEADER with the cause and bad address,
+       aborted with the image and abort classes, the quiesce request never rises, no
+       partition-facing output changes, and no burst past the header is issued.
+     - Header check, Image errors
+   * - stored_record_check
+     - A mask bit of record 70 that would unmask an X cell, a wrong pattern number, a
+       bad record 0, a bad mask-only record and a bad check word each abort with causes
+       CHECK or NUMBER, no fail entry, no fence and the MISRs as the passes before the
+       record left them (design review P-02).
+     - Record check
+   * - stored_crc_mismatch
+     - A CRC mismatch with wrong goldens, with a faulty cluster and with GOLDEN_ENABLE
+       clear fails the session with the image class, no golden check and the
+       cross-cluster failures fenced. A good CRC with GOLDEN_ENABLE clear is the control.
+     - Trailer and result
+   * - stored_error_response
+     - SLVERR and DECERR on header, record and trailer beats: cause, bad address, result
+       aborted, the accelerator never requested for a header beat and functional-safe
+       within the bound of the erroring beat otherwise, then a good session.
+     - Image errors
+   * - stored_silent_memory
+     - A memory that stops answering from the start, after the header and in the
+       pattern loop: the watchdog ends the session in HEADER, FILL and SHIFT, a
+       stored-pattern start is refused while beats are owed, an LBIST session passes
+       meanwhile, and after the drain a stored-pattern session passes.
+     - Phases of a stored-pattern session, AXI4 read master
+   * - stored_abort_phases
+     - CTRL.ABORT at the first, middle and last cycle of every phase and at every cycle
+       from HOLD to FILL, and three aborts while periods are being skipped: result
+       aborted before RESTORE and pass after it, the functional-safe state within the
+       bound, BUSY low within 4 cycles of an abort in HEADER, no burst after the abort
+       beyond an address already offered, and later sessions pass.
+     - Abort of a stored-pattern session
+   * - stored_abort_handshake
+     - CTRL.ABORT and the abort pin at every cycle from five before to two after three
+       address handshakes, with ARREADY held low for three cycles, each followed by a
+       session on another image that must read its own header (design review P-05).
+     - Abort of a stored-pattern session, AXI4 read master
+   * - stored_core_reset_drain
+     - A core reset with 64 or more beats owed at latency 1,024, and one with a silent
+       memory and an address offered: DRAIN reads 1 in the first cycle after the reset,
+       a stored-pattern start is refused, an LBIST session passes, and after the drain
+       the next stored-pattern session passes (design review P-01).
+     - Resets of a stored-pattern session
+   * - stored_bus_reset
+     - A bus reset in HEADER, FILL, SHIFT and CHECK aborts with cause BUS_RESET, refuses
+       starts while it lasts, and a start in the first cycle out of it passes. In an
+       LBIST session and while idle it changes nothing.
+     - Resets of a stored-pattern session
+   * - stored_scheduler
+     - MBIST_SCHED.EVERY 2 and STORED_SCHED.EVERY 4 give LMLMSMLMSM over ten slots, each
+       session passing, and with IMAGE_SIZE 0 the refused stored-pattern slot is used
+       and counted in COUNT_SKIP.
+     - Scheduler
+   * - stored_hybrid_latency_1024, stored_hybrid_faulty_cluster, stored_hybrid_record_check
+       (hybrid)
+     - The tests of the same names in the hybrid build.
+     - as above
+   * - stored_hybrid_tap (hybrid)
+     - A tester compressed session, a stored-pattern session started through the TAP
+       with random words on the input channels, the output channels 0 and the strobe
+       low throughout, ISO_OFF refusing the start from both masters, the STATUS TDR's
+       IMAGE and STORED_ALLOWED bits, and a compressed session after it.
+     - Stored-pattern sessions in the hybrid build
+
 Synthesized netlist
 -------------------
 
@@ -1299,3 +1441,144 @@ figure                                   target        measured by ``make encode
 cubes that galois encodes                at least 95%  100.0% (1,000 of 1,000)
 cubes on which the two solvers agree     every one     1,000 of 1,000
 =======================================  ============  ===========================
+
+Pattern fetch unit
+------------------
+
+``unit_fetch`` tests ``wkl_fetch`` on its own, built with its bound checkers, at the
+default address width of 40 bits, and ``unit_fetch_a32`` runs the same tests at the
+smallest width of 32 bits. A C++
+bench drives the unit's ports from its port list. The harness's AXI4 read slave model
+serves the bus from a sparse memory, with a programmable read latency, random gaps
+between beats, random ARREADY back-pressure or a fixed ARREADY wait, error responses on
+chosen words and a silent mode, and it resets with ``rst_axi_n``. Its protocol monitor
+fails a test at the first rule that the master breaks: ARVALID withdrawn or its payload
+changed before ARREADY, a burst that crosses 4 KB, leaves the window or is not INCR of
+8-byte beats on ID 0, more than 8 bursts or 128 beats owed, RREADY low while a beat is
+owed, or ARVALID high in the bus reset. The bench also checks after every edge that the
+drain status follows the offered address and the owed beats, and that nothing crosses
+the bus before the drain stage leaves a bus reset.
+
+A stand-in for the sequencer and the decompressor control starts the session, waits for
+the header verdict and the fill, and then walks the frame that the accepted header gives:
+one request in the first cycle of every mask, init and shift period, a retry in the next
+period when no word is there, the first shift period of each pass skipped (and told to
+the unit as a skipped period) while its record is not checked, a capture window between
+passes, and the trailer verdict after the final unload. It aborts on the unit's image
+error and on its own time limits, and ends every session with the clear. Images come
+from the model's image writer, and the expected bursts, words, verdicts, causes and bad
+addresses from the interface specification.
+
+Every run starts from random flop values with both resets low. A flop whose random
+value already holds its reset net low sees no falling edge in simulation and takes its
+reset value on the first clock edge, so the bound checkers and the bus monitor do not
+judge that first edge. They run on every edge after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - test
+     - what it shows
+     - specification section
+   * - axi_slave_model
+     - The slave model against a plain C++ master: the latency of the first beat,
+       beats in order under gaps and back-pressure, the fixed ARREADY wait, error
+       responses on chosen beats, a silent memory that answers late, and a bus reset
+       that drops what is owed. The monitor catches each broken rule alone and passes 8
+       bursts of 16 beats at a 4 KB boundary.
+     - AXI4 read master
+   * - image_model_example
+     - The image writer gives the worked example word by word, and random images of
+       every field extreme read back by bit position with their check words, padding
+       and CRC-32. Each corruption helper breaks exactly its own check.
+     - Image format, Worked example
+   * - fetch_header_accept
+     - Headers with random response settings are accepted at bases on and off 4 KB
+       boundaries (the header split in two bursts), with spare window, with noise in
+       every register field that the check must ignore, with window entries that mask
+       nothing, and with a window that ends exactly at the top of the address space.
+       Every word of the image is read once, in the bursts the specification gives,
+       and no data burst comes before the header is accepted.
+     - AXI4 read master, Header check
+   * - fetch_header_refusals
+     - Each cause of the header check (WINDOW, IDENT, VERSION, FORMAT, SIZE, SETTINGS)
+       with its bad address, every reserved field, the order of the checks when two
+       fail, and the lowest failing word. A refused header delivers no word and is
+       followed by no data burst.
+     - Header check, Image errors
+   * - fetch_stream_order
+     - Images at the extremes of N, L, I and E deliver exactly the mask, init and shift
+       words of the frame in record order, never the pattern number, check word,
+       padding or the unused words of record N.
+     - Frame, Image format
+   * - fetch_record_check
+     - A flipped mask bit, a wrong check word and a wrong pattern number, in record 0, a
+       middle record and record N: causes CHECK and NUMBER with their bad addresses, an
+       abort, and no word after the record's mask words. Every case runs again with the
+       sequencer aborting in the cycle after the bad record shows, and the cause must
+       still be recorded.
+     - Record check, Image errors
+   * - fetch_trailer_crc
+     - A change in a shift word, an init word, a mask word with its check word resealed,
+       an unused word of record N, padding, either golden or the CRC word fails the
+       trailer check with cause CRC and no abort, with the goldens as stored.
+     - Trailer and result, Image errors
+   * - fetch_latency_1, fetch_latency_256, fetch_latency_1024
+     - At a read latency of 1, 256 and 1,024 cycles with one beat per cycle, the fill
+       waits for 113 words or the whole image and no period is skipped after it.
+     - AXI4 read master, Phases of a stored-pattern session, Skipped periods
+   * - fetch_latency_4000
+     - At 4,000 cycles periods are skipped, the words stay right and SKIP_PERIODS
+       counts every skipped request.
+     - Skipped periods
+   * - fetch_gaps_backpressure
+     - Random gaps between beats, ARREADY low 70% of the time and a latency spread of
+       300 cycles, with images at random bases.
+     - AXI4 read master
+   * - fetch_error_responses
+     - SLVERR and DECERR on header words 0, 7 and 15, on records 0, 3 and N and on both
+       trailer words: the cause and the beat's address one edge after its handshake,
+       and an abort for every beat after the header.
+     - Image errors
+   * - fetch_silent_memory
+     - A memory that takes the header address and never answers keeps the drain busy
+       after the abort until it answers. One that falls silent in the loop starves it,
+       and a bus reset then empties the drain stage.
+     - AXI4 read master, Skipped periods, Resets of a stored-pattern session
+   * - fetch_abort_in_flight
+     - Aborts in the header wait, the fill, the loop and the trailer wait at a latency
+       of 1,024 cycles: no burst after the abort, every owed beat accepted and dropped
+       (in half the cases with error responses, which raise nothing), the drain empty
+       after the last, and the next image at the same base read right.
+     - Abort of a stored-pattern session
+   * - fetch_core_reset_owed
+     - P-01: a core reset alone in the loop at a latency of 1,024 cycles, with about
+       four bursts owed, and one while the header address waits for ARREADY. The address stays offered, the beats are dropped, and
+       a session started in the first cycle after the drain empties reads a new image
+       at the same base.
+     - Resets of a stored-pattern session
+   * - fetch_bus_reset
+     - A bus reset alone in the header wait, the fill, the loop and the trailer wait:
+       cause BUS_RESET with bad address 0, an abort, nothing on the bus until the
+       drain stage leaves reset, and a session started in its first cycle out of reset.
+       A bus reset while idle with beats owed empties the drain stage and is no error.
+     - Resets, Resets of a stored-pattern session
+   * - fetch_abort_around_handshake
+     - P-05: an abort on each edge from 7 before to 3 after the handshake of a data
+       burst whose address waits 4 cycles for ARREADY. The address stays until its
+       handshake, a handshake on the abort edge is owed, and the next session passes.
+     - Abort of a stored-pattern session
+   * - fetch_abort_on_header_accept
+     - An abort taken one edge before, on and one edge after the edge on which the
+       header is accepted. The abort wins on and before that edge: no verdict after it,
+       HEADER_OK clear and no data burst.
+     - Requests that meet, Abort of a stored-pattern session
+   * - fetch_first_cycle_after_reset
+     - A session started in the first cycle after a core reset, and in the first cycle
+       after the drain stage leaves a bus reset.
+     - Resets, Resets of a stored-pattern session
+
+Every test ends with the monitor's verdict and the drain checks, and a test with several
+cases runs them all and names every one that failed. ``make test-unit_fetch-NAME`` runs
+one test. Run by hand with ``+fetch_trace``, the binary prints the ports at every edge.
