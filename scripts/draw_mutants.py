@@ -46,6 +46,10 @@ UNIT_TEST = {
     "wkl_mbist_log.sv": "unit_mbist",
     "wkl_mbist_chain.sv": "unit_mbist",
     "wkl_mbist_collar.sv": "unit_collar",
+    "wkl_fetch.sv": "unit_fetch",
+    "wkl_fetch_drain.sv": "unit_fetch",
+    "wkl_fetch_issue.sv": "unit_fetch",
+    "wkl_fetch_check.sv": "unit_fetch",
 }
 
 # A line is control logic when one of its identifiers has one of these words as an
@@ -107,11 +111,24 @@ def operator_sites(code):
     return sites
 
 
-def candidate_lines(rtl_dir, files=None):
+def changed_lines(path, commit):
+    """Line numbers of a file that are new or changed since a commit."""
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", str(path)],
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first = int(hunk.group(1))
+        count = 1 if hunk.group(2) is None else int(hunk.group(2))
+        numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidate_lines(rtl_dir, files=None, since=None):
     """Yield (file, line number, text) for every line that takes at least one operator."""
     for path in sorted(Path(rtl_dir).glob("*.sv")):
         if path.name in EXCLUDED or (files and path.name not in files):
             continue
+        changed = changed_lines(path, since) if since else None
         lines = path.read_text().splitlines()
         in_header = False
         in_asap7 = False
@@ -138,6 +155,8 @@ def candidate_lines(rtl_dir, files=None):
                 continue
             # A line that is not unique in its file can't be found again by its text
             if stripped_counts[text.strip()] != 1:
+                continue
+            if changed is not None and number not in changed:
                 continue
             if operator_sites(code):
                 yield path.name, number, text
@@ -171,10 +190,12 @@ def main():
     parser.add_argument("--table", help="existing table, whose lines are not drawn again")
     parser.add_argument("--files", nargs="+", metavar="FILE",
                         help="draw only from these files of the RTL folder")
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw only lines that are new or changed since this commit")
     args = parser.parse_args()
 
     candidates = {"control": [], "datapath": []}
-    for name, number, text in candidate_lines(args.rtl, args.files):
+    for name, number, text in candidate_lines(args.rtl, args.files, args.changed_since):
         candidates[classify(text)].append(f"{name}:{number}")
     print(f"# candidates: {len(candidates['control'])} control, "
           f"{len(candidates['datapath'])} datapath", file=sys.stderr)
