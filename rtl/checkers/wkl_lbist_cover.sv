@@ -7,29 +7,36 @@
 module wkl_lbist_cover
   import wkl_pkg::*;
 (
-    input logic                                 clk_core,
-    input logic                                 rst_core_n,
-    input logic                                 pll_lock,
-    input logic                                 soc_lbist_abort,
-    input logic                                 apb_psel,
-    input logic                                 apb_penable,
-    input logic                                 apb_pwrite,
-    input logic            [REG_ADDR_WIDTH-1:2] apb_word_addr,
-    input logic            [               1:0] apb_ctrl_bits,
-    input logic                                 apb_pstrb_low,
-    input logic                                 apb_pready,
-    input logic                                 apb_pslverr,
-    input logic            [NUM_PARTITIONS-1:0] lbist_part_clk,
-    input logic            [NUM_PARTITIONS-1:0] lbist_part_se,
-    input logic            [NUM_PARTITIONS-1:0] lbist_part_rst_n,
-    input logic            [NUM_PARTITIONS-1:0] lbist_part_macro_hold,
-    input logic            [  NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force,
-    input logic            [  SETTLE_WIDTH-1:0] settle,
-    input logic                                 single_pulse,
-    input logic                                 pe_force_capture,
-    input shift_t                               shift_length_m1,
-    input partition_mask_t                      capture_enable,
-    input phase_e                               seq_phase
+    input logic                                       clk_core,
+    input logic                                       rst_core_n,
+    input logic                                       pll_lock,
+    input logic                                       soc_lbist_abort,
+    input logic                                       apb_psel,
+    input logic                                       apb_penable,
+    input logic                                       apb_pwrite,
+    input logic            [      REG_ADDR_WIDTH-1:2] apb_word_addr,
+    input logic            [                     1:0] apb_ctrl_bits,
+    input logic                                       apb_pstrb_low,
+    input logic                                       apb_pready,
+    input logic                                       apb_pslverr,
+    input logic            [      NUM_PARTITIONS-1:0] lbist_part_clk,
+    input logic            [      NUM_PARTITIONS-1:0] lbist_part_se,
+    input logic            [      NUM_PARTITIONS-1:0] lbist_part_rst_n,
+    input logic            [      NUM_PARTITIONS-1:0] lbist_part_macro_hold,
+    input logic            [        NUM_CLUSTERS-1:0] lbist_clu_pe_clk_force,
+    input logic            [        SETTLE_WIDTH-1:0] settle,
+    input logic                                       single_pulse,
+    input logic                                       pe_force_capture,
+    input shift_t                                     shift_length_m1,
+    input partition_mask_t                            capture_enable,
+    input phase_e                                     seq_phase,
+    input image_cause_e                               image_cause,
+    input logic            [    SKIP_COUNT_WIDTH-1:0] skip_periods,
+    input logic                                       fetch_filled,
+    input logic            [PREFETCH_COUNT_WIDTH-1:0] fetch_held,
+    input logic                                       axi_rvalid,
+    input logic                                       axi_rready,
+    input logic            [                     1:0] axi_rresp
 );
 
   localparam logic [REG_ADDR_WIDTH-1:0] CTRL_ADDR = 12'h008;
@@ -175,6 +182,35 @@ module wkl_lbist_cover
     in_session_q <= rst_core_n && seq_phase != PHASE_IDLE;
   end
 
+  // Stored-pattern causes and fill
+  // The fill is taken as ended by a full buffer when the level reached the fetch unit's
+  // fill mark, and by the end of the image when it did not.
+  localparam int unsigned FILL_MARK_WORDS = PREFETCH_DEPTH - AXI_BURST_BEATS_MAX + 1;
+
+  image_cause_e image_cause_before_q;
+  logic [SKIP_COUNT_WIDTH-1:0] skip_periods_before_q;
+  logic fill_by_full_q;
+  logic fill_by_image_end_q;
+  logic cause_new;
+
+  always_ff @(negedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      image_cause_before_q  <= IMAGE_CAUSE_NONE;
+      skip_periods_before_q <= '0;
+      fill_by_full_q        <= 1'b0;
+      fill_by_image_end_q   <= 1'b0;
+    end else begin
+      image_cause_before_q <= image_cause;
+      skip_periods_before_q <= skip_periods;
+      fill_by_full_q        <= seq_phase == PHASE_FILL && fetch_filled
+          && fetch_held >= PREFETCH_COUNT_WIDTH'(FILL_MARK_WORDS);
+      fill_by_image_end_q   <= seq_phase == PHASE_FILL && fetch_filled
+          && fetch_held < PREFETCH_COUNT_WIDTH'(FILL_MARK_WORDS);
+    end
+  end
+
+  assign cause_new = image_cause != IMAGE_CAUSE_NONE && image_cause_before_q == IMAGE_CAUSE_NONE;
+
   // Capture
   launch_capture_pair_c :
   cover property (@(negedge clk_core) disable iff (!rst_core_n)
@@ -259,6 +295,43 @@ module wkl_lbist_cover
   cover property (@(negedge clk_core) disable iff (!rst_core_n)
       release_step_q == 5'(RELEASE_STEPS) && !release_order_broken_q);
 
+  // Stored-pattern sessions
+  stored_skipped_period_c :
+  cover property (@(negedge clk_core) disable iff (!rst_core_n)
+      skip_periods != skip_periods_before_q && skip_periods != '0);
+
+  stored_header_refused_c :
+  cover property (@(negedge clk_core) disable iff (!rst_core_n)
+      cause_new && image_cause inside {IMAGE_CAUSE_WINDOW, IMAGE_CAUSE_IDENT,
+                                       IMAGE_CAUSE_VERSION, IMAGE_CAUSE_FORMAT,
+                                       IMAGE_CAUSE_SIZE, IMAGE_CAUSE_SETTINGS});
+
+  stored_record_check_abort_c :
+  cover property (@(negedge clk_core) disable iff (!rst_core_n)
+      cause_new && image_cause == IMAGE_CAUSE_CHECK);
+
+  stored_crc_mismatch_c :
+  cover property (@(negedge clk_core) disable iff (!rst_core_n)
+      cause_new && image_cause == IMAGE_CAUSE_CRC);
+
+  stored_error_response_c :
+  cover property (@(negedge clk_core) disable iff (!rst_core_n)
+      axi_rvalid && axi_rready && axi_rresp[1]
+      && seq_phase inside {PHASE_HEADER, PHASE_QUIESCE, PHASE_HOLD, PHASE_SWITCH,
+                           PHASE_SEED, PHASE_FILL, PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK});
+
+  stored_error_response_abort_c :
+  cover property (@(negedge clk_core) disable iff (!rst_core_n)
+      cause_new && image_cause inside {IMAGE_CAUSE_SLVERR, IMAGE_CAUSE_DECERR});
+
+  stored_fill_full_c :
+  cover property (@(negedge clk_core) disable iff (!rst_core_n)
+      seq_phase_before_q == PHASE_FILL && seq_phase == PHASE_SHIFT && fill_by_full_q);
+
+  stored_fill_image_end_c :
+  cover property (@(negedge clk_core) disable iff (!rst_core_n)
+      seq_phase_before_q == PHASE_FILL && seq_phase == PHASE_SHIFT && fill_by_image_end_q);
+
 endmodule
 
 bind wkl_lbist wkl_lbist_cover u_lbist_cover (
@@ -284,5 +357,12 @@ bind wkl_lbist wkl_lbist_cover u_lbist_cover (
     .pe_force_capture      (regs_cfg.pe_force_capture),
     .shift_length_m1       (regs_cfg.shift_length_m1),
     .capture_enable        (regs_cfg.capture_enable),
-    .seq_phase             (seq_phase)
+    .seq_phase             (seq_phase),
+    .image_cause           (fetch_regs_cause),
+    .skip_periods          (fetch_regs_skip_periods),
+    .fetch_filled          (fetch_seq_filled),
+    .fetch_held            (u_fetch.held),
+    .axi_rvalid            (axi_lbist_rvalid),
+    .axi_rready            (lbist_axi_rready),
+    .axi_rresp             (axi_lbist_rresp)
 );
