@@ -305,7 +305,11 @@ a toggle flop on its gated clock. A capture window is the stretch in SHIFT or CA
 with scan enable low on every partition, and it ends when scan enable rises again. An
 abort counts for the phase that the session leaves for RESTORE or RELEASE while an
 abort request (``CTRL.ABORT`` write, abort pin, or ``pll_lock`` low) is pending. A
-watchdog or parity abort is not visible at the ports, so it does not count. Every point
+watchdog or parity abort is not visible at the ports, so it does not count. The points
+of stored-pattern sessions also read ``IMAGE_STATUS.CAUSE`` and ``SKIP_PERIODS`` as the
+register file sees them, and the fetch unit's fill signal and buffer level. A fill counts
+as ended by a full buffer when the level had reached the fill mark of 113 words (the
+buffer less one burst, plus one), and by the end of the image when it had not. Every point
 must be hit by the top-level tests for sign-off.
 
 .. list-table::
@@ -377,6 +381,33 @@ must be hit by the top-level tests for sign-off.
      - After all partition resets were asserted, the shared partition is released
        first and then clusters 0 to 15 in turn, with no release out of order.
      - Phases
+   * - ``stored_skipped_period_c``
+     - ``SKIP_PERIODS`` counts up, so a shift period found the buffer empty and was
+       skipped.
+     - Skipped periods
+   * - ``stored_header_refused_c``
+     - ``IMAGE_STATUS.CAUSE`` is set to a header cause (WINDOW, IDENT, VERSION, FORMAT,
+       SIZE or SETTINGS).
+     - Header check
+   * - ``stored_record_check_abort_c``
+     - ``IMAGE_STATUS.CAUSE`` is set to CHECK.
+     - Record check
+   * - ``stored_crc_mismatch_c``
+     - ``IMAGE_STATUS.CAUSE`` is set to CRC.
+     - Trailer and result
+   * - ``stored_error_response_c``
+     - A beat with SLVERR or DECERR is accepted while a session runs.
+     - Image errors
+   * - ``stored_error_response_abort_c``
+     - ``IMAGE_STATUS.CAUSE`` is set to SLVERR or DECERR.
+     - Image errors
+   * - ``stored_fill_full_c``
+     - FILL ends in SHIFT after the buffer reached the fill mark.
+     - Phases of a stored-pattern session
+   * - ``stored_fill_image_end_c``
+     - FILL ends in SHIFT with the buffer below the fill mark, because it holds the rest
+       of the image.
+     - Phases of a stored-pattern session
 
 Compressed sessions
 -------------------
