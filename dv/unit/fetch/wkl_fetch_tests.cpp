@@ -1147,6 +1147,49 @@ WKL_TEST(fetch_first_cycle_after_reset) {
   outcome.done();
 }
 
+// The session levels to the sequencer say nothing before a session has run them. After
+// the power-on reset, and after a core reset that follows a complete session, no header
+// verdict, fill, record verdict or trailer verdict may show until the next start.
+WKL_TEST(fetch_levels_after_reset) {
+  Outcome outcome(test);
+  std::mt19937_64 random(test.seed() * 0x9E3779B97F4A7C15ULL + 16);
+  Bench bench(test, slave_config(test.seed(), 1));
+  auto check_quiet = [&](const std::string& when) {
+    for (int cycle = 0; cycle < 8; ++cycle) {
+      const auto& top = bench.top();
+      const std::string at = when + ", cycle " + std::to_string(cycle) + ": ";
+      test.check(!top.header_done, at + "header done");
+      test.check(!top.header_ok, at + "header ok");
+      test.check(!top.filled, at + "filled");
+      test.check(!top.record_checked, at + "record checked");
+      test.check(!top.record_bad, at + "record bad");
+      test.check(!top.trailer_done, at + "trailer done");
+      test.check(!top.trailer_ok, at + "trailer ok");
+      test.check(!top.fetch_abort, at + "abort");
+      bench.step();
+    }
+  };
+  outcome.run([&] { check_quiet("after the power-on reset"); });
+  for (int round = 0; round < 2; ++round) {
+    try {
+      Stored stored = make_stored(random, Shape{2, 6 + uint32_t(round), 4, 1});
+      place(bench, stored);
+      size_t first = 0;
+      const SessionLog& log = run_session(bench, &first);
+      check_complete(test, bench, stored, log, first, "session " + std::to_string(round));
+      test.check(bench.drain(), "session " + std::to_string(round) + ": the drain stage never emptied");
+      bench.core_reset(true);
+      bench.step(2);
+      bench.core_reset(false);
+      check_quiet("after the core reset of round " + std::to_string(round));
+    } catch (const TestFailure& failure) {
+      outcome.add(failure.what());
+    }
+  }
+  outcome.run([&] { bench.check_bus(); });
+  outcome.done();
+}
+
 // An abort taken on the edge on which the header would be accepted wins: HEADER_OK stays
 // clear and no data burst is offered. The header is accepted on the edge after the one
 // that raises the verdict, so the sweep runs from the edge before the verdict to the
