@@ -1316,6 +1316,12 @@ requires 0, ERROR with the image class, the counters and STATUS.STORED.
      - The image of the worked example at S = 8: the shift pulses of passes 1 and 2 fall
        43 to 55 and 82 to 94 edges after the last shift pulse of pass 0.
      - Frame
+   * - stored_fill_phase_full, stored_fill_phase_image_end
+     - STATUS.PHASE read through APB shows FILL after SEED, and the first SHIFT or
+       CAPTURE read comes with at least 113 image words returned, or with every word of
+       an image of fewer words. The first image has 410 words at latency 1,024, the
+       second 48 words at latency 600, and both sessions pass as the model predicts.
+     - Phases of a stored-pattern session
    * - stored_faulty_cluster
      - A fault that appears in cluster 9 before the capture of pattern 90 is named by
        FIRST_FAIL (pattern 90), VOTE_FAIL (interval 1) and FENCE.
@@ -1609,6 +1615,11 @@ judge that first edge. They run on every edge after it.
      - A session started in the first cycle after a core reset, and in the first cycle
        after the drain stage leaves a bus reset.
      - Resets, Resets of a stored-pattern session
+   * - fetch_levels_after_reset
+     - After the power-on reset, and after a core reset that follows a complete
+       session, no header verdict, fill, record verdict, trailer verdict or abort shows
+       for eight cycles before the next start.
+     - Resets
 
 Every test ends with the monitor's verdict and the drain checks, and a test with several
 cases runs them all and names every one that failed. ``make test-unit_fetch-NAME`` runs
