@@ -36,7 +36,7 @@ module wkl_lbist_cover
     input logic            [PREFETCH_COUNT_WIDTH-1:0] fetch_held,
     input logic                                       axi_rvalid,
     input logic                                       axi_rready,
-    input logic            [                     1:0] axi_rresp
+    input logic                                       axi_rerror
 );
 
   localparam logic [REG_ADDR_WIDTH-1:0] CTRL_ADDR = 12'h008;
@@ -316,7 +316,7 @@ module wkl_lbist_cover
 
   stored_error_response_c :
   cover property (@(negedge clk_core) disable iff (!rst_core_n)
-      axi_rvalid && axi_rready && axi_rresp[1]
+      axi_rvalid && axi_rready && axi_rerror
       && seq_phase inside {PHASE_HEADER, PHASE_QUIESCE, PHASE_HOLD, PHASE_SWITCH,
                            PHASE_SEED, PHASE_FILL, PHASE_SHIFT, PHASE_CAPTURE, PHASE_CHECK});
 
@@ -364,5 +364,5 @@ bind wkl_lbist wkl_lbist_cover u_lbist_cover (
     .fetch_held            (u_fetch.held),
     .axi_rvalid            (axi_lbist_rvalid),
     .axi_rready            (lbist_axi_rready),
-    .axi_rresp             (axi_lbist_rresp)
+    .axi_rerror            (axi_lbist_rresp[1])
 );
