@@ -380,12 +380,13 @@ text of line N, and the report fails the target when the source line differs.
 
    * - lines
      - reason
-   * - ``wkl_regs.sv`` 47 to 49
+   * - ``wkl_regs.sv`` 88 to 90
      - ``word_at`` is a constant function that turns the byte offsets of the register
        map into word addresses. It runs only at elaboration.
-   * - ``wkl_seq.sv`` 428
-     - The ``default`` arm of the phase case. ``phase_q`` only ever takes the eleven
-       named phases, and the arm covers the five unused codes of its 4-bit field.
+   * - ``wkl_seq.sv`` 485
+     - The ``default`` arm of the phase case. ``phase_q`` never holds COLLECT or
+       COMMIT, which only the shown phase of a memory BIST session takes, and the arm
+       covers those two codes of its 4-bit field.
    * - ``wkl_tap.sv`` 64
      - The ``default`` arm of the TAP state case. The sixteen states of IEEE 1149.1
        fill the 4-bit state code, so no value is left for it.

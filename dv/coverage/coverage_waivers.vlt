@@ -6,15 +6,15 @@
 
 // word_at is a constant function for the register offsets and runs only at
 // elaboration.
-// at 68: function automatic word_addr_t word_at(logic [REG_ADDR_WIDTH-1:0] offset);
-coverage_off -file "*rtl/wkl_regs.sv" -lines 68-70
+// at 88: function automatic word_addr_t word_at(logic [REG_ADDR_WIDTH-1:0] offset);
+coverage_off -file "*rtl/wkl_regs.sv" -lines 88-90
 // at 41: function automatic word_addr_t word_at(logic [REG_ADDR_WIDTH-1:0] offset);
 coverage_off -file "*rtl/wkl_regs_mbist.sv" -lines 41-43
 
-// phase_q only ever holds the codes 0 to 11 (IDLE to SYNC, and MARCH), and the default
-// arm covers the four codes of the 4-bit field that it never holds.
-// at 403: default: phase_next = PHASE_IDLE;
-coverage_off -file "*rtl/wkl_seq.sv" -lines 403
+// phase_q never holds COLLECT or COMMIT, which only the shown phase of a memory BIST
+// session takes, and the default arm covers those two codes of the 4-bit field.
+// at 485: default: phase_next = PHASE_IDLE;
+coverage_off -file "*rtl/wkl_seq.sv" -lines 485
 
 // The sixteen TAP states fill the 4-bit state code, so the default arm has no code
 // left to decode.
