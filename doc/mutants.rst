@@ -2,8 +2,9 @@ Mutants
 =======
 
 A mutant is a deliberate one-line bug in the RTL. We keep 30 of them over the units of
-the in-system build, and 8 more over the units that only the hybrid build has, to
-check that the unit tests catch real faults. They are test bugs and nothing more: each one is applied
+the in-system build, 8 more over the units that only the hybrid build has, and further
+rows for each later addition (memory BIST and stored-pattern sessions), to check that
+the tests catch real faults. They are test bugs and nothing more: each one is applied
 only to a copy of the repository in the build folder, and the RTL has no switch for
 them. ``dv/mutants.tsv`` holds every row with its file and line, the old and new text,
 its class, the operator and the test that must catch it.
@@ -89,7 +90,39 @@ The file held 31 control and 52 datapath candidates. The script takes at most tw
 of one file per class, so the draw gave four rows, two of each class. Every row names
 ``unit_collar``, the collar's unit test with two spares.
 
-Every unit that was drawn has a unit test, so every row names one. ``wkl_decomp`` is
+Stored-pattern sessions added the fetch unit in four files, and rows M53 to M60 were
+drawn from them alone, once its unit test passed::
+
+   scripts/draw_mutants.py --table dv/mutants.tsv --seed wakatipu-6 --first-id 53 \
+     --control 4 --datapath 4 \
+     --files wkl_fetch.sv wkl_fetch_drain.sv wkl_fetch_issue.sv wkl_fetch_check.sv >> dv/mutants.tsv
+
+The four files held 127 control and 144 datapath candidates. The draw took three lines
+of ``wkl_fetch_check``, three of ``wkl_fetch_drain``, one of ``wkl_fetch_issue`` and none
+of ``wkl_fetch``. Every row names ``unit_fetch``, the unit's own test at the default
+address width.
+
+The same change touched the sequencer, the clock controller and the decompressor.
+Rows M61 to M64 were drawn from only the lines of those files that are new or changed
+since the commit before the change, which ``--changed-since`` selects from ``git
+diff``::
+
+   scripts/draw_mutants.py --table dv/mutants.tsv --seed wakatipu-7 --first-id 61 \
+     --control 2 --datapath 2 --per-file 3 --changed-since 1e0352f \
+     --files wkl_seq.sv wkl_occ.sv wkl_decomp.sv >> dv/mutants.tsv
+
+Those lines held 51 control and 31 datapath candidates. The existing rows already
+fill the share of two lines per file and class in ``wkl_occ`` and ``wkl_decomp`` for
+control, so the limit was raised to three for this draw. The draw took two lines of
+``wkl_seq`` (one of each class), a control line of ``wkl_occ`` and a datapath line of
+``wkl_decomp``. The script names the unit tests of these files, which drive
+the stored-pattern inputs from their own models, so each row was given a stored-pattern
+top-level test instead before the table was committed. The test was chosen from the
+line's effect on a session: ``stored_smoke`` for M61 and M63, ``stored_error_response``
+for M62, whose line decides the aborted result, and ``stored_latency_4000`` for M64,
+whose line gates the word-available signal that a starved buffer clears.
+
+Every unit that was drawn has a unit test, so every row up to M60 names one. ``wkl_decomp`` is
 tested by ``unit_decomp``, and ``wkl_tap`` and ``wkl_tap_cdc`` by ``unit_tap_cdc``.
 ``wkl_tester_io`` has no unit test of its own, so the script names the hybrid top-level
 test ``comp_patterns`` for it, which compares every channel word of five
@@ -154,7 +187,9 @@ Of the 30 rows of the in-system units, all 15 control rows are killed. Of the da
 rows, 14 are killed, M22 survives and is waived as equivalent, and M17 left the table
 because it does not build. Of the rows of the hybrid units, M33 to M39 are killed, M32
 left the table because it does not build, and M40, drawn in its place, survives and is
-waived as equivalent. The line column gives each row's line in the
+waived as equivalent. The rows of the memory BIST controller and collar are all
+killed, and so are the twelve rows of stored-pattern sessions, M56 and M63 by tests that
+were added after they survived. The line column gives each row's line in the
 RTL of the last run, where the runner found it by its text.
 
 ====  ========================  ========  ========================  ============================  ===============
@@ -212,6 +247,18 @@ M49   wkl_mbist_collar.sv:469   control   replace 1'b0 with 1'b1    unit_collar 
 M50   wkl_mbist_collar.sv:156   control   replace 1'b0 with 1'b1    unit_collar                   killed
 M51   wkl_mbist_collar.sv:280   datapath  replace 1'b0 with 1'b1    unit_collar_icarus            killed
 M52   wkl_mbist_collar.sv:561   datapath  index + 1                 unit_collar                   killed
+M53   wkl_fetch_issue.sv:193    control   swap + and -              unit_fetch                    killed
+M54   wkl_fetch_check.sv:530    control   drop an XOR term          unit_fetch                    killed
+M55   wkl_fetch_drain.sv:185    control   replace 1'b0 with 1'b1    unit_fetch                    killed
+M56   wkl_fetch_check.sv:558    control   replace 1'b0 with 1'b1    unit_fetch                    killed
+M57   wkl_fetch_drain.sv:155    datapath  swap && and ||            unit_fetch                    killed
+M58   wkl_fetch_check.sv:435    datapath  index + 1                 unit_fetch                    killed
+M59   wkl_fetch_check.sv:483    datapath  swap != and ==            unit_fetch                    killed
+M60   wkl_fetch_drain.sv:156    datapath  swap + and -              unit_fetch                    killed
+M61   wkl_occ.sv:566            control   swap == and !=            stored_smoke                  killed
+M62   wkl_seq.sv:615            control   swap || and &&            stored_error_response         killed
+M63   wkl_seq.sv:450            datapath  invert if condition       stored_fill_phase_full        killed
+M64   wkl_decomp.sv:126         datapath  swap && and ||            stored_latency_4000           killed
 ====  ========================  ========  ========================  ============================  ===============
 
 M51 sets the reset value of the collar's registered spare match, which selects the
@@ -276,6 +323,24 @@ M45 through that assertion.
 A last run of all eight on the final controller and unit test, with ``--work
 build/mutants/final2``, ended with ``8 passed, 0 failed`` in 201 s, and the table gives
 the lines of that run.
+
+The rows of stored-pattern sessions were run on the commit that added them, then M56
+and M63 each on its new test, and then all twelve on the final table::
+
+   scripts/run_mutants.py --jobs 1 --timeout 600 --work build/mutants/fetch M53 M54 M55 M56 M57 M58 M59 M60 M61 M62 M63 M64
+   scripts/run_mutants.py --jobs 1 --timeout 600 --work build/mutants/m56 M56
+   scripts/run_mutants.py --jobs 1 --timeout 600 --work build/mutants/m63 M63
+   scripts/run_mutants.py --jobs 1 --timeout 600 --work build/mutants/final M53 M54 M55 M56 M57 M58 M59 M60 M61 M62 M63 M64
+
+The first run ended with ``10 passed, 2 failed`` in 681 s, M56 surviving ``unit_fetch``
+and M63 surviving ``stored_smoke``. Every kill of ``unit_fetch`` was a failed check of
+the test or an assertion of the fetch unit's checker, and none was a watchdog or a
+time-out. M61 was caught by an assertion of the decompressor's checker, M62 by one of
+the sequencer's checker, and M64 by a wrong session result. The second and third runs
+killed M56 (17 s) and M63 (88 s). The last run, with both new tests in place, ended
+with ``12 passed, 0 failed`` in 875 s, and the table gives the lines of that run.
+The runs used a wall-clock limit of 600 s instead of the 300 s of ``make test``, and the
+longest copy took 109 s.
 
 Retired rows and survivors
 --------------------------
@@ -348,11 +413,39 @@ Between sessions both designs clear the flag. The unit test drives the phase fro
 own model of the sequencer, which follows the same rule, so no test can tell the two
 apart. This is a written argument, and we ran neither eqy nor mcy on it.
 
+M56 changes the reset value of the fetch unit's trailer-done flag from 0 to 1. Every
+stored-pattern start clears the flag, and both readers in the sequencer's golden check
+qualify it with the sequencer's stored-pattern flag, which the same start sets on the
+same edge. So no session of the block sees the difference, and no test of the unit's
+sessions did. The unit's port
+list gives ``fetch_seq_trailer_done`` as a level that says the trailer CRC has been
+compared, which can't be true after a reset. The new unit test
+``fetch_levels_after_reset`` checks every session level of the unit for eight cycles
+after the power-on reset and after a core reset that follows a complete session, and it
+kills M56 through the trailer-done level.
+
+M63 inverts the condition that ends FILL, so a session leaves FILL for SHIFT on the
+first edge without the first period's begin. The clock controller still starts pass 0 on
+the fill level, so every word, signature and result is unchanged and ``stored_smoke``
+passes. Only ``STATUS.PHASE`` differs, since it shows SHIFT while the buffer fills. The
+new top-level test ``stored_fill_phase_full`` reads ``STATUS.PHASE`` through APB during
+a session at a memory latency of 1,024 and fails when SHIFT shows before 113 image words
+have come back (section "Phases of a stored-pattern session" of the interface
+specification). M63 showed SHIFT with 16 of 410 words returned, and the row now names
+that test. ``stored_fill_phase_image_end`` checks the other end of FILL, with an image
+smaller than the buffer.
+
 CI
 --
 
-``make test`` runs every live row but M22 and M40, 44 rows, as the thirteen tests
-``mutants_NAME``, each with its own unmutated run. The figures below are from the run
+``make test`` runs every live row but M22 and M40, 60 rows, as the twenty tests
+``mutants_NAME``, each with its own unmutated run. The rows of stored-pattern sessions
+add ``mutants_unit_fetch`` and four tests that build the in-system harness
+(``mutants_stored_smoke``, ``mutants_stored_error_response``,
+``mutants_stored_latency_4000`` and ``mutants_stored_fill_phase_full``). In the runs
+above each unmutated top-level copy took 68 s to 92 s and each mutant copy 67 s to
+101 s, so every one of them stays inside the 300 s limit of a copy in ``make test``,
+but they have not yet run inside ``make test``. The figures below are from the run
 before the controller's eight rows joined as ``mutants_unit_mbist``, whose unmutated run
 and eight copies took 201 s on one core in the last run above. In the run of ``.ci/run`` on two
 cores of a loaded eight-core machine that the README gives, all twelve passed and took
