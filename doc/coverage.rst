@@ -280,6 +280,134 @@ The top-level tests of both builds alone reach 1,527 of the 1,528 lines (99.9%) 
 627 of the 634 branches (98.9%). The report keeps that figure next to the merged one in
 ``build/coverage/report_top_only.txt``.
 
+Stored-pattern sessions
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A whole ``make coverage`` run takes well over an hour on a loaded machine, so the fetch
+unit and the units that stored-pattern sessions changed were measured on a reduced run
+of the same harness and targets. It ran the 20 in-system stored-pattern tests (every one
+but ``stored_model_reference``, which builds no RTL), the 4 hybrid ones, and the unit
+tests ``unit_fetch``, ``unit_fetch_a32``, ``unit_seq``, ``unit_occ``, ``unit_decomp``,
+``unit_regs``, ``unit_quiesce`` and ``unit_datapath``, each through its
+``coverage-top-NAME``, ``coverage-hybrid-NAME`` or ``coverage-unit-NAME`` target, and
+merged them with ``make coverage-report``. All 32 runs passed. The LBIST, MBIST and
+tester tests were left out, so the figures of the changed units are lower bounds and the
+total of the design is not given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 11 11 11 11 11 11
+
+   * - file
+     - lines
+     - hit
+     - line %
+     - branches
+     - hit
+     - branch %
+   * - ``wkl_fetch.sv``
+     - 247
+     - 247
+     - 100.0
+     - 82
+     - 82
+     - 100.0
+   * - ``wkl_fetch_check.sv``
+     - 256
+     - 256
+     - 100.0
+     - 52
+     - 52
+     - 100.0
+   * - ``wkl_fetch_drain.sv``
+     - 54
+     - 54
+     - 100.0
+     - 18
+     - 18
+     - 100.0
+   * - ``wkl_fetch_issue.sv``
+     - 75
+     - 75
+     - 100.0
+     - 28
+     - 27
+     - 96.4
+   * - ``wkl_seq.sv``
+     - 261
+     - 261
+     - 100.0
+     - 106
+     - 105
+     - 99.1
+   * - ``wkl_occ.sv``
+     - 242
+     - 242
+     - 100.0
+     - 120
+     - 119
+     - 99.2
+   * - ``wkl_decomp.sv``
+     - 68
+     - 68
+     - 100.0
+     - 28
+     - 28
+     - 100.0
+   * - ``wkl_regs.sv``
+     - 114
+     - 114
+     - 100.0
+     - 34
+     - 34
+     - 100.0
+   * - ``wkl_regs_image.sv``
+     - 48
+     - 46
+     - 95.8
+     - 10
+     - 10
+     - 100.0
+   * - ``wkl_report.sv``
+     - 107
+     - 107
+     - 100.0
+     - 52
+     - 52
+     - 100.0
+   * - ``wkl_xctl.sv``
+     - 48
+     - 48
+     - 100.0
+     - 10
+     - 10
+     - 100.0
+   * - ``wkl_quiesce.sv``
+     - 74
+     - 74
+     - 100.0
+     - 36
+     - 36
+     - 100.0
+
+Every line of the four fetch files is hit. The one missed branch is the clamp at line 166
+of ``wkl_fetch_issue.sv``, which sets the words left to issue to 0 when the image
+would end before the words already issued. The limit arrives once, when the header is
+accepted, and by then at most the 16 header words have been issued. An accepted header
+describes at least 22 words (N + 1 >= 2 records of a stride of at least 2 words, after
+the header and before the 2 trailer words), so the subtraction never goes below zero and
+the arm can't be reached. No waiver has been added for it. The other misses of this run
+are ``wkl_regs_image.sv`` 42 and 43, the constant function ``word_at``, which runs only
+at elaboration like the waived copies in ``wkl_regs`` and ``wkl_regs_mbist``, and two
+branches that the left-out runs may reach (``wkl_occ.sv`` 434 and ``wkl_seq.sv`` 341,
+the watchdog counter held at all ones).
+
+The eight cover points of stored-pattern sessions were all hit in this run: a skipped
+period (7,644 increments of ``SKIP_PERIODS``), a header refusal (19), a record check
+abort (8), a CRC mismatch (3), an error response accepted (6) and its abort (6), FILL
+ended by a full buffer (51) and by the end of the image (78). The other 20 points need
+the LBIST tests, which this run left out.
+
 Cover points
 ------------
 
