@@ -1,11 +1,11 @@
 # Simulation of the synthesized netlists of both builds, included by the Makefile
 #
 # make gls synthesizes the collar at the five sizes that the harness places and both
-# builds, one synthesis at a time, then runs compare_one_fault and mbist_stuck_at of the
-# C++ harness on each build's netlist with the collar netlists in Verilator, and the
-# reset check from unknown values on each build's netlist with the collar netlists in
-# Icarus. It runs outside CI because the two builds take far longer to synthesize than
-# CI allows.
+# builds, one synthesis at a time, then runs compare_one_fault, mbist_stuck_at and
+# stored_smoke of the C++ harness on each build's netlist with the collar netlists in
+# Verilator, and the reset check from unknown values on each build's netlist with the
+# collar netlists in Icarus. It runs outside CI because the two builds take far longer
+# to synthesize than CI allows.
 
 GLS_DIR := $(BUILD_DIR)/gls
 GLS_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -51,10 +51,13 @@ GLS_WAIVERS := dv/gls/gls_waivers.vlt
 GLS_RESET_SV := $(GLS_COLLAR_SV) dv/tb/wkl_tb_stages.sv dv/gls/wkl_gls_reset_tb.sv
 
 # Harness tests run on each netlist, and their sources, built alone into each binary.
-# Both are plain tests, which the hybrid harness runs as well.
+# All three are plain tests, which the hybrid harness runs as well. The stored-pattern
+# session reads its image through the harness's AXI memory.
 GLS_SIM_TEST := compare_one_fault
 GLS_MBIST_TEST := mbist_stuck_at
-GLS_TEST_SOURCES := dv/tests/compare_tests.cpp dv/tests/mbist_tests.cpp
+GLS_STORED_TEST := stored_smoke
+GLS_TEST_SOURCES := dv/tests/compare_tests.cpp dv/tests/mbist_tests.cpp \
+  dv/tests/stored_smoke_tests.cpp
 GLS_HARNESS_SOURCES := $(sort $(wildcard dv/tb/*.cpp dv/model/*.cpp) $(GLS_TEST_SOURCES))
 
 # The cell models trip many style and timing warnings that say nothing about the design.
@@ -69,7 +72,8 @@ GLS_CFLAGS_wkl_lbist_hybrid := -DWKL_HYBRID -DWKL_MBIST_TB
 GLS_IVERILOG_FLAGS_wkl_lbist_insys :=
 GLS_IVERILOG_FLAGS_wkl_lbist_hybrid := -DWKL_GLS_HYBRID
 
-GLS_TESTS := $(foreach build,$(BUILDS),gls_sim_$(build) gls_mbist_$(build) gls_reset_$(build))
+GLS_TESTS := $(foreach build,$(BUILDS),gls_sim_$(build) gls_mbist_$(build) gls_stored_$(build) \
+  gls_reset_$(build))
 GLS_TEST_TIMEOUT := 3600
 
 .PHONY: gls gls-collars gls-build gls-tests
@@ -146,7 +150,7 @@ $$(GLS_BIN_$(1)): $$(GLS_NETLIST_$(1)) $(GLS_MACROS) $(GLS_SEQ_MODELS) $(GLS_WAI
 	  || { grep -E '^%Error' $(GLS_DIR)/$(1)/build.log | head -n 20; tail -n 20 $(GLS_DIR)/$(1)/build.log; \
 	       echo "FAIL gls $(1): Verilator build, log in $(GLS_DIR)/$(1)/build.log"; exit 1; }
 
-.PHONY: test-gls_sim_$(1) test-gls_mbist_$(1) test-gls_reset_$(1)
+.PHONY: test-gls_sim_$(1) test-gls_mbist_$(1) test-gls_stored_$(1) test-gls_reset_$(1)
 test-gls_sim_$(1): $$(GLS_BIN_$(1))
 	$$(GLS_BIN_$(1)) +test=$(GLS_SIM_TEST) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS)
 	@echo "PASS gls_sim_$(1): $(GLS_SIM_TEST) on the synthesized netlist"
@@ -154,6 +158,10 @@ test-gls_sim_$(1): $$(GLS_BIN_$(1))
 test-gls_mbist_$(1): $$(GLS_BIN_$(1))
 	$$(GLS_BIN_$(1)) +test=$(GLS_MBIST_TEST) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS)
 	@echo "PASS gls_mbist_$(1): $(GLS_MBIST_TEST) on the synthesized netlist"
+
+test-gls_stored_$(1): $$(GLS_BIN_$(1))
+	$$(GLS_BIN_$(1)) +test=$(GLS_STORED_TEST) +seed=$(TB_SEED) $(VERILATOR_RUN_FLAGS)
+	@echo "PASS gls_stored_$(1): $(GLS_STORED_TEST) on the synthesized netlist"
 
 # Icarus starts every net at X, and the run takes no initial values from anywhere.
 test-gls_reset_$(1): $$(GLS_NETLIST_$(1)) $(GLS_MACROS) $(GLS_RESET_SV) | gls-check-cells
