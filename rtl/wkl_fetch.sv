@@ -90,6 +90,20 @@ module wkl_fetch
       .rst_sync_n (axi_rst_n)
   );
 
+  // The session and the status read the bus reset through a flop of their own, because
+  // axi_rst_n is also the unbuffered reset net of the whole drain stage. The flop follows
+  // the assertion at once and the release one edge later, so the status still reads 0
+  // in the drain stage's first cycle out of reset.
+  logic bus_reset_q;
+
+  always_ff @(posedge clk or negedge axi_rst_n) begin
+    if (!axi_rst_n) begin
+      bus_reset_q <= 1'b1;
+    end else begin
+      bus_reset_q <= 1'b0;
+    end
+  end
+
   // Session
   // running_q is high from the start until an abort, the session end or an image error
   // that stops the unit. Only then are beats written and words delivered.
@@ -349,7 +363,12 @@ module wkl_fetch
   // The header goes to the checks a word a cycle. Each record is walked one channel word
   // per step through its segments, and the memory word is popped with its last lane or
   // when the rest of it is padding. A step that puts a word on the port, and the pattern
-  // number that opens the next record, wait until the port is free.
+  // number that opens the next record, wait until the port is empty.
+  //
+  // The port counts as free only from the edge after a take. The request comes from the
+  // clock controller's phase decode in the same cycle, and letting it reach the step
+  // would put the whole unpacker and queue behind it. A period is four cycles long, so
+  // the word is back on the port two cycles before the next request.
   typedef enum logic [2:0] {
     REGION_IDLE,
     REGION_HEADER,
@@ -404,7 +423,7 @@ module wkl_fetch
 
   assign lane_word = head[NUM_CHANNELS*lane_q+:NUM_CHANNELS];
   assign take = decomp_fetch_request && out_valid_q && running_q;
-  assign port_free = !out_valid_q || take;
+  assign port_free = !out_valid_q;
   assign last_record = record_q == last_record_q;
   assign delivers = (segment_q == SEGMENT_MASK) || (segment_q == SEGMENT_INIT) ||
       (segment_q == SEGMENT_SHIFT);
@@ -704,7 +723,7 @@ module wkl_fetch
   word_addr_t bad_addr_next;
 
   assign record_failed = running_q && record_checked && record_bad;
-  assign bus_lost = running_q && !axi_rst_n;
+  assign bus_lost = running_q && bus_reset_q;
   assign fatal = beat_error || record_failed || bus_lost;
   assign trailer_failed = running_q && trailer_done && !trailer_ok && !trailer_seen_q;
 
@@ -791,7 +810,7 @@ module wkl_fetch
   assign fetch_seq_goldens = goldens_q;
   assign fetch_seq_abort = abort_q;
   assign fetch_drain_busy = drain_busy;
-  assign fetch_bus_reset = !axi_rst_n;
+  assign fetch_bus_reset = bus_reset_q;
 
   assign fetch_decomp_available = out_valid_q && running_q;
   assign fetch_decomp_word = out_word_q;
