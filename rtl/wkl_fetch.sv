@@ -396,6 +396,7 @@ module wkl_fetch
   logic [RECORD_STRIDE_WIDTH-1:0] words_left_q;
   logic [RecordWidth-1:0] record_q;
   logic [RecordWidth-1:0] last_record_q;
+  logic [RecordWidth-1:0] record_next_q;
   logic out_valid_q;
   channel_word_t out_word_q;
 
@@ -540,7 +541,7 @@ module wkl_fetch
               segment_left_q <= '0;
               lane_q         <= '0;
               words_left_q   <= stride;
-              record_q       <= record_q + 1'b1;
+              record_q       <= record_next_q;
             end
           end
         end
@@ -559,6 +560,18 @@ module wkl_fetch
 
         default: ;
       endcase
+    end
+  end
+
+  // The next record number is registered ahead, because the start has priority over the
+  // step and synthesis folds the whole enable into the incrementer's carry. The number
+  // only steps after a record that put at least five words on the port, so the copy is
+  // always current by then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_next_q <= '0;
+    end else begin
+      record_next_q <= record_q + 1'b1;
     end
   end
 

@@ -115,12 +115,18 @@ module wkl_fetch_issue
 
   // Take a burst
   logic request_q;
+  logic plan;
   logic take;
   logic changed;
 
-  assign take = running_q && !stop && !hold && !limit_valid && !request_q && (fresh_q == 2'b11) &&
+  // The plan reads flops only, because the stop can come late in the cycle from the
+  // sequencer, and the synthesized counters would otherwise add behind it. A stop in the
+  // planning cycle keeps the burst off the bus, and its reservation stays until the next
+  // start clears the counts.
+  assign plan = running_q && !hold && !limit_valid && !request_q && (fresh_q == 2'b11) &&
       more_q && room_q;
-  assign changed = start || take || limit_valid;
+  assign take = plan && !stop;
+  assign changed = start || plan || limit_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,7 +148,7 @@ module wkl_fetch_issue
     end else if (start) begin
       page_q   <= base[ADDR_WIDTH-1:OffsetWidth+3];
       offset_q <= base[OffsetWidth+2:3];
-    end else if (take) begin
+    end else if (plan) begin
       page_q   <= offset_sum[OffsetWidth] ? page_next_q : page_q;
       offset_q <= offset_sum[OffsetWidth-1:0];
     end
@@ -164,7 +170,7 @@ module wkl_fetch_issue
       issued_q <= '0;
     end else if (limit_valid) begin
       left_q <= limit_left[WordsWidth] ? '0 : limit_left[WordsWidth-1:0];
-    end else if (take) begin
+    end else if (plan) begin
       left_q   <= left_q - words_t'(beats_q);
       issued_q <= issued_q + words_t'(beats_q);
     end
@@ -176,7 +182,7 @@ module wkl_fetch_issue
   count_t added;
   count_t held_q;
 
-  assign added = take ? count_t'(beats_q) : '0;
+  assign added = plan ? count_t'(beats_q) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,7 +214,7 @@ module wkl_fetch_issue
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
+    if (plan) begin
       request_addr_q <= {page_q, offset_q, 3'b000};
       request_len_q  <= LenWidth'(beats_q - 1'b1);
     end
