@@ -19,6 +19,7 @@ WKL_UNIT_TOP_quiesce := wkl_pnr_quiesce
 WKL_UNIT_TOP_tester_io := wkl_tester_io
 WKL_UNIT_TOP_collar := wkl_pnr_collar
 WKL_UNIT_TOP_mbist := wkl_mbist
+WKL_UNIT_TOP_fetch := wkl_fetch
 
 # The collar is placed by the integrator outside both builds, so its unit reads
 # the collar's own file list and wrapper only.
@@ -109,6 +110,7 @@ WKL_UNIT_UTILIZATION_regs := 18
 WKL_UNIT_UTILIZATION_stimulus := 17
 WKL_UNIT_UTILIZATION_tester_io := 8
 WKL_UNIT_UTILIZATION_collar := 25
+WKL_UNIT_UTILIZATION_fetch := 25
 ifneq ($(WKL_UNIT_UTILIZATION_$(WKL_UNIT)),)
   export CORE_UTILIZATION = $(WKL_UNIT_UTILIZATION_$(WKL_UNIT))
 endif

@@ -82,16 +82,21 @@ proc ports_named {names} {
 }
 
 constrain_inputs clk_core [ports_named {
-  rst_core_n pll_lock soc_lbist_abort
+  rst_core_n rst_axi_n pll_lock soc_lbist_abort
   apb_psel apb_penable apb_pwrite apb_paddr apb_pwdata apb_pstrb apb_pprot
   acc_lbist_quiesce_ack acc_wrap_out soc_wrap_in
   tester_lbist_chan
+  axi_lbist_arready axi_lbist_rvalid axi_lbist_rdata axi_lbist_rresp axi_lbist_rlast axi_lbist_rid
+  axi_lbist_r
 }]
 constrain_outputs clk_core [ports_named {
   apb_pready apb_prdata apb_pslverr
   lbist_acc_quiesce_req wrap_soc_out wrap_acc_in
   lbist_soc_busy lbist_soc_fence lbist_soc_irq lbist_soc_alarm
   lbist_tester_chan lbist_tester_strobe
+  lbist_axi_arvalid lbist_axi_araddr lbist_axi_arlen lbist_axi_arsize lbist_axi_arburst
+  lbist_axi_arid lbist_axi_arcache lbist_axi_arprot lbist_axi_rready
+  lbist_axi_ar
 }]
 
 # Partition-facing ports
@@ -172,8 +177,9 @@ constrain_outputs clk_core [of_direction [ports_named {
 # pll_lock and soc_lbist_abort enter through two-flop synchronizers, so their
 # first flop has no timing relation to the pin. rst_core_n reaches the reset
 # synchronizers and the unbuffered reset tree, which is checked only after
-# placement, and so does the collar's power-on reset.
-set async_inputs [get_ports -quiet {pll_lock soc_lbist_abort rst_core_n rst_por_n}]
+# placement, and so do the collar's power-on reset and the bus reset of the
+# pattern fetch unit.
+set async_inputs [get_ports -quiet {pll_lock soc_lbist_abort rst_core_n rst_por_n rst_axi_n}]
 if {[llength $async_inputs] > 0} {
   set_false_path -from $async_inputs
 }
@@ -271,7 +277,35 @@ dict set unit_arrival occ_prpg_advance 600
 dict set unit_arrival decomp_synced 600
 dict set unit_arrival decomp_xctl_stream 600
 
-set block_port_pattern {^(clk|clk_core|rst_core_n|rst_por_n|pll_lock|soc_lbist_abort|apb_.*|acc_.*|soc_wrap_in|wrap_.*|lbist_.*|mem_.*|macro_mem_rd_data|chain_lbist_scan_out|tester_lbist_chan|tck|trst_n|tms|tdi|tdo|tdo_en)$}
+# Pattern fetch
+# The sequencer's start, abort and clear of the fetch unit follow the start and
+# abort decodes of the same cycle, as the MBIST pulses do. The fill level and the
+# drain flag are compares over flops of the unit, and the word on offer is
+# qualified with the running flag.
+dict set unit_arrival seq_fetch_start 1300
+dict set unit_arrival seq_fetch_abort 1300
+dict set unit_arrival seq_fetch_clear 1300
+# The other units see some of these nets under their own port names, and the cause
+# flag of the sequencer is a compare over the cause flops outside both units.
+dict set unit_arrival fetch_seq_filled 650
+dict set unit_arrival fetch_occ_filled 650
+dict set unit_arrival fetch_drain_busy 550
+dict set unit_arrival fetch_seq_drain_busy 550
+dict set unit_arrival fetch_regs_drain 550
+dict set unit_arrival fetch_seq_cause_set 450
+dict set unit_arrival fetch_decomp_available 450
+
+# The clock controller's word request and skip follow the record verdict, which
+# leaves the fetch unit's flops through a gate outside both units. The decompressor
+# passes the request on as a wire and qualifies the word on offer for the clock
+# controller.
+dict set unit_arrival fetch_occ_record_ok 450
+dict set unit_arrival occ_decomp_request 650
+dict set unit_arrival occ_fetch_skip 650
+dict set unit_arrival decomp_fetch_request 700
+dict set unit_arrival decomp_occ_available 550
+
+set block_port_pattern {^(clk|clk_core|rst_core_n|rst_por_n|rst_axi_n|pll_lock|soc_lbist_abort|apb_.*|acc_.*|axi_lbist_.*|soc_wrap_in|wrap_.*|lbist_.*|mem_.*|macro_mem_rd_data|chain_lbist_scan_out|tester_lbist_chan|tck|trst_n|tms|tdi|tdo|tdo_en)$}
 
 proc unit_port_arrival {port} {
   set name [get_full_name $port]

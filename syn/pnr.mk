@@ -7,7 +7,7 @@
 # hold slack at either corner, and on a missing result or metric. The memory
 # collar, which the integrator places outside the builds, is laid out at its
 # largest size as unit collar.
-PNR_UNITS := occ tap slice slice_shared seq regs cmp stimulus quiesce tester_io mbist collar
+PNR_UNITS := occ tap slice slice_shared seq regs cmp stimulus quiesce tester_io mbist fetch collar
 PNR_DIR := $(BUILD_DIR)/pnr
 PNR_CORES ?= $(shell nproc)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
