@@ -994,6 +994,32 @@ net                                   from      to                 A (ps)   form
                                                                             SYNC phase
 ``decomp_xctl_stream``                stimulus  slice,             600      each entry's valid bit qualified by
                                                 slice_shared                MASK_ENTRIES
+``seq_fetch_start``                   seq       fetch              1300     the stored-pattern start, which follows
+                                                                            the register start, the scheduler start
+                                                                            and the permission of the cycle
+``seq_fetch_abort``                   seq       fetch              1300     an abort accepted in a stored-pattern
+                                                                            session
+``seq_fetch_clear``                   seq       fetch              1300     the session end, or the step from CHECK
+                                                                            to RESTORE of the next phase
+``fetch_seq_filled``                  fetch     occ                650      the fill compares over the held and
+                                                                            outstanding counts (``fetch_occ_filled``
+                                                                            at the clock controller)
+``fetch_drain_busy``                  fetch     seq, regs          550      the address flag ORed with a zero test
+                                                                            of the owed count (``fetch_seq_drain_busy``
+                                                                            and ``fetch_regs_drain`` there)
+``fetch_decomp_available``            fetch     stimulus           450      the port's valid flop qualified by the
+                                                                            running flag
+``fetch_seq_cause_set``               fetch     seq                450      a compare of the cause flops with NONE,
+                                                                            outside both units
+``fetch_occ_record_ok``               fetch     occ                450      the record verdict flops, combined
+                                                                            outside both units
+``occ_decomp_request``                occ       stimulus           650      the phase-0 decode of a period that takes
+                                                                            a word, held back by the record verdict
+``occ_fetch_skip``                    occ       fetch              650      the same decode for a held first shift
+                                                                            period
+``decomp_fetch_request``              stimulus  fetch              700      ``occ_decomp_request`` passed through
+``decomp_occ_available``              stimulus  occ                550      ``fetch_decomp_available`` qualified by
+                                                                            the stored-pattern session flag
 ====================================  ========  =================  =======  ===========================================
 
 Three of these nets leave a flop. ``tap_regs_req`` gets less than the default, which
@@ -1001,6 +1027,13 @@ leaves the register decode behind it more room. ``rst_n`` gets half the period b
 reaches every flop of the block. ``seq_session_clear`` gets 600 ps because the same flop
 also clears counters and the history inside the sequencer before it reaches the port. A
 figure above what the driver needs costs only the receiving unit.
+
+The pattern fetch unit is laid out as unit ``fetch`` (``wkl_fetch`` itself, at 25%
+utilization so that its 1,739 port bits fit the die edges). Its AXI4 ports and
+``rst_axi_n`` are ports of the block, so they keep the block's port budgets there too,
+and ``rst_axi_n`` is a false path like ``rst_core_n``. The word request from the clock
+controller reaches only the port's valid flop and the skip counter inside the unit
+(section "Word stream"), so a late request costs the unit little.
 
 Nets formed in logic within the default
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1137,7 +1170,8 @@ The unit has three parts besides the buffer:
 
 * ``wkl_fetch_drain`` holds the port state, that is, the address channel register and
   the count of beats and bursts still owed. It is the only part on the bus reset
-  ``rst_axi_n``, which ``wkl_fetch`` synchronizes through ``wkl_reset_sync``. It takes
+  ``rst_axi_n``, which ``wkl_fetch`` synchronizes through ``wkl_reset_sync``, apart
+  from one flag flop that the core side reads (section "Owed beats and room" below). It takes
   a burst from the core side only while its address register is empty, and once
   ARVALID is up it stays up with the same payload until ARREADY, whatever the core
   does.
@@ -1250,7 +1284,11 @@ because the clock controller's frame already knows.
 
 A beat accepted at the port on edge B is written into the buffer on B + 1 and can be on
 ``fetch_decomp_word`` from B + 4. After a take the next word is on the port from the
-next edge, unless the queue is empty, so a buffer with data never makes a period skip.
+second edge, unless the queue is empty, so a buffer with data never makes a period skip.
+The port is refilled only once ``available`` has fallen, because the request comes
+from the clock controller's phase decode in the same cycle and would otherwise reach
+every unpacker and queue flop through the step logic. A period is four cycles, so the
+word is back two cycles before the next request.
 The unpacker moves one channel word per cycle through the pattern number, the check word
 and the padding, and it takes the next record's pattern number only after the last word
 of the record before has been taken.
@@ -1337,3 +1375,12 @@ The bus reset asserts asynchronously, so the drain stage's outputs can change in
 middle of a core cycle. The core side reads them only as levels that end or refuse a
 stored-pattern session, and any word that such a change corrupts belongs to a session
 that ends with cause BUS_RESET.
+
+The core side sees the bus reset through ``bus_reset_q``, a flop that the synchronized
+reset sets asynchronously and that falls on the first edge after the drain stage leaves
+reset. It drives ``fetch_bus_reset`` and the abort of a running session. The
+synchronized reset itself is the unbuffered reset net of about 140 drain flops, and
+before placement its fan-out alone took 650 ps on the way to the sequencer and the
+reporting counters. ``IMAGE_STATUS.BUS_RESET`` therefore falls one edge after the drain
+stage leaves reset, in its first cycle with ``lbist_axi_rready`` high, as the interface
+specification allows.

@@ -1368,7 +1368,7 @@ Synthesized netlist
 
 ``make gls`` (outside CI) synthesizes both builds as ``make synth`` does, and the
 collar at each of the five sizes that the harness places (``make gls-collars``, with the
-recipe and layout configuration of ``make synth-collar``). It then runs three checks on
+recipe and layout configuration of ``make synth-collar``). It then runs four checks on
 each build's netlist, with the five collar netlists, the ASAP7 cell models and the
 register-file macro model. Each collar netlist is renamed after its size (for example
 ``wkl_gls_collar_32x16``), and ``dv/gls/wkl_gls_collar.sv`` stands in for
@@ -1388,7 +1388,11 @@ and its chain output known, over the same samples.
 
 ``gls_sim_wkl_lbist_insys`` and ``gls_sim_wkl_lbist_hybrid`` run ``compare_one_fault``
 of the harness on the netlist in Verilator, and ``gls_mbist_wkl_lbist_insys`` and
-``gls_mbist_wkl_lbist_hybrid`` run ``mbist_stuck_at``. The block netlist sits in the
+``gls_mbist_wkl_lbist_hybrid`` run ``mbist_stuck_at``. ``gls_stored_wkl_lbist_insys``
+and ``gls_stored_wkl_lbist_hybrid`` run ``stored_smoke``, a stored-pattern session of four
+patterns read through the harness's AXI4 memory and checked against the model, so the
+fetch unit, the decompressor control and the stored-pattern frames run on gates in
+both builds. The block netlist sits in the
 harness top in place of the RTL, with the collar netlists and behavioural macros on
 every partition. There the flops and clock gates use the project's functional models
 (``dv/gls/asap7_seq_models.v``) and the combinational cells the library's models,
