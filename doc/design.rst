@@ -1358,7 +1358,9 @@ back when a word leaves the buffer. A burst is planned only when the reservation
 its beats fit the buffer, so the words in the buffer plus the beats owed never exceed
 128 and every beat finds a free slot. The plan is formed over two cycles from registers
 (the burst length from the address and the words left, then the room from the
-reservations), and the decision to plan a burst reads only flops. The 4 KB cut needs no
+reservations), and the decision to plan a burst reads only flops. A stop in the cycle
+of a plan, which can come late from the sequencer, only keeps that burst off the bus,
+and its reservation stays until the next start clears the counts. The 4 KB cut needs no
 wide compare: a burst that starts in the last 16 words of a 4 KB page is cut to the
 words left in that page, 16 minus address bits [6:3]. The address counters step their
 low 9 bits and take a precomputed increment of the rest on a wrap, so no stage holds a
