@@ -1020,6 +1020,13 @@ net                                   from      to                 A (ps)   form
 ``decomp_fetch_request``              stimulus  fetch              700      ``occ_decomp_request`` passed through
 ``decomp_occ_available``              stimulus  occ                550      ``fetch_decomp_available`` qualified by
                                                                             the stored-pattern session flag
+``seq_stored_start_allowed``          seq       quiesce, regs      600      the stored-pattern start permission, a
+                                                                            gate over the common permission, the
+                                                                            drain flag and the bus reset flag
+                                                                            (``seq_regs_stored_allowed`` at the
+                                                                            register file)
+``seq_report_image``                  seq       quiesce            550      ``fetch_seq_cause_set`` qualified by the
+                                                                            stored-pattern session flop
 ====================================  ========  =================  =======  ===========================================
 
 Three of these nets leave a flop. ``tap_regs_req`` gets less than the default, which

@@ -305,6 +305,12 @@ dict set unit_arrival occ_fetch_skip 650
 dict set unit_arrival decomp_fetch_request 700
 dict set unit_arrival decomp_occ_available 550
 
+# The sequencer passes the drain flag and the image cause on through a gate, into the
+# stored-pattern start permission and the image class.
+dict set unit_arrival seq_stored_start_allowed 600
+dict set unit_arrival seq_regs_stored_allowed 600
+dict set unit_arrival seq_report_image 550
+
 set block_port_pattern {^(clk|clk_core|rst_core_n|rst_por_n|rst_axi_n|pll_lock|soc_lbist_abort|apb_.*|acc_.*|axi_lbist_.*|soc_wrap_in|wrap_.*|lbist_.*|mem_.*|macro_mem_rd_data|chain_lbist_scan_out|tester_lbist_chan|tck|trst_n|tms|tdi|tdo|tdo_en)$}
 
 proc unit_port_arrival {port} {
