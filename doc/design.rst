@@ -1397,8 +1397,8 @@ specification allows.
 Synthesis and netlist runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With the fetch unit, ``make synth`` gives the figures below for the two builds on
-ASAP7 at 480 MHz, before placement. The hold slack is before clock-tree synthesis, as
+With the fetch unit, ``make synth`` (run by ``make gls``) gives the figures below for
+the two builds on ASAP7 at 480 MHz, before placement. The hold slack is before clock-tree synthesis, as
 in every earlier run, and the stimulus, MBIST command, clock controller and quiesce
 output copies are kept, 17 of 17 each in both builds.
 
@@ -1420,4 +1420,6 @@ layout unit ``fetch``, those counter paths missed by up to 165.3 ps before place
 
 ``make gls`` runs ``stored_smoke`` on each build's netlist (``gls_stored_wkl_lbist_insys``
 and ``gls_stored_wkl_lbist_hybrid``), beside ``compare_one_fault``, ``mbist_stuck_at``
-and the reset check from unknown values.
+and the reset check from unknown values. In the run that measured the figures above,
+all eight checks passed, and the stored-pattern session took 816 cycles on both
+netlists, as in RTL simulation.
