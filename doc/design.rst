@@ -1178,8 +1178,8 @@ The unit has three parts besides the buffer:
 * ``wkl_fetch_drain`` holds the port state, that is, the address channel register and
   the count of beats and bursts still owed. It is the only part on the bus reset
   ``rst_axi_n``, which ``wkl_fetch`` synchronizes through ``wkl_reset_sync``, apart
-  from one flag flop that the core side reads (section "Owed beats and room" below). It takes
-  a burst from the core side only while its address register is empty, and once
+  from one flag flop that the core side reads (section "Owed beats and room"). It
+  takes a burst from the core side only while its address register is empty, and once
   ARVALID is up it stays up with the same payload until ARREADY, whatever the core
   does.
 * ``wkl_fetch_issue`` plans the bursts on the core side. It walks the image addresses,
@@ -1398,9 +1398,9 @@ Synthesis and netlist runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 With the fetch unit, ``make synth`` (run by ``make gls``) gives the figures below for
-the two builds on ASAP7 at 480 MHz, before placement. The hold slack is before clock-tree synthesis, as
-in every earlier run, and the stimulus, MBIST command, clock controller and quiesce
-output copies are kept, 17 of 17 each in both builds.
+the two builds on ASAP7 at 480 MHz, before placement. The hold slack is before
+clock-tree synthesis, as in every earlier run, and the stimulus, MBIST command, clock
+controller and quiesce output copies are kept, 17 of 17 each in both builds.
 
 ===========  =======  ========  ========  =======
 build        cells    area um2  setup ps  hold ps
