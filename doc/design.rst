@@ -1042,6 +1042,10 @@ and ``rst_axi_n`` is a false path like ``rst_core_n``. The word request from the
 controller reaches only the port's valid flop and the skip counter inside the unit
 (section "Word stream"), so a late request costs the unit little.
 
+``make pnr-fetch`` lays the unit out with 13,297 cells and 1,991.6 um2 at 28.3%
+utilization, every net routed with no DRC violation, setup slack +33.0 ps at the slow
+corner and +283.3 ps at the fast one, and hold slack +47.1 ps and +5.7 ps.
+
 Nets formed in logic within the default
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
