@@ -994,6 +994,39 @@ net                                   from      to                 A (ps)   form
                                                                             SYNC phase
 ``decomp_xctl_stream``                stimulus  slice,             600      each entry's valid bit qualified by
                                                 slice_shared                MASK_ENTRIES
+``seq_fetch_start``                   seq       fetch              1300     the stored-pattern start, which follows
+                                                                            the register start, the scheduler start
+                                                                            and the permission of the cycle
+``seq_fetch_abort``                   seq       fetch              1300     an abort accepted in a stored-pattern
+                                                                            session
+``seq_fetch_clear``                   seq       fetch              1300     the session end, or the step from CHECK
+                                                                            to RESTORE of the next phase
+``fetch_seq_filled``                  fetch     occ                650      the fill compares over the held and
+                                                                            outstanding counts (``fetch_occ_filled``
+                                                                            at the clock controller)
+``fetch_drain_busy``                  fetch     seq, regs          550      the address flag ORed with a zero test
+                                                                            of the owed count (``fetch_seq_drain_busy``
+                                                                            and ``fetch_regs_drain`` there)
+``fetch_decomp_available``            fetch     stimulus           450      the port's valid flop qualified by the
+                                                                            running flag
+``fetch_seq_cause_set``               fetch     seq                450      a compare of the cause flops with NONE,
+                                                                            outside both units
+``fetch_occ_record_ok``               fetch     occ                450      the record verdict flops, combined
+                                                                            outside both units
+``occ_decomp_request``                occ       stimulus           650      the phase-0 decode of a period that takes
+                                                                            a word, held back by the record verdict
+``occ_fetch_skip``                    occ       fetch              650      the same decode for a held first shift
+                                                                            period
+``decomp_fetch_request``              stimulus  fetch              700      ``occ_decomp_request`` passed through
+``decomp_occ_available``              stimulus  occ                550      ``fetch_decomp_available`` qualified by
+                                                                            the stored-pattern session flag
+``seq_stored_start_allowed``          seq       quiesce, regs      600      the stored-pattern start permission, a
+                                                                            gate over the common permission, the
+                                                                            drain flag and the bus reset flag
+                                                                            (``seq_regs_stored_allowed`` at the
+                                                                            register file)
+``seq_report_image``                  seq       quiesce            550      ``fetch_seq_cause_set`` qualified by the
+                                                                            stored-pattern session flop
 ====================================  ========  =================  =======  ===========================================
 
 Three of these nets leave a flop. ``tap_regs_req`` gets less than the default, which
@@ -1001,6 +1034,17 @@ leaves the register decode behind it more room. ``rst_n`` gets half the period b
 reaches every flop of the block. ``seq_session_clear`` gets 600 ps because the same flop
 also clears counters and the history inside the sequencer before it reaches the port. A
 figure above what the driver needs costs only the receiving unit.
+
+The pattern fetch unit is laid out as unit ``fetch`` (``wkl_fetch`` itself, at 25%
+utilization so that its 1,739 port bits fit the die edges). Its AXI4 ports and
+``rst_axi_n`` are ports of the block, so they keep the block's port budgets there too,
+and ``rst_axi_n`` is a false path like ``rst_core_n``. The word request from the clock
+controller reaches only the port's valid flop and the skip counter inside the unit
+(section "Word stream"), so a late request costs the unit little.
+
+``make pnr-fetch`` lays the unit out with 13,297 cells and 1,991.6 um2 at 28.3%
+utilization, every net routed with no DRC violation, setup slack +33.0 ps at the slow
+corner and +283.3 ps at the fast one, and hold slack +47.1 ps and +5.7 ps.
 
 Nets formed in logic within the default
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1137,8 +1181,9 @@ The unit has three parts besides the buffer:
 
 * ``wkl_fetch_drain`` holds the port state, that is, the address channel register and
   the count of beats and bursts still owed. It is the only part on the bus reset
-  ``rst_axi_n``, which ``wkl_fetch`` synchronizes through ``wkl_reset_sync``. It takes
-  a burst from the core side only while its address register is empty, and once
+  ``rst_axi_n``, which ``wkl_fetch`` synchronizes through ``wkl_reset_sync``, apart
+  from one flag flop that the core side reads (section "Owed beats and room"). It
+  takes a burst from the core side only while its address register is empty, and once
   ARVALID is up it stays up with the same payload until ARREADY, whatever the core
   does.
 * ``wkl_fetch_issue`` plans the bursts on the core side. It walks the image addresses,
@@ -1250,7 +1295,11 @@ because the clock controller's frame already knows.
 
 A beat accepted at the port on edge B is written into the buffer on B + 1 and can be on
 ``fetch_decomp_word`` from B + 4. After a take the next word is on the port from the
-next edge, unless the queue is empty, so a buffer with data never makes a period skip.
+second edge, unless the queue is empty, so a buffer with data never makes a period skip.
+The port is refilled only once ``available`` has fallen, because the request comes
+from the clock controller's phase decode in the same cycle and would otherwise reach
+every unpacker and queue flop through the step logic. A period is four cycles, so the
+word is back two cycles before the next request.
 The unpacker moves one channel word per cycle through the pattern number, the check word
 and the padding, and it takes the next record's pattern number only after the last word
 of the record before has been taken.
@@ -1320,7 +1369,9 @@ back when a word leaves the buffer. A burst is planned only when the reservation
 its beats fit the buffer, so the words in the buffer plus the beats owed never exceed
 128 and every beat finds a free slot. The plan is formed over two cycles from registers
 (the burst length from the address and the words left, then the room from the
-reservations), and the decision to plan a burst reads only flops. The 4 KB cut needs no
+reservations), and the decision to plan a burst reads only flops. A stop in the cycle
+of a plan, which can come late from the sequencer, only keeps that burst off the bus,
+and its reservation stays until the next start clears the counts. The 4 KB cut needs no
 wide compare: a burst that starts in the last 16 words of a 4 KB page is cut to the
 words left in that page, 16 minus address bits [6:3]. The address counters step their
 low 9 bits and take a precomputed increment of the rest on a wrap, so no stage holds a
@@ -1337,3 +1388,42 @@ The bus reset asserts asynchronously, so the drain stage's outputs can change in
 middle of a core cycle. The core side reads them only as levels that end or refuse a
 stored-pattern session, and any word that such a change corrupts belongs to a session
 that ends with cause BUS_RESET.
+
+The core side sees the bus reset through ``bus_reset_q``, a flop that the synchronized
+reset sets asynchronously and that falls on the first edge after the drain stage leaves
+reset. It drives ``fetch_bus_reset`` and the abort of a running session. The
+synchronized reset itself is the unbuffered reset net of about 140 drain flops, and
+before placement its fan-out alone took 650 ps on the way to the sequencer and the
+reporting counters. ``IMAGE_STATUS.BUS_RESET`` therefore falls one edge after the drain
+stage leaves reset, in its first cycle with ``lbist_axi_rready`` high, as the interface
+specification allows.
+
+Synthesis and netlist runs
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the fetch unit, ``make synth`` (run by ``make gls``) gives the figures below for
+the two builds on ASAP7 at 480 MHz, before placement. The hold slack is before
+clock-tree synthesis, as in every earlier run, and the stimulus, MBIST command, clock
+controller and quiesce output copies are kept, 17 of 17 each in both builds.
+
+===========  =======  ========  ========  =======
+build        cells    area um2  setup ps  hold ps
+===========  =======  ========  ========  =======
+in-system    106,294  16,049.3  +544.1    -21.9
+hybrid       109,696  16,505.4  +491.3    -21.9
+===========  =======  ========  ========  =======
+
+Before the bus reset flag of section "Owed beats and room", the first runs missed setup
+by 216.3 ps (in-system) and 183.9 ps (hybrid). Every failing path started at the bus
+reset synchronizer and ran through the drain stage's unbuffered reset net to the
+reporting counters. The port refill rule of section "Word stream" keeps the clock
+controller's word request out of the unpacker. The burst plan on flops alone and the
+registered record number keep a late stop or start out of the counters' carry chains,
+because synthesis moves the enable of a counter into its adder. At the budgets of
+layout unit ``fetch``, those counter paths missed by up to 165.3 ps before placement.
+
+``make gls`` runs ``stored_smoke`` on each build's netlist (``gls_stored_wkl_lbist_insys``
+and ``gls_stored_wkl_lbist_hybrid``), beside ``compare_one_fault``, ``mbist_stuck_at``
+and the reset check from unknown values. In the run that measured the figures above,
+all eight checks passed, and the stored-pattern session took 816 cycles on both
+netlists, as in RTL simulation.
