@@ -247,7 +247,7 @@ M49   wkl_mbist_collar.sv:469   control   replace 1'b0 with 1'b1    unit_collar 
 M50   wkl_mbist_collar.sv:156   control   replace 1'b0 with 1'b1    unit_collar                   killed
 M51   wkl_mbist_collar.sv:280   datapath  replace 1'b0 with 1'b1    unit_collar_icarus            killed
 M52   wkl_mbist_collar.sv:561   datapath  index + 1                 unit_collar                   killed
-M53   wkl_fetch_issue.sv:193    control   swap + and -              unit_fetch                    killed
+M53   wkl_fetch_issue.sv:199    control   swap + and -              unit_fetch                    killed
 M54   wkl_fetch_check.sv:530    control   drop an XOR term          unit_fetch                    killed
 M55   wkl_fetch_drain.sv:185    control   replace 1'b0 with 1'b1    unit_fetch                    killed
 M56   wkl_fetch_check.sv:558    control   replace 1'b0 with 1'b1    unit_fetch                    killed
