@@ -987,8 +987,8 @@ testbench. Neither replaces the collar's own testbench and proof.
 
 The collar is synthesized alone at its largest size (4,096 words of 64 bits, four spares,
 16 words per row) by ``make synth-collar``, through the layout unit ``collar`` of
-``syn/config.mk`` and the block's SDC. It gives 4,753 cells and 670.5 um2, with a worst
-setup slack of +610.9 ps at the slow corner before placement.
+``syn/config.mk`` and the block's SDC. It gives 4,866 cells and 694.6 um2, with a worst
+setup slack of +598.5 ps at the slow corner before placement.
 
 ``make gls`` synthesizes the collar again at the five sizes of the harness's memories,
 with the same recipe, liberty files and SDC, through the layout unit ``collar_sized``,
@@ -1000,19 +1000,16 @@ the collar paths. The hold slacks are before clock-tree synthesis, as for the bu
 size        parameters                                 cells  area um2  setup   hold
                                                                         ps      ps
 ==========  =========================================  =====  ========  ======  =======
-32 x 16     1R1W, 2 words per row, 2 spares            1,223  167.7     +604.8  -1.5
-12 x 16     1R1W, 1 word per row, no spare             428    62.8      +701.1  -1.5
-24 x 32     1R1W, 4 words per row, 4 spares            2,502  353.8     +622.1  -1.5
-64 x 64     single-port, 4 words per row, 2 spares     3,077  436.5     +577.3  -1.5
-48 x 64     single-port, 8 words per row, 3 spares     3,491  505.5     +586.0  -1.5
+32 x 16     1R1W, 2 words per row, 2 spares            1,215  170.4     +574.1  -0.7
+12 x 16     1R1W, 1 word per row, no spare             477    69.3      +694.6  -0.7
+24 x 32     1R1W, 4 words per row, 4 spares            2,535  355.6     +609.0  -0.7
+64 x 64     single-port, 4 words per row, 2 spares     3,087  435.1     +595.4  -0.7
+48 x 64     single-port, 8 words per row, 3 spares     3,553  508.6     +587.2  -0.7
 ==========  =========================================  =====  ========  ======  =======
 
 These figures were measured by ``make gls-collars``.
 
-``make pnr-collar`` lays the same unit out (part of ``make pnr``): 6,052 cells and
-776.7 um2 at 29.1% utilization, every net routed with no DRC violation, setup slack
-+498.4 ps at the slow corner and +627.1 ps at the fast one, and hold slack +57.6 ps and
-+21.4 ps.
-
-Both sets of figures are of the collar before the sit-out after a power-on reset was
-added (four flops and a few gates). They have not been measured again.
+``make pnr-collar`` lays the same unit out (part of ``make pnr``): 5,634 cells and
+761.7 um2 at 27.6% utilization, every net routed with no DRC violation, setup slack
++392.7 ps at the slow corner and +588.2 ps at the fast one, and hold slack +37.0 ps and
++18.2 ps.

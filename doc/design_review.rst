@@ -398,6 +398,20 @@ test or run that covers it. Test names refer to the tests of ``make test``.
        captures STATUS at 120 offsets after the end of aborted sessions, but no test
        can place a capture on that edge, because the snapshot runs on the crossing's
        own schedule.
+   * - V-16
+     - The memory BIST controller's 561 collar fail and chain inputs go straight into
+       flops, and block inputs were given the ideal clock with a 40 ps minimum delay.
+       Hold repair put about 10,000 buffers into the unit, and its detailed route did
+       not converge.
+     - medium
+     - The minimum delay of every block input includes the smallest clock insertion
+       delay measured among the layout units (38.9 ps) plus the fastest clock to output
+       (32.2 ps), because the flop that drives it sits behind a clock tree too. Nets
+       between units keep 40 ps, since their delays are referred to a flop of the unit.
+       The controller's own tree is later than the smallest, so 8,672 hold buffers
+       remain.
+     - ``make pnr-mbist`` (routed with no violation, setup and hold met at both
+       corners), and ``make pnr`` of every unit whose inputs changed
    * - M-01
      - Cluster 3's collar has three failing addresses and two spares, and cluster 5's
        collar fails at one address and takes a spare. An all-or-nothing commit keeps

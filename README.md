@@ -1,6 +1,6 @@
 # Wakatipu-LBIST
 
-Version 1.0.1
+Version 1.1.0
 
 Wakatipu-LBIST is a logic BIST and scan-compression subsystem for the PE array of an
 edge inference accelerator. It drives 1,024 scan chains (16 identical PE clusters of 60
@@ -89,6 +89,9 @@ There are two builds over one core (`wkl_lbist`):
   up to four spare words with a per-collar commit, confirms each new spare in a second
   pass so that a transient fail costs no spare, retires a failing spare, and sits on a
   serial repair chain per partition through which software saves and restores repairs.
+  A collar whose power-on reset falls inside a session sits out the rest of it and
+  answers that it is unrepairable, so that the reset neither invents fails nor lets the
+  session pass with a lost repair.
 
 ## Layout
 
@@ -123,7 +126,7 @@ on `PATH`.
 | `make pnr` | lays out the eleven layout units of the hybrid build and the collar on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
 | `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller, comparator push rules, the TAP crossing and the collar's repair rules, two at a time (`FORMAL_JOBS`), longest first (also run by `make test`) |
 | `make coverage` | line and branch coverage of the RTL of both builds over their top-level and unit tests (`make test` runs the same runs as its own tests, then only the report) |
-| `make gls` | synthesizes both builds, then runs `compare_one_fault` and `mbist_stuck_at` of the harness on each netlist in Verilator and a reset check from unknown values on each netlist in Icarus (outside CI: synthesis takes 7 to 15 minutes a build, the Verilator build of each netlist 2 to 4 minutes on two cores). In Verilator the netlist sits in the harness top with RTL collars and behavioural macros, as the RTL does in `make test`, and its flops and clock gates use functional models of the three ASAP7 sequential cells in `dv/gls/`, because Verilator turns the library's flop tables into blocking updates in no fixed order. The Icarus check ties the collar inputs idle |
+| `make gls` | synthesizes the collar at the five sizes that the harness places (`make gls-collars`, with the recipe of `make synth-collar`) and both builds, one at a time, then runs `compare_one_fault` and `mbist_stuck_at` of the harness on each build's netlist with the collar netlists in Verilator, and a reset check from unknown values on each build's netlist with the collar netlists in Icarus (outside CI: about 17 minutes on an idle machine, of which the collars take about 3, each build 3 to 8 and the Verilator build of each netlist 3 to 6). In Verilator the block and collar netlists sit in the harness top with behavioural macros, and their flops and clock gates use functional models of the three ASAP7 sequential cells in `dv/gls/`, because Verilator turns the library's flop tables into blocking updates in no fixed order. `dv/gls/wkl_gls_collar.sv` takes the collar's module name and places the netlist of the matching size. In Icarus every partition gets the harness's collars behind the register stages, with the accelerator side idle |
 | `make fault-coverage` | stuck-at and launch-on-capture coverage of the reference cluster netlist with kyupy, outside CI |
 | `make attribution` | forces 2,000 of the detected stuck-at faults, one at a time, on the reference cluster netlist in a random cluster slot and checks the cluster and interval that the block names (outside CI, about 40 minutes with the default two shards, or 16 with `ATTRIB_SHARDS=6` on eight cores) |
 
@@ -139,10 +142,10 @@ measured it.
 | --- | --- | --- | --- |
 | 4,096 patterns at L = 256 with quiesce and restore, settle 8 | at most 4,400,000 core cycles | 4,256,938 | `make test` (`session_full_settle8`) |
 | the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
-| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +718.6 ps in-system, +658.8 ps hybrid | `make synth` (run by `make gls`) |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +730.2 ps in-system, +685.1 ps hybrid | `make synth` (run by `make gls`) |
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` (run by `make gls`) |
-| cells and area after synthesis | | 95,718 cells, 14,064.9 um2 in-system; 100,894 cells, 14,831.7 um2 hybrid (63,156 and 67,589 cells in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
-| replicated stimulus and MBIST command output registers, and the clock controller's scan-enable and PE clock-force output stages, kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` (run by `make gls`) |
+| cells and area after synthesis | | 96,198 cells, 14,100.5 um2 in-system; 100,857 cells, 14,842.4 um2 hybrid (63,156 and 67,589 cells in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
+| replicated stimulus and MBIST command output registers, the clock controller's scan-enable and PE clock-force output stages, and the quiesce unit's isolation and macro write-block copies, kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` (run by `make gls`) |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.8% of branches (the memory BIST files 100% of both) | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
 | formal proofs (unbounded, at small sizes) | | 11 of 11 proved | `make formal` |
@@ -153,20 +156,20 @@ measured it.
 | cubes of 1,500 specified bits that encode for 16 channels, 4 init cycles, solved by galois | at least 95% | 100.0% (1,000 of 1,000; the packed elimination agrees on 1,000 of 1,000) | `make encode` |
 | detected faults attributed to the right cluster and interval | at least 98% | 100.00% (2,000 of a fixed random sample of 2,000 of the 119,489 detected faults) | `make attribution` |
 | the same, faults first detected in intervals 0 to 3 | at least 98% | 12 of 12 | `make test` (`attrib_sample`) |
-| synthesized netlists started from unknown values in Icarus with the collar inputs idle, every output known after reset, then one APB read | every output | all known and at their reset values (MBIST-active levels and command valid bits 0), and the read of `ID` completes in three cycles, both builds | `make gls` |
-| synthesized netlist in the harness top with RTL collars passes `compare_one_fault` and a memory BIST session with repairs (`mbist_stuck_at`) | pass | both pass on both builds | `make gls` |
+| block and collar netlists started from unknown values in Icarus, every block output and every collar's fail bit, chain output and macro enables known after reset, then one APB read | every output | all known and at their reset values (MBIST-active levels, command valid bits, collar fail bits and macro enables 0), and the read of `ID` completes in three cycles, both builds | `make gls` |
+| synthesized netlist in the harness top with collar netlists passes `compare_one_fault` and a memory BIST session with repairs (`mbist_stuck_at`) | pass | both pass on both builds | `make gls` |
+| collar at the harness's five sizes, slow corner, before placement | 0 or more | 477 to 3,553 cells, setup +574.1 ps or more | `make gls-collars` (run by `make gls`) |
 | March C- over 4,096 words, one background and one pass | 40,960 core cycles | 40,960, checked cycle by cycle | `make test` (`unit_mbist`) |
 | MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
-| collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,753 cells, 670.5 um2, setup +610.9 ps | `make synth-collar` |
+| collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,866 cells, 694.6 um2, setup +598.5 ps | `make synth-collar` |
 
-`.ci/run` on a clean clone of this version (before its last changes: documents, and
-shared helpers in the memory BIST abort tests, whose tests passed when run alone) with
-an empty HOME (lint, elab and the 246 tests of `make test`), two tests at a time
-(`TEST_JOBS=2`) on an eight-core machine beside two layout runs, took 1,173 s (20
-minutes): 246 passed, 0 failed. Its longest tests were `attrib_sample` (609 s), the two
-full-size sessions (594 s and 570 s), `ref_cluster_netlist` (271 s) and `formal` (153 s,
-under its 900 s time-out). The project's CI ran the previous version of `.ci/run` on its
-two cores in 1,493 s.
+`.ci/run` on a clean clone of this version's RTL and tests (before its README) with an
+empty HOME (lint, elab and the 258 tests of `make test`), two tests at a time
+(`TEST_JOBS=2`) on an eight-core machine beside three layout runs and a `make gls`,
+took 1,022 s (17 minutes): 258 passed, 0 failed. Its longest tests were `attrib_sample`
+(589 s), the two full-size sessions (437 s and 456 s), `ref_cluster_netlist` (207 s)
+and `formal` (133 s, under its 900 s time-out). The project's CI ran release 1.0.1's
+`.ci/run` on its two cores in 1,493 s.
 
 Synthesis runs the stock OpenROAD flow's Yosys step on ASAP7 and times the netlist with
 OpenROAD at the slow and fast corners with ideal clocks.
@@ -188,69 +191,65 @@ four spares). The slices take only the configuration fields that X-control reads
 that their die edges hold no pin for the rest, and they space their pins three tracks
 apart under a placement density cap of 0.40, so that the logic behind the pins does not
 pack into a band along each edge. The controller's pins are spaced and its density
-capped in the same way. Every one of its 561 collar fail and chain inputs goes straight
-into a flop and is timed at the ideal clock, as every block port is, so its hold repair
-needs about 150 ps on each and is allowed buffers up to half the unit's instances
-(`syn/pnr/hold_buffers.tcl`). The clock controller has the same allowance, because each
+capped in the same way. The minimum delay of every block input includes the smallest
+clock insertion delay measured among the layout units plus the fastest clock to output
+(71 ps in all, with the figures and where they were measured in the constraints), since
+the flop that drives it sits behind a clock tree too. Every one of the controller's 561
+collar fail and chain inputs goes straight into a flop behind its own, later tree, so
+its hold repair still needs about 75 ps on each and is allowed buffers up to half the
+unit's instances (`syn/pnr/hold_buffers.tcl`). The clock controller has the same allowance, because each
 of its 33 scan-enable and PE clock-force copies drives its port straight from its own
 flop and needs hold delay against its partition's clock, which arrives after the clock
 gate. Its run stopped in clock-tree synthesis at the default allowance.
 
-The runs below were made on a loaded machine, one to four cores each. `tester_io`,
-`stimulus` and `cmp` ran for release 1.0.0, `slice` and `slice_shared` for release
-1.0.1, and `collar` earlier on the collar RTL of this version, on RTL and constraints in
-which nothing that those units contain or face has changed since. `tap`, `occ`,
-`quiesce`, `seq`, `regs` and `mbist` ran on the RTL of this version. The last two
-constraint lines, which budget the MBIST start permission under the register file's
-port name and move the status phase budget onto the phase field's own bits, face no port
-of `quiesce` or `mbist`, which ran before them, and the other four ran with them. The
-detailed route of `mbist` was killed once when the machine ran out of memory, and was
-resumed from its global route through the flow's own steps. It was still in detailed
-routing when these figures were collected, so its row gives the figures after global
-routing.
+The runs below were made on a loaded machine, two to six cores each. `mbist`,
+`quiesce`, `regs`, `collar`, `slice`, `slice_shared` and `stimulus` ran on the RTL and
+constraints of this version, since the minimum delay of block inputs changed for all of
+them and the RTL of `quiesce`, `regs` and `collar` changed too. `tap`, `occ`, `seq`,
+`cmp` and `tester_io` have no block input with the changed minimum delay, and `tap`,
+`occ` and `seq` ran on the RTL of this version's previous closure (`tester_io` and `cmp`
+for release 1.0.0), in which nothing that those units contain or face has changed since.
+`mbist` routed on its first run under the new input budget, with no violation left
+after five passes of the router.
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result (`make pnr-UNIT`) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tap` | 1,619 | 231.3 | 43.7% | +109.8 / +216.5 | +29.7 / +17.6 | 0 | 0 | pass |
 | `occ` | 2,107 | 265.4 | 18.8% | +119.2 / +163.6 | +20.6 / +10.0 | 0 | 0 | pass |
-| `quiesce` | 3,651 | 417.2 | 49.7% | +21.7 / +90.9 | +25.4 / +16.9 | 0 | 0 | pass |
+| `quiesce` | 3,672 | 427.7 | 49.3% | +12.6 / +88.3 | +20.4 / +16.1 | 0 | 0 | pass |
 | `tester_io` | 1,436 | 181.4 | 10.0% | +797.8 / +901.1 | +36.4 / +18.2 | 0 | 0 | pass |
-| `stimulus` | 7,931 | 1,046.9 | 20.3% | +15.7 / +112.2 | +29.6 / +17.9 | 0 | 0 | pass |
+| `stimulus` | 7,886 | 1,043.6 | 20.2% | +16.6 / +112.3 | +29.7 / +17.6 | 0 | 0 | pass |
 | `seq` | 9,676 | 1,431.8 | 24.1% | +8.4 / +108.2 | +38.8 / +11.2 | 0 | 0 | pass |
-| `regs` | 21,980 | 2,433.2 | 22.5% | +30.3 / +165.9 | +43.6 / +12.7 | 0 | 0 | pass |
+| `regs` | 22,065 | 2,449.4 | 22.4% | +29.3 / +188.2 | +24.9 / +14.9 | 0 | 0 | pass |
 | `cmp` | 27,129 | 3,923.6 | 42.0% | +12.0 / +213.0 | +24.7 / +15.1 | 0 | 0 | pass |
-| `slice` | 6,238 | 716.6 | 29.9% | +206.2 / +315.4 | +37.8 / +18.5 | 0 | 0 | pass |
-| `collar` | 6,052 | 776.7 | 29.1% | +498.4 / +627.1 | +57.6 / +21.4 | 0 | 0 | pass |
-| `slice_shared` | 6,205 | 714.9 | 29.8% | +199.2 / +311.9 | +32.5 / +13.9 | 0 | 0 | pass |
-| `mbist` | 44,494 | | | +3.2 at WC after global route | | | | not finished |
+| `slice` | 6,062 | 703.8 | 29.4% | +209.1 / +316.7 | +39.8 / +18.4 | 0 | 0 | pass |
+| `collar` | 5,634 | 761.7 | 27.6% | +392.7 / +588.2 | +37.0 / +18.2 | 0 | 0 | pass |
+| `slice_shared` | 6,028 | 702.0 | 29.2% | +196.9 / +309.8 | +30.5 / +15.1 | 0 | 0 | pass |
+| `mbist` | 43,047 | 5,346.0 | 49.7% | +23.3 / +247.9 | +28.4 / +16.5 | 0 | 0 | pass |
 
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make test`
 reports them without failing. Missing features, unmet targets and known weaknesses:
 
-- `make pnr` has not passed on `mbist`, the memory BIST controller, on this version.
-  Earlier runs stopped in clock-tree synthesis, or left global-route overflows and
-  -85.5 ps of setup slack. The run on this version's RTL and constraints met setup after
-  clock-tree synthesis and after global routing (+3.2 ps at WC, no overflow, 44,494
-  cells with its hold buffers), but its detailed route, resumed once after the machine
-  ran out of memory, still had 1,180 violations after ten passes of the router when
-  these figures were collected. The version is therefore not marked as a release.
+- The memory BIST controller (`mbist`) still carries 8,672 hold buffers in its layout,
+  inserted at clock-tree synthesis on its 561 collar fail and chain inputs. The input
+  minimum delay now includes the smallest clock insertion delay measured among the
+  layout units (38.9 ps, in `tester_io`), but the controller's own clock tree reaches
+  its flops 91 to 100 ps after the clock pin at the fast corner, so each of those inputs
+  still needs about 75 ps of delay, against about 105 ps before.
 - The memory fail FIFO of the controller is 64 entries of 31 bits in flops with a 64-to-1
   read multiplexer, the largest single item of the controller. The platform's 64 x 64
   register-file macro behind `wkl_regfile_1r1w` would hold it, but `wkl_fifo` would need a
   head that reads ahead, and this has not been done.
-- The specification gives no lower limit for `WATCHDOG_LIMIT` in an MBIST session. With
-  a limit of 1 or 2 the watchdog fires in HOLD and the session ends aborted, and with 3
-  or more it completes. `mbist_edge_abort_at_march` checks limits 1 to 24 against the
-  specification's rules only: no session that reaches MARCH is ended by the watchdog.
-- The specification does not say what becomes of the operations in flight to a collar
-  whose power-on reset is asserted in mid-session. They can be lost, and
-  `mbist_collar_power_on_reset_in_session` resets a collar only during a retention pause.
-- The netlist simulations of `make gls` place RTL collars beside the block's netlist,
-  because `make synth-collar` synthesizes the largest collar only and the harness needs
-  five sizes. The Icarus reset check of each netlist ties the collar inputs idle, so a
-  collar starts from unknown flops only alone, in `unit_collar_icarus`.
+- The netlist simulations of `make gls` have no spare-word fault hooks, because a collar
+  netlist has no spare array for the harness to force, so no spare fault is tested on
+  gates. Collar netlists exist only for the harness's five parameter sets, and the
+  Icarus reset check covers an idle accelerator side at the default stage count only.
+- A collar power-on reset that lands after the collar has answered the first status
+  query of COLLECT acts like a reset after the session: the outcome stands and the
+  repair is lost, as the specification says. No test places a reset between that query
+  and the last answer, whose answers already in the collar's pipeline are dropped.
 - The harness's only fault in a collar's spare words is a stuck-at on one of three bits
   of each word (a bit that moves with the partition and the spare, and the lowest and
   highest bits), forced on the collar's spare storage by the harness top, which names
@@ -259,22 +258,22 @@ reports them without failing. Missing features, unmet targets and known weakness
 - The collar proofs run at depths of 2 and 3 with two spares, and at depth 2 with three
   spares (`collar_three_spares`), the smallest size at which a new spare can share its
   address with an older one. Four spares are covered by the unit tests only. In the
-  proofs a reset ends the session, so a collar that goes on after its own power-on reset
-  alone is covered by the unit tests only.
+  proofs a reset ends the session, so a collar that sits out after its own power-on
+  reset is covered by the unit and top-level tests only.
 - The top-level memory BIST tests in `make test` run at two register stages, except
   `mbist_stages_round_trip` and `mbist_stages_abort_phases`, which run at 0 and 8 only
   (`mbist_stages_k0` and `mbist_stages_k8`, on in-system harnesses of their own without
   coverage counters). Stage counts 0 and 8 are also checked by `unit_mbist_k0`,
-  `unit_mbist_k8`, `unit_memories_k0` and `unit_memories_k8`, and the other top-level
-  abort, chain and reset tests were run at 0 and 8 by hand only. No hybrid harness is
-  built at 0 or 8 in `make test`.
-- `.ci/run` of this version has not been measured on an idle two-core machine. The
-  CI's two-core run of the previous version took 1,493 s, and this version adds 13
-  tests. The `formal` test, which took 807 s in a loaded run of the previous version,
-  now runs its proofs two at a time on smaller models (153 s in the `.ci/run` above).
+  `unit_mbist_k8`, `unit_memories_k0` and `unit_memories_k8`, and the hybrid build at 0
+  and 8 by `mbist_hybrid_stages_k0` and `mbist_hybrid_stages_k8` (a TAP-started session
+  aborted in MARCH, and the drain). The other top-level abort, chain and reset tests
+  were run at 0 and 8 by hand only.
+- `.ci/run` of this version has not been measured on an idle two-core machine, because
+  the layout runs of this version used the same machine throughout. It took 1,022 s on
+  eight cores beside them, and the CI's two-core run of release 1.0.1 took 1,493 s.
 - The thinnest setup margins after detailed routing are in `seq` (+8.4 ps, from the
-  controller's chain busy to STATUS.START_ALLOWED) and `cmp` (+12.0 ps, from the
-  fail FIFO's count through its empty decode to the status). The thinnest hold margins
+  controller's chain busy to STATUS.START_ALLOWED), `cmp` (+12.0 ps, from the fail
+  FIFO's count through its empty decode to the status) and `quiesce` (+12.6 ps). The thinnest hold margins
   at the fast corner are in `occ` (+10.0 ps) and `seq` (+11.2 ps).
 - With some random power-up values (Verilator `+verilator+seed+4` and `+7`, not the seed
   that CI uses) the TAP crossing's bound checker fires at the first TCK edges of a
