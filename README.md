@@ -2,6 +2,10 @@
 
 Version 1.1.0
 
+This is release 1.1.0 with stored-pattern sessions added. They work in both builds
+and pass their tests, but their release checks are not all done, so they are not part
+of a release yet (see the known issues).
+
 Wakatipu-LBIST is a logic BIST and scan-compression subsystem for the PE array of an
 edge inference accelerator. It drives 1,024 scan chains (16 identical PE clusters of 60
 chains and a shared partition of 64), runs pseudo-random sessions in the field between
@@ -11,12 +15,13 @@ named and fenced without stored expected data. A session quiesces the accelerato
 holds its SoC-facing signals in wrapper cells, and restores it with an ordered
 functional reset. Memory BIST sessions test the accelerator's register files and
 buffer banks through a collar beside each macro and repair failing words with spare
-words in the field.
+words in the field. Stored-pattern sessions apply compressed deterministic patterns that
+an AXI4 read master fetches from system memory, in both builds.
 
 There are two builds over one core (`wkl_lbist`):
 
-- `wkl_lbist_insys` (file list `rtl/wkl_insys.f`) has the APB4 slave, the session
-  scheduler and the safety reporting.
+- `wkl_lbist_insys` (file list `rtl/wkl_insys.f`) has the APB4 slave, the AXI4 read
+  master of stored-pattern sessions, the session scheduler and the safety reporting.
 - `wkl_lbist_hybrid` (file list `rtl/wkl_hybrid.f`) adds an IEEE 1149.1 TAP and 16
   tester input and 16 output channels. The tester applies compressed deterministic
   patterns through the same ring generator, phase shifter and chains, and reads the
@@ -37,8 +42,9 @@ There are two builds over one core (`wkl_lbist`):
                         |                          |                      fail vectors, repair chains
                         |                       wkl_occ --> partition clocks, scan enable,
                         |                          |        macro hold, PE clock force
-   tester channels -> wkl_decomp (hybrid) ---------+ advance, sample
-                        | clear, inject, mask stream
+   tester channels (hybrid) -> wkl_decomp ---------+ advance, sample
+   AXI4 read <-> wkl_fetch ---^ | clear, inject, mask stream
+      header, record and trailer checks to wkl_seq
                   wkl_prpg -> wkl_phase_shifter --> lbist_chain_scan_in (1,024)
                                                |
    chain_lbist_scan_out --> wkl_compactor x17 --> wkl_misr x17 --> signatures, snapshots
@@ -93,6 +99,29 @@ There are two builds over one core (`wkl_lbist`):
   answers that it is unrepairable, so that the reset neither invents fails nor lets the
   session pass with a lost repair.
 
+- Stored-pattern sessions, in both builds: compressed patterns fetched from system
+  memory by an AXI4 read master (INCR bursts of up to 16 beats that never cross 4 KB, up
+  to 8 bursts in flight, each issued only with room for all its beats in a 128-word
+  prefetch buffer, and the owed beats kept across a core reset by a drain stage on its
+  own bus reset). The image carries a header that is checked against the locked
+  registers before the quiesce request, fixed-stride records whose pattern number and
+  CRC-16 check word over the mask words are tested before any of the record's response
+  is unloaded, and a trailer with both goldens and a CRC-32 over the image. A period
+  that finds no word is skipped whole, so a slow memory changes no signature. The
+  response path, cross-cluster compare, vote, history and fence run as in LBIST, with
+  the image's mask stream on top of the static masks and window table, an image error
+  class with its own alarm, a skipped-period count, and a scheduler that runs a
+  stored-pattern session every Nth session.
+
+The stored-pattern ports of both builds are the AXI4 read address channel
+(`lbist_axi_arvalid`, `lbist_axi_araddr` of `AXI_ADDR_WIDTH` bits, 40 by default,
+`lbist_axi_arlen`, `lbist_axi_arsize`, `lbist_axi_arburst`, `lbist_axi_arid`,
+`lbist_axi_arcache`, `lbist_axi_arprot`, `axi_lbist_arready`), the read data channel
+(`axi_lbist_rvalid`, `axi_lbist_rdata` of 64 bits, `axi_lbist_rresp`, `axi_lbist_rlast`,
+`axi_lbist_rid`, `lbist_axi_rready`) and the bus reset `rst_axi_n`, which goes with the
+interconnect and never with `rst_core_n`. `lbist_soc_alarm` has six bits, the last for
+the image class. The specification (`doc/interface.rst`) has every port of both builds.
+
 ## Layout
 
 | folder | contents |
@@ -123,10 +152,10 @@ on `PATH`.
 | `make encode` | encodes 1,000 random cubes of 1,500 specified bits through the decompressor with galois, checks every cube against the packed elimination, and fails below the target or on a disagreement (outside CI, `ENCODE_JOBS` workers, about 23 CPU minutes) |
 | `make mutants` | runs every row of the mutant table (deliberate test bugs, each applied to a copy) against its test |
 | `make synth` | synthesizes both builds for ASAP7 and times them at 480 MHz before placement (outside CI); `make synth-collar` does the same for the collar alone at its largest parameters |
-| `make pnr` | lays out the eleven layout units of the hybrid build and the collar on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
-| `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller, comparator push rules, the TAP crossing and the collar's repair rules, two at a time (`FORMAL_JOBS`), longest first (also run by `make test`) |
+| `make pnr` | lays out the twelve layout units of the hybrid build and the collar on ASAP7 and checks each at the WC and BC corners, failing on any unrouted net, router DRC violation or negative slack (outside CI); `make pnr-UNIT` runs one unit |
+| `make formal` | SymbiYosys proofs of the FIFO, quiesce handshake, clock controller, comparator push rules, the TAP crossing, the collar's repair rules and the fetch unit's drain stage and burst planning, two at a time (`FORMAL_JOBS`), longest first (also run by `make test`) |
 | `make coverage` | line and branch coverage of the RTL of both builds over their top-level and unit tests (`make test` runs the same runs as its own tests, then only the report) |
-| `make gls` | synthesizes the collar at the five sizes that the harness places (`make gls-collars`, with the recipe of `make synth-collar`) and both builds, one at a time, then runs `compare_one_fault` and `mbist_stuck_at` of the harness on each build's netlist with the collar netlists in Verilator, and a reset check from unknown values on each build's netlist with the collar netlists in Icarus (outside CI: about 17 minutes on an idle machine, of which the collars take about 3, each build 3 to 8 and the Verilator build of each netlist 3 to 6). In Verilator the block and collar netlists sit in the harness top with behavioural macros, and their flops and clock gates use functional models of the three ASAP7 sequential cells in `dv/gls/`, because Verilator turns the library's flop tables into blocking updates in no fixed order. `dv/gls/wkl_gls_collar.sv` takes the collar's module name and places the netlist of the matching size. In Icarus every partition gets the harness's collars behind the register stages, with the accelerator side idle |
+| `make gls` | synthesizes the collar at the five sizes that the harness places (`make gls-collars`, with the recipe of `make synth-collar`) and both builds, one at a time, then runs `compare_one_fault`, `mbist_stuck_at` and `stored_smoke` of the harness on each build's netlist with the collar netlists in Verilator, and a reset check from unknown values on each build's netlist with the collar netlists in Icarus (outside CI: about 17 minutes on an idle machine, of which the collars take about 3, each build 3 to 8 and the Verilator build of each netlist 3 to 6). In Verilator the block and collar netlists sit in the harness top with behavioural macros, and their flops and clock gates use functional models of the three ASAP7 sequential cells in `dv/gls/`, because Verilator turns the library's flop tables into blocking updates in no fixed order. `dv/gls/wkl_gls_collar.sv` takes the collar's module name and places the netlist of the matching size. In Icarus every partition gets the harness's collars behind the register stages, with the accelerator side idle |
 | `make fault-coverage` | stuck-at and launch-on-capture coverage of the reference cluster netlist with kyupy, outside CI |
 | `make attribution` | forces 2,000 of the detected stuck-at faults, one at a time, on the reference cluster netlist in a random cluster slot and checks the cluster and interval that the block names (outside CI, about 40 minutes with the default two shards, or 16 with `ATTRIB_SHARDS=6` on eight cores) |
 
@@ -142,13 +171,15 @@ measured it.
 | --- | --- | --- | --- |
 | 4,096 patterns at L = 256 with quiesce and restore, settle 8 | at most 4,400,000 core cycles | 4,256,938 | `make test` (`session_full_settle8`) |
 | the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
-| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +730.2 ps in-system, +685.1 ps hybrid | `make synth` (run by `make gls`) |
+| stored-pattern sessions at a read latency of 1, 256 and 1,024 core cycles with one beat per core cycle, the 1,024 case with the acknowledge on the first cycle | no skipped period | none skipped, every signature as predicted | `make test` (`stored_latency_1`, `stored_latency_256`, `stored_latency_1024`, `stored_hybrid_latency_1024`) |
+| the same at 4,000 cycles | signatures unchanged by skipped periods | periods skipped, signatures equal to the unstalled run's | `make test` (`stored_latency_4000`) |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +544.1 ps in-system, +491.3 ps hybrid (+730.2 ps and +685.1 ps in release 1.1.0) | `make synth` (run by `make gls`) |
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` (run by `make gls`) |
-| cells and area after synthesis | | 96,198 cells, 14,100.5 um2 in-system; 100,857 cells, 14,842.4 um2 hybrid (63,156 and 67,589 cells in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
+| cells and area after synthesis | | 106,294 cells, 16,049.3 um2 in-system; 109,696 cells, 16,505.4 um2 hybrid (96,198 and 100,857 cells in release 1.1.0 without stored-pattern sessions, 63,156 and 67,589 in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
 | replicated stimulus and MBIST command output registers, the clock controller's scan-enable and PE clock-force output stages, and the quiesce unit's isolation and macro write-block copies, kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` (run by `make gls`) |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.8% of branches (the memory BIST files 100% of both) | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 20 of 20 | `make coverage` |
-| formal proofs (unbounded, at small sizes) | | 11 of 11 proved | `make formal` |
+| formal proofs (unbounded, at small sizes) | | 12 of 12 proved | `make formal` |
 | mutants killed | every one, at most two waived | 48 of 50 live rows killed, M22 and M40 waived as equivalent by written arguments | `make test` (`mutants_NAME`), `make mutants` |
 | ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, no linear dependency of four or fewer outputs within 32 shift cycles, 124 distinct weight-3 compactor columns, and within each partition no column times x^t equal to another in the MISR for t from 1 to 16,384 (so no shifted copies) | | all hold | `make test` (`check_gf2`) |
 | stuck-at coverage, 4,096 patterns on the reference cluster | at least 90% | 93.72% of 127,500 pin faults | `make fault-coverage` |
@@ -157,7 +188,7 @@ measured it.
 | detected faults attributed to the right cluster and interval | at least 98% | 100.00% (2,000 of a fixed random sample of 2,000 of the 119,489 detected faults) | `make attribution` |
 | the same, faults first detected in intervals 0 to 3 | at least 98% | 12 of 12 | `make test` (`attrib_sample`) |
 | block and collar netlists started from unknown values in Icarus, every block output and every collar's fail bit, chain output and macro enables known after reset, then one APB read | every output | all known and at their reset values (MBIST-active levels, command valid bits, collar fail bits and macro enables 0), and the read of `ID` completes in three cycles, both builds | `make gls` |
-| synthesized netlist in the harness top with collar netlists passes `compare_one_fault` and a memory BIST session with repairs (`mbist_stuck_at`) | pass | both pass on both builds | `make gls` |
+| synthesized netlist in the harness top with collar netlists passes `compare_one_fault`, a memory BIST session with repairs (`mbist_stuck_at`) and a stored-pattern session (`stored_smoke`) | pass | all three pass on both builds | `make gls` |
 | collar at the harness's five sizes, slow corner, before placement | 0 or more | 477 to 3,553 cells, setup +574.1 ps or more | `make gls-collars` (run by `make gls`) |
 | March C- over 4,096 words, one background and one pass | 40,960 core cycles | 40,960, checked cycle by cycle | `make test` (`unit_mbist`) |
 | MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
@@ -185,8 +216,8 @@ the 16 clusters), the shared partition's with its 64-chain compactor (`slice_sha
 the sequencer with the history macro (`seq`), the register file with APB and
 the core synchronizers (`regs`), the comparator (`cmp`), PRPG, phase shifter and
 decompressor (`stimulus`), quiesce with reporting (`quiesce`), the tester outputs
-(`tester_io`), the memory BIST controller (`mbist`, at two register stages), and the
-memory collar alone at its largest parameters (`collar`, 4,096 words of 64 bits with
+(`tester_io`), the memory BIST controller (`mbist`, at two register stages), the
+pattern fetch unit with its prefetch buffer macro (`fetch`), and the memory collar alone at its largest parameters (`collar`, 4,096 words of 64 bits with
 four spares). The slices take only the configuration fields that X-control reads, so
 that their die edges hold no pin for the rest, and they space their pins three tracks
 apart under a placement density cap of 0.40, so that the logic behind the pins does not
@@ -210,7 +241,10 @@ them and the RTL of `quiesce`, `regs` and `collar` changed too. `tap`, `occ`, `s
 `occ` and `seq` ran on the RTL of this version's previous closure (`tester_io` and `cmp`
 for release 1.0.0), in which nothing that those units contain or face has changed since.
 `mbist` routed on its first run under the new input budget, with no violation left
-after five passes of the router.
+after five passes of the router. These are the figures of release 1.1.0. Of the
+stored-pattern changes since, only the new pattern fetch unit (`fetch`) has been laid
+out. The changes to `seq`, `occ`, `regs`, `stimulus`, `quiesce` and the slices have not
+(see the known issues).
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result (`make pnr-UNIT`) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -226,12 +260,34 @@ after five passes of the router.
 | `collar` | 5,634 | 761.7 | 27.6% | +392.7 / +588.2 | +37.0 / +18.2 | 0 | 0 | pass |
 | `slice_shared` | 6,028 | 702.0 | 29.2% | +196.9 / +309.8 | +30.5 / +15.1 | 0 | 0 | pass |
 | `mbist` | 43,047 | 5,346.0 | 49.7% | +23.3 / +247.9 | +28.4 / +16.5 | 0 | 0 | pass |
+| `fetch` | 13,297 | 1,991.6 | 28.3% | +33.0 / +283.3 | +47.1 / +5.7 | 0 | 0 | pass |
 
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make test`
 reports them without failing. Missing features, unmet targets and known weaknesses:
 
+- Stored-pattern sessions are not yet released. Their specification, RTL, tests,
+  proof, mutants, synthesis and netlist run are in place, and the new `fetch` unit passes
+  `make pnr`, but `seq`, `occ`, `regs`, `stimulus`, `quiesce`, `slice` and
+  `slice_shared`, whose RTL or budgets the addition changed, have not been laid out
+  again. The budgets of the nets between `seq` and `fetch` (1,300 ps for the start,
+  abort and clear) were set to match the MBIST start, not measured, and only the fetch
+  side has been timed against them.
+- The tests of an error response, a silent memory, a bus reset or an abort in a
+  stored-pattern session check the result, classes, cause, bad address, counters, fence
+  and fail log, but not the partial signatures, because the model cannot tell at which
+  beat the memory's timing stops the session. The abort around an address handshake
+  (design review P-05) is swept around three handshakes only.
+- The specification says that bits 63 to 32 of the trailer's CRC word are 0 but not what
+  happens when they are not. The fetch unit counts a nonzero value as a CRC mismatch, and
+  no test sets one.
+- `IMAGE_STATUS.BUS_RESET` falls one edge after the drain stage leaves the bus reset,
+  through a flop that keeps the reset fan-out off the core's paths. The specification
+  gives that edge as a latest edge only.
+- Two lines of `wkl_regs_image.sv` (its constant function `word_at`) and one branch of
+  `wkl_fetch_issue.sv` (a clamp that an accepted header cannot reach) are not covered
+  and not waived.
 - The memory BIST controller (`mbist`) still carries 8,672 hold buffers in its layout,
   inserted at clock-tree synthesis on its 561 collar fail and chain inputs. The input
   minimum delay now includes the smallest clock insertion delay measured among the
