@@ -1362,6 +1362,31 @@ requires 0, ERROR with the image class, the counters and STATUS.STORED.
        low throughout, ISO_OFF refusing the start from both masters, the STATUS TDR's
        IMAGE and STORED_ALLOWED bits, and a compressed session after it.
      - Stored-pattern sessions in the hybrid build
+   * - stored_random_sessions, stored_hybrid_random_sessions (hybrid)
+     - Eight short sessions on a fixed seed, with N from 1 to 130, L from 1 to 64, I from
+       4 to 15 and E from 0 to 4, random chain lengths, static masks, window entries,
+       capture settings, compare enables and stream entries, and a random image base
+       and window. Each memory has a latency of 1 to 2,000 cycles with random gaps
+       between beats and random ARREADY back-pressure, except every third, which stays
+       inside the budget and must skip no period. Some sessions have a faulty cluster,
+       and some an X cell that no register masks, covered by the mask stream alone.
+       Every result is compared with the model, and every image word is read once, in
+       order.
+     - Stored-pattern sessions, Skipped periods, Response path
+   * - stored_random_errors, stored_hybrid_random_errors (hybrid)
+     - Each of eight faults twice, in random order, on random sessions: a bad header
+       field or a register that the header does not repeat, a flipped mask bit, a wrong
+       record number, a corrupted trailer golden or CRC word, an error response on a
+       random beat, a bus reset, a core reset with beats owed, and an abort from
+       CTRL.ABORT or the pin. The timed faults fall at a random cycle while at least
+       eight image words are still to come, so the session is between HEADER and CHECK.
+       The image faults are predicted in full by the model. The timed faults are
+       checked for result, ERROR, cause, bad address, HEADER_OK where the beats read
+       fix it, counters, FENCE, fail entries and the abort bound. After each, a clean
+       random session must match the model, so no state leaks from one session into
+       the next.
+     - Image errors, Abort of a stored-pattern session, Resets of a stored-pattern
+       session
 
 Synthesized netlist
 -------------------

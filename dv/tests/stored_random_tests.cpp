@@ -1,0 +1,10 @@
+// Random stored-pattern sessions and image faults on fixed seeds, in-system build
+
+#include "stored_random.h"
+
+using namespace wkl;
+using namespace wkl::tests;
+
+WKL_TEST(stored_random_sessions) { stored_random_sessions_case(test); }
+
+WKL_TEST(stored_random_errors) { stored_random_errors_case(test); }
