@@ -117,7 +117,22 @@ inline void add_stream_masked_unknowns(TestContext& test, RandomStored& session,
     test.fail(session.what + ": fewer mask entries than X chains");
 }
 
-// Builds a random session with goldens that pass in the fault-free model
+// Writes the trailer's goldens from the fault-free model. A cluster that does not
+// capture fails in any case, so the cluster golden is that of a capturing cluster.
+inline void seal_random(TestContext& test, StoredCase& run, const env::ChainSetup& setup) {
+  env::ChainSetup clean = setup;
+  clean.faults.clear();
+  const StoredPrediction first = predict_stored(run, clean);
+  test.check(first.header_check == StoredCause::kNone, "the model refuses the image's header");
+  test.check(first.bad_record < 0, "the image has a bad record");
+  test.check(first.session.all_known(), "fault-free stored session has an unmasked unknown bit");
+  int golden = 0;
+  while (!(run.config.capture_enable & (1u << golden))) ++golden;
+  run.image.set_goldens(first.session.signature[golden], first.session.signature[model::kShared]);
+  run.image.seal_crc();
+}
+
+// Builds a random session with goldens from the fault-free model
 inline RandomStored random_stored(TestContext& test, std::mt19937_64& random, const std::string& what,
                                   const RandomStoredOptions& options = {}) {
   RandomStored session;
@@ -176,7 +191,7 @@ inline RandomStored random_stored(TestContext& test, std::mt19937_64& random, co
   session.run.window = stored_window_of(session.run.image, base);
   session.run.window.size += 8 * (random() % 64);
   session.run.image_cfg = uint32_t(random() & 0x7F);
-  seal_passing(test, session.run, session.setup);
+  seal_random(test, session.run, session.setup);
 
   if (options.allow_fault && !options.clean_clusters && random() % 3 == 0) {
     const int cluster = int(random() % model::kClusters);
@@ -210,12 +225,34 @@ inline void prepare_stored(Harness& harness, const RandomStored& session) {
   harness.axi().clear_log();
 }
 
+// Model and registers side by side, for the report of a failed session
+inline std::string describe_outcome(TestContext& test, Harness& harness, const RandomStored& session) {
+  const StoredPrediction expected = predict_stored(session.run, session.setup);
+  const Config& config = session.run.config;
+  std::string text = "registers CAPTURE_ENABLE " + hex(config.capture_enable) + ", COMPARE_ENABLE " +
+                     hex(config.compare_enable) + ", SINGLE_PULSE " + std::to_string(config.single_pulse) +
+                     ", PE_FORCE_CAPTURE " + std::to_string(config.pe_force_capture) + ", SETTLE " +
+                     std::to_string(config.settle) + ", static masks " + hex(config.static_mask_cluster) + " and " +
+                     hex(config.static_mask_shared) + "; trailer goldens " + hex(expected.golden_cluster) + " and " +
+                     hex(expected.golden_shared) + "; model FENCE " + hex(expected.session.failed_clusters) +
+                     ", seen " + hex(read_ok(test, harness, WKL_REG_FENCE)) + "; SIGNATURE model/seen:";
+  for (int partition = 0; partition < model::kPartitions; ++partition)
+    text += " " + std::to_string(partition) + " " + hex(expected.session.signature[partition]) + "/" +
+            hex(read_ok(test, harness, WKL_REG_SIGNATURE(partition)));
+  return text;
+}
+
 // Runs one session to its end and compares everything with the model
 inline void run_random_stored(TestContext& test, Harness& harness, const RandomStored& session) {
   prepare_stored(harness, session);
   StoredRunOptions options;
   options.skips = !session.within_budget;
-  const StoredRun result = run_stored(test, harness, session.run, session.what, options);
+  StoredRun result;
+  try {
+    result = run_stored(test, harness, session.run, session.what, options);
+  } catch (const TestFailure& failure) {
+    test.fail(std::string(failure.what()) + "; " + describe_outcome(test, harness, session));
+  }
   check_reads(test, harness, session.run, session.what);
   test.note(session.what + ": result " + std::to_string(result.expected.session.result) + ", " +
             std::to_string(result.end - result.start) + " cycles, " + std::to_string(result.skipped) +
@@ -427,14 +464,16 @@ inline void run_image_fault(TestContext& test, Harness& harness, RandomStored& s
     for (const AxiBurstRecord& burst : harness.axi().bursts())
       test.check(burst.addr + 8 * uint64_t(burst.beats) <= run.window.base + 128, what + ": a burst past the header");
   }
+  StoredCause cause = expected.header_check;
+  if (cause == StoredCause::kNone) cause = expected.record_cause;
+  if (cause == StoredCause::kNone && !expected.crc_ok) cause = StoredCause::kCrc;
   test.note(what + ": result " + std::to_string(result.expected.session.result) + ", cause " +
-            std::to_string(int(expected.header_check != StoredCause::kNone ? expected.header_check
-                                                                           : expected.record_cause)));
+            std::to_string(int(cause)));
 }
 
 // One session with a fault of the bus or the block at a random moment
 inline void run_timed_fault(TestContext& test, Harness& harness, RandomStored& session, StoredFault fault,
-                            std::mt19937_64& random) {
+                            std::mt19937_64& random, bool pin = false) {
   const StoredCase& run = session.run;
   const uint64_t total = run.image.words.size();
   std::string what = session.what + ", " + fault_name(fault);
@@ -501,7 +540,6 @@ inline void run_timed_fault(TestContext& test, Harness& harness, RandomStored& s
   }
 
   if (fault == StoredFault::kAbort) {
-    const bool pin = random() % 2;
     start_stored(test, harness);
     step_to_moment(test, harness, session, moment);
     uint64_t abort_edge = 0;
@@ -585,8 +623,9 @@ inline void stored_random_errors_case(TestContext& test) {
       options.allow_unknown = !timed;
       options.min_entries = fault == StoredFault::kMaskBit ? 1 : 0;
       RandomStored session = random_stored(test, random, "fault " + std::to_string(index), options);
+      // The first round aborts from CTRL.ABORT and the second from the pin
       if (timed)
-        run_timed_fault(test, harness, session, fault, random);
+        run_timed_fault(test, harness, session, fault, random, index >= faults.size() / 2);
       else
         run_image_fault(test, harness, session, fault, random);
     });
