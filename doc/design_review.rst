@@ -399,6 +399,16 @@ test or run that covers it. Test names refer to the tests of ``make test``.
        captures STATUS at 120 offsets after the end of aborted sessions, but no test
        can place a capture on that edge, because the snapshot runs on the crossing's
        own schedule.
+   * - V-18
+     - A record whose check word is wrong reported an ``IMAGE_BAD_ADDR`` one memory word
+       too high when E is odd. The check word then sits in the last channel word of its
+       memory word, so the head of the prefetch buffer had moved on by the time the
+       check was seen. With E = 3 the address read 0x1F3870B2D8 where 0x1F3870B2D0 was
+       expected.
+     - low
+     - The address of the word holding the check word is kept when the check word is
+       taken, as the pattern number's is.
+     - ``stored_random_errors``, ``stored_hybrid_random_errors``
    * - M-01
      - Cluster 3's collar has three failing addresses and two spares, and cluster 5's
        collar fails at one address and takes a spare. An all-or-nothing commit keeps

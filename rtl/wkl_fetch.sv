@@ -566,8 +566,10 @@ module wkl_fetch
 
   // Checks
   logic number_step;
+  logic check_step;
 
   assign number_step = step && (segment_q == SEGMENT_NUMBER);
+  assign check_step  = step && (segment_q == SEGMENT_CHECK);
 
   wkl_fetch_check #(
       .ADDR_WIDTH(ADDR_WIDTH)
@@ -591,7 +593,7 @@ module wkl_fetch
       .image_words     (image_words),
       .number_valid    (number_step),
       .mask_valid      (step && (segment_q == SEGMENT_MASK)),
-      .check_valid     (step && (segment_q == SEGMENT_CHECK)),
+      .check_valid     (check_step),
       .record_word     (lane_word),
       .record_number   (record_q[PATTERN_WIDTH-1:0]),
       .record_checked  (record_checked),
@@ -634,10 +636,13 @@ module wkl_fetch
   end
 
   // Addresses of the record and trailer words
-  // head_addr_q is the address of the word at the queue head, number_addr_q that of the
-  // word holding the record's pattern number, and crc_addr_q that of trailer word 1.
+  // head_addr_q is the address of the word at the queue head, number_addr_q and
+  // check_addr_q those of the words holding the record's pattern number and check word,
+  // and crc_addr_q that of trailer word 1. A check word in the last lane has already
+  // moved the head when the check is seen, so its address is kept on the check step.
   word_addr_t head_addr_q;
   word_addr_t number_addr_q;
+  word_addr_t check_addr_q;
   word_addr_t crc_addr_q;
   logic [WordAddrWidth-PageWordsWidth-1:0] head_page_next_q;
 
@@ -667,6 +672,14 @@ module wkl_fetch
       number_addr_q <= '0;
     end else if (number_step) begin
       number_addr_q <= head_addr_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_addr_q <= '0;
+    end else if (check_step) begin
+      check_addr_q <= head_addr_q;
     end
   end
 
@@ -718,7 +731,7 @@ module wkl_fetch
       bad_addr_next = beat_addr_q;
     end else if (record_failed) begin
       cause_next    = record_cause;
-      bad_addr_next = (record_cause == IMAGE_CAUSE_NUMBER) ? number_addr_q : head_addr_q;
+      bad_addr_next = (record_cause == IMAGE_CAUSE_NUMBER) ? number_addr_q : check_addr_q;
     end else if (trailer_failed) begin
       cause_next    = IMAGE_CAUSE_CRC;
       bad_addr_next = crc_addr_q;
