@@ -399,6 +399,23 @@ test or run that covers it. Test names refer to the tests of ``make test``.
        captures STATUS at 120 offsets after the end of aborted sessions, but no test
        can place a capture on that edge, because the snapshot runs on the crossing's
        own schedule.
+   * - V-17
+     - In a stored-pattern session with E = 0, the frame of pass N opens with a shift
+       period. Its ring clear was issued in that period and landed after the hold bits
+       had sampled the ring for shift cycle 0, so the chains shorter than L unloaded a
+       stimulus that was not 0. With every chain 16 cells except cluster-class chain 7
+       (9 cells) and shared chain 3 (12 cells), L = 16, I = 4 and N = 1, SIGNATURE0 read
+       0x07791728 where 0x07589728 was expected, and the session failed with every
+       cluster fenced. A skipped first period hid the fault.
+     - high
+     - The clear of such a frame is issued from the pulse phase of the last shift period
+       of pass N - 1, so it meets the ring advance of the last shift word, which reaches
+       no chain, and wins over it. This holds at settle 1 with a single pulse, where no
+       window cycle lies between the two passes. A tester compressed session is not
+       affected, because its frame of pass N opens with capture periods.
+     - ``stored_no_mask_short_chains``, ``stored_random_sessions``,
+       ``stored_hybrid_random_sessions``, ``comp_unequal_lengths_no_mask``, the
+       decompressor checker's ``clear_apart_from_step_a``
    * - V-18
      - A record whose check word is wrong reported an ``IMAGE_BAD_ADDR`` one memory word
        too high when E is odd. The check word then sits in the last channel word of its

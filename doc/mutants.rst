@@ -165,7 +165,7 @@ M02   wkl_occ.sv:238            control   swap != and ==            unit_occ    
 M03   wkl_seq.sv:510            control   swap == and !=            unit_seq                      killed
 M04   wkl_fifo.sv:48            control   invert if condition       unit_fifo_64x8                killed
 M05   wkl_cmp_vote.sv:146       control   replace 1'b0 with 1'b1    unit_cmp                      killed
-M06   wkl_occ.sv:621            control   swap == and !=            unit_occ                      killed
+M06   wkl_occ.sv:630            control   swap == and !=            unit_occ                      killed
 M07   wkl_cmp_vote.sv:130       control   replace 1'b1 with 1'b0    unit_cmp                      killed
 M08   wkl_cmp.sv:182            control   invert if condition       unit_cmp                      killed
 M09   wkl_quiesce.sv:248        control   swap == and !=            unit_quiesce                  killed

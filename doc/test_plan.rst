@@ -434,6 +434,10 @@ VOTE_FAIL, HIST_STATUS and FAIL_STATUS at 0.
    * - comp_unequal_lengths
      - Random chain lengths with L set to the longest.
      - Shift period, Output channels
+   * - comp_unequal_lengths_no_mask
+     - Random chain lengths with E = 0, at settle 1 and 8 in both capture modes, so the
+       short chains unload the stimulus of pass N.
+     - Decompressor, Output channels
    * - comp_settle
      - The grid holds at settle 1, 8 and 20 in both capture modes, with the start word
        delayed by 0 to 3 cycles and TCK at different phases.
@@ -1281,6 +1285,12 @@ requires 0, ERROR with the image class, the counters and STATUS.STORED.
        spread and gaps between beats: the slow run skips periods and leaves the same
        signatures, fail entries, first fails, votes and history as the unstalled one.
      - Skipped periods
+   * - stored_no_mask_short_chains
+     - Sessions with E = 0 and random chain lengths up to L, at settle 1 with a single
+       pulse (no window cycle before pass N), at settle 8 and at settle 20, from a memory
+       of latency 1: every result is compared with the model, which takes the stimulus
+       of pass N as 0.
+     - Decompressor, Phases of a stored-pattern session
    * - stored_frame_timing
      - The image of the worked example at S = 8: the shift pulses of passes 1 and 2 fall
        43 to 55 and 82 to 94 edges after the last shift pulse of pass 0.

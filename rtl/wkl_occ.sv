@@ -556,6 +556,7 @@ module wkl_occ
   // at phase 2, the cycle after the channel input register took the word from the pins.
   logic take_slot;
   logic frame_start_slot;
+  logic shift_frame_clear;
   logic word_segment;
   word_kind_e word_kind;
   occ_decomp_t decomp_q;
@@ -565,7 +566,15 @@ module wkl_occ
   assign take_slot = frame_mode && seq_occ.test_mode && (state_q == STATE_SHIFT) &&
       (phase_q == AdvancePhase) && word_segment && !skip_now;
   assign frame_start_slot = frame_mode && seq_occ.test_mode && (state_q == STATE_SHIFT) &&
-      (phase_q == AdvancePhase) && frame_first_q;
+      (((phase_q == AdvancePhase) && frame_first_q) || shift_frame_clear);
+
+  // A stored-pattern frame that opens with a shift period (pass N with no mask entries)
+  // gets its ring clear from the pulse phase of the last shift period before it. A clear
+  // from the frame's own first period would land after the hold bits have sampled the
+  // ring for shift cycle 0. The early clear meets the ring advance of the last shift word
+  // and wins over it.
+  assign shift_frame_clear = stored_q && shift_slot && (shift_q == shift_last_q) &&
+      (segment_next == SEGMENT_SHIFT);
 
   always_comb begin
     unique case (segment_q)

@@ -97,6 +97,27 @@ WKL_HYBRID_TEST(comp_unequal_lengths) {
   check_accelerator(test, harness);
 }
 
+// Unequal lengths with no mask entries, where pass N opens with its capture periods and
+// the short chains unload the stimulus of pass N, which must be 0
+WKL_HYBRID_TEST(comp_unequal_lengths_no_mask) {
+  env::ChainSetup setup = env::random_setup(test.seed() * 13 + 5, 24, 0);
+  Harness harness(test, setup);
+  harness.reset();
+  const uint32_t settles[] = {1, 8};
+  int index = 0;
+  for (uint32_t settle : settles) {
+    for (bool single : {false, true}) {
+      CompConfig config = comp_config(test.seed() + index, 2, uint32_t(env::longest_chain(setup)), 0, 4, settle);
+      config.base.single_pulse = single;
+      config.chan_cluster_enable = 0x0013;
+      const std::string what = "E 0, settle " + std::to_string(settle) + (single ? " single pulse" : " launch-capture");
+      run_comp_session(test, harness, config, random_words(config, test.seed() + 200 + index), what);
+      ++index;
+    }
+  }
+  check_accelerator(test, harness);
+}
+
 // The channel grid holds at settle 1, 8 and 20 in both capture modes, whatever the
 // delay of the start word and the TCK phase
 WKL_HYBRID_TEST(comp_settle) {

@@ -62,6 +62,37 @@ WKL_TEST(stored_latency_4000) {
   }
 }
 
+// With no mask entries the frame of pass N opens with a shift period, and the chains
+// shorter than L unload its stimulus, which must be 0. At settle 1 with a single pulse
+// no window cycle lies between the last shift period of pass N - 1 and pass N.
+WKL_TEST(stored_no_mask_short_chains) {
+  std::mt19937_64 random(test.seed() * 0x3D1 + 5);
+  const uint32_t length = 16;
+  const env::ChainSetup setup = env::random_setup(random(), int(length), 0);
+  struct Case {
+    uint32_t patterns, settle;
+    bool single_pulse;
+  };
+  const Case cases[] = {{1, 1, true}, {2, 1, false}, {2, 8, false}, {3, 20, true}};
+  for (const Case& item : cases) {
+    Harness harness(test, setup);
+    quick_acknowledge(harness);
+    harness.reset();
+    Config config = stored_registers(random(), item.patterns, length);
+    config.settle = item.settle;
+    config.single_pulse = item.single_pulse;
+    StoredCase run = passing_case(test, setup, config, 4, 0, random());
+    stored_memory(harness, random(), 1, &run);
+    const std::string what = "N " + std::to_string(item.patterns) + ", settle " + std::to_string(item.settle) +
+                             (item.single_pulse ? " single pulse" : " launch-capture");
+    StoredRunOptions options;
+    options.skips = false;
+    const StoredRun result = run_stored(test, harness, run, what, options);
+    test.check_eq(result.expected.session.result, int(model::kResultPass), what + ": model result");
+    check_reads(test, harness, run, what);
+  }
+}
+
 // The worked example of the specification at S = 8: the shift pulses of passes 1 and 2
 // against the last shift pulse of pass 0
 WKL_TEST(stored_frame_timing) {

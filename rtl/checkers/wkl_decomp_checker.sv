@@ -108,8 +108,11 @@ module wkl_decomp_checker
   inject_with_step_a :
   assert property (@(posedge clk) disable iff (!rst_n) decomp_prpg_inject == (step ? word_q : '0));
 
+  // Only the final frame of a stored-pattern session with no mask entries is cleared on
+  // the ring advance of the last shift word before it, which reaches no chain
   clear_apart_from_step_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !(decomp_prpg_clear && step));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decomp_prpg_clear && step |-> stored && (mask_entries == '0) && (kind_q == WORD_SHIFT));
 
   // Frame order seen by the ring
   // After a clear the ring takes exactly I init words and then the shift words, so the
