@@ -467,6 +467,9 @@ inline void run_image_fault(TestContext& test, Harness& harness, RandomStored& s
   StoredCause cause = expected.header_check;
   if (cause == StoredCause::kNone) cause = expected.record_cause;
   if (cause == StoredCause::kNone && !expected.crc_ok) cause = StoredCause::kCrc;
+  // A bad record aborts with bursts still owed, and the next stored-pattern start is
+  // refused until they have drained
+  wait_drained(test, harness, 40000);
   test.note(what + ": result " + std::to_string(result.expected.session.result) + ", cause " +
             std::to_string(int(cause)));
 }
