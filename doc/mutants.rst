@@ -200,7 +200,7 @@ M02   wkl_occ.sv:238            control   swap != and ==            unit_occ    
 M03   wkl_seq.sv:510            control   swap == and !=            unit_seq                      killed
 M04   wkl_fifo.sv:48            control   invert if condition       unit_fifo_64x8                killed
 M05   wkl_cmp_vote.sv:146       control   replace 1'b0 with 1'b1    unit_cmp                      killed
-M06   wkl_occ.sv:621            control   swap == and !=            unit_occ                      killed
+M06   wkl_occ.sv:630            control   swap == and !=            unit_occ                      killed
 M07   wkl_cmp_vote.sv:130       control   replace 1'b1 with 1'b0    unit_cmp                      killed
 M08   wkl_cmp.sv:182            control   invert if condition       unit_cmp                      killed
 M09   wkl_quiesce.sv:248        control   swap == and !=            unit_quiesce                  killed
@@ -255,7 +255,7 @@ M57   wkl_fetch_drain.sv:155    datapath  swap && and ||            unit_fetch  
 M58   wkl_fetch_check.sv:435    datapath  index + 1                 unit_fetch                    killed
 M59   wkl_fetch_check.sv:483    datapath  swap != and ==            unit_fetch                    killed
 M60   wkl_fetch_drain.sv:156    datapath  swap + and -              unit_fetch                    killed
-M61   wkl_occ.sv:566            control   swap == and !=            stored_smoke                  killed
+M61   wkl_occ.sv:567            control   swap == and !=            stored_smoke                  killed
 M62   wkl_seq.sv:615            control   swap || and &&            stored_error_response         killed
 M63   wkl_seq.sv:450            datapath  invert if condition       stored_fill_phase_full        killed
 M64   wkl_decomp.sv:126         datapath  swap && and ||            stored_latency_4000           killed

@@ -465,6 +465,10 @@ VOTE_FAIL, HIST_STATUS and FAIL_STATUS at 0.
    * - comp_unequal_lengths
      - Random chain lengths with L set to the longest.
      - Shift period, Output channels
+   * - comp_unequal_lengths_no_mask
+     - Random chain lengths with E = 0, at settle 1 and 8 in both capture modes, so the
+       short chains unload the stimulus of pass N.
+     - Decompressor, Output channels
    * - comp_settle
      - The grid holds at settle 1, 8 and 20 in both capture modes, with the start word
        delayed by 0 to 3 cycles and TCK at different phases.
@@ -1312,6 +1316,12 @@ requires 0, ERROR with the image class, the counters and STATUS.STORED.
        spread and gaps between beats: the slow run skips periods and leaves the same
        signatures, fail entries, first fails, votes and history as the unstalled one.
      - Skipped periods
+   * - stored_no_mask_short_chains
+     - Sessions with E = 0 and random chain lengths up to L, at settle 1 with a single
+       pulse (no window cycle before pass N), at settle 8 and at settle 20, from a memory
+       of latency 1: every result is compared with the model, which takes the stimulus
+       of pass N as 0.
+     - Decompressor, Phases of a stored-pattern session
    * - stored_frame_timing
      - The image of the worked example at S = 8: the shift pulses of passes 1 and 2 fall
        43 to 55 and 82 to 94 edges after the last shift pulse of pass 0.
@@ -1399,6 +1409,31 @@ requires 0, ERROR with the image class, the counters and STATUS.STORED.
        low throughout, ISO_OFF refusing the start from both masters, the STATUS TDR's
        IMAGE and STORED_ALLOWED bits, and a compressed session after it.
      - Stored-pattern sessions in the hybrid build
+   * - stored_random_sessions, stored_hybrid_random_sessions (hybrid)
+     - Eight short sessions on a fixed seed, with N from 1 to 130, L from 1 to 64, I from
+       4 to 15 and E from 0 to 4, random chain lengths, static masks, window entries,
+       capture settings, compare enables and stream entries, and a random image base
+       and window. Each memory has a latency of 1 to 2,000 cycles with random gaps
+       between beats and random ARREADY back-pressure, except every third, which stays
+       inside the budget and must skip no period. Some sessions have a faulty cluster,
+       and some an X cell that no register masks, covered by the mask stream alone.
+       Every result is compared with the model, and every image word is read once, in
+       order.
+     - Stored-pattern sessions, Skipped periods, Response path
+   * - stored_random_errors, stored_hybrid_random_errors (hybrid)
+     - Each of eight faults twice, in random order, on random sessions: a bad header
+       field or a register that the header does not repeat, a flipped mask bit, a wrong
+       record number, a corrupted trailer golden or CRC word, an error response on a
+       random beat, a bus reset, a core reset with beats owed, and an abort from
+       CTRL.ABORT or the pin. The timed faults fall at a random cycle while at least
+       eight image words are still to come, so the session is between HEADER and CHECK.
+       The image faults are predicted in full by the model. The timed faults are
+       checked for result, ERROR, cause, bad address, HEADER_OK where the beats read
+       fix it, counters, FENCE, fail entries and the abort bound. After each, a clean
+       random session must match the model, so no state leaks from one session into
+       the next.
+     - Image errors, Abort of a stored-pattern session, Resets of a stored-pattern
+       session
 
 Synthesized netlist
 -------------------
