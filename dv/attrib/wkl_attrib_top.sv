@@ -10,7 +10,8 @@ module wkl_attrib_top
 #(
     parameter int unsigned ACC_OUT_WIDTH = 32,
     parameter int unsigned ACC_IN_WIDTH = 32,
-    parameter int unsigned FAULT_SELECT_WIDTH = 16
+    parameter int unsigned FAULT_SELECT_WIDTH = 16,
+    parameter int unsigned AXI_ADDR_WIDTH = AXI_ADDR_WIDTH_DEFAULT
 ) (
     input  logic                                     clk_core,
     input  logic                                     rst_core_n,
@@ -44,12 +45,28 @@ module wkl_attrib_top
     output logic                                     lbist_soc_busy,
     output logic           [       NUM_CLUSTERS-1:0] lbist_soc_fence,
     output logic                                     lbist_soc_irq,
-    output logic           [MBIST_ERROR_CLASSES-1:0] lbist_soc_alarm,
+    output logic           [STORED_ERROR_CLASSES-1:0] lbist_soc_alarm,
     output position_mask_t [     NUM_PARTITIONS-1:0] lbist_mem_active,
     output mem_cmd_t       [     NUM_PARTITIONS-1:0] lbist_mem_cmd,
     input  position_mask_t [     NUM_PARTITIONS-1:0] mem_lbist_fail,
     output mem_chain_t     [     NUM_PARTITIONS-1:0] lbist_mem_chain,
     input  logic           [     NUM_PARTITIONS-1:0] mem_lbist_chain,
+    input  logic                                     rst_axi_n,
+    output logic                                     lbist_axi_arvalid,
+    output logic           [     AXI_ADDR_WIDTH-1:0] lbist_axi_araddr,
+    output logic           [      AXI_LEN_WIDTH-1:0] lbist_axi_arlen,
+    output logic           [                    2:0] lbist_axi_arsize,
+    output logic           [                    1:0] lbist_axi_arburst,
+    output logic           [       AXI_ID_WIDTH-1:0] lbist_axi_arid,
+    output logic           [    AXI_CACHE_WIDTH-1:0] lbist_axi_arcache,
+    output logic           [     AXI_PROT_WIDTH-1:0] lbist_axi_arprot,
+    input  logic                                     axi_lbist_arready,
+    input  logic                                     axi_lbist_rvalid,
+    input  logic           [     AXI_DATA_WIDTH-1:0] axi_lbist_rdata,
+    input  logic           [                    1:0] axi_lbist_rresp,
+    input  logic                                     axi_lbist_rlast,
+    input  logic           [       AXI_ID_WIDTH-1:0] axi_lbist_rid,
+    output logic                                     lbist_axi_rready,
     // Netlist slot and fault, 0 for none
     input  logic           [      CLUSTER_WIDTH-1:0] attrib_slot,
     input  logic           [ FAULT_SELECT_WIDTH-1:0] attrib_fault
@@ -68,7 +85,8 @@ module wkl_attrib_top
 
   wkl_lbist_insys #(
       .ACC_OUT_WIDTH(ACC_OUT_WIDTH),
-      .ACC_IN_WIDTH (ACC_IN_WIDTH)
+      .ACC_IN_WIDTH  (ACC_IN_WIDTH),
+      .AXI_ADDR_WIDTH(AXI_ADDR_WIDTH)
   ) dut (
       .clk_core               (clk_core),
       .rst_core_n             (rst_core_n),
@@ -107,7 +125,23 @@ module wkl_attrib_top
       .lbist_mem_cmd          (lbist_mem_cmd),
       .mem_lbist_fail         (mem_lbist_fail),
       .lbist_mem_chain        (lbist_mem_chain),
-      .mem_lbist_chain        (mem_lbist_chain)
+      .mem_lbist_chain        (mem_lbist_chain),
+      .rst_axi_n              (rst_axi_n),
+      .lbist_axi_arvalid      (lbist_axi_arvalid),
+      .lbist_axi_araddr       (lbist_axi_araddr),
+      .lbist_axi_arlen        (lbist_axi_arlen),
+      .lbist_axi_arsize       (lbist_axi_arsize),
+      .lbist_axi_arburst      (lbist_axi_arburst),
+      .lbist_axi_arid         (lbist_axi_arid),
+      .lbist_axi_arcache      (lbist_axi_arcache),
+      .lbist_axi_arprot       (lbist_axi_arprot),
+      .axi_lbist_arready      (axi_lbist_arready),
+      .axi_lbist_rvalid       (axi_lbist_rvalid),
+      .axi_lbist_rdata        (axi_lbist_rdata),
+      .axi_lbist_rresp        (axi_lbist_rresp),
+      .axi_lbist_rlast        (axi_lbist_rlast),
+      .axi_lbist_rid          (axi_lbist_rid),
+      .lbist_axi_rready       (lbist_axi_rready)
   );
 
   // Netlist cluster

@@ -83,7 +83,7 @@ module wkl_tap_cdc_tb
       .cdc_regs_req         (cdc_regs_req),
       .regs_cdc_rsp         (regs_cdc_rsp),
       .regs_cdc_status      (regs_cdc_status),
-      .regs_cdc_mbist_status(2'b00)
+      .regs_cdc_mbist_status('0)
   );
 
   int errors;
