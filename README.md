@@ -177,10 +177,10 @@ measured it.
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` (run by `make gls`) |
 | cells and area after synthesis | | 106,294 cells, 16,049.3 um2 in-system; 109,696 cells, 16,505.4 um2 hybrid (96,198 and 100,857 cells in release 1.1.0 without stored-pattern sessions, 63,156 and 67,589 in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
 | replicated stimulus and MBIST command output registers, the clock controller's scan-enable and PE clock-force output stages, and the quiesce unit's isolation and macro write-block copies, kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` (run by `make gls`) |
-| RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.8% of branches (the memory BIST files 100% of both) | `make test` (`coverage`) |
-| test-plan cover points hit | every one | 20 of 20 | `make coverage` |
+| RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 99.9% of lines, 99.8% of branches | `make test` (`coverage`) |
+| test-plan cover points hit | every one | 28 of 28 | `make coverage` |
 | formal proofs (unbounded, at small sizes) | | 12 of 12 proved | `make formal` |
-| mutants killed | every one, at most two waived | 48 of 50 live rows killed, M22 and M40 waived as equivalent by written arguments | `make test` (`mutants_NAME`), `make mutants` |
+| mutants killed | every one, at most two waived | 60 of 62 live rows killed, M22 and M40 waived as equivalent by written arguments | `make test` (`mutants_NAME`), `make mutants` |
 | ring generator and MISR polynomials primitive, 124 phase-shifter outputs distinct over a pass, no linear dependency of four or fewer outputs within 32 shift cycles, 124 distinct weight-3 compactor columns, and within each partition no column times x^t equal to another in the MISR for t from 1 to 16,384 (so no shifted copies) | | all hold | `make test` (`check_gf2`) |
 | stuck-at coverage, 4,096 patterns on the reference cluster | at least 90% | 93.72% of 127,500 pin faults | `make fault-coverage` |
 | launch-on-capture transition coverage, the same patterns | at least 75% | 82.67% of 127,500 pin faults | `make fault-coverage` |
@@ -194,10 +194,14 @@ measured it.
 | MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
 | collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,866 cells, 694.6 um2, setup +598.5 ps | `make synth-collar` |
 
-`.ci/run` on a clean clone of this version's RTL and tests (before its README) with an
-empty HOME (lint, elab and the 258 tests of `make test`), two tests at a time
-(`TEST_JOBS=2`) on an eight-core machine beside three layout runs and a `make gls`,
-took 1,022 s (17 minutes): 258 passed, 0 failed. Its longest tests were `attrib_sample`
+`.ci/run` on a clean clone of this version (before its last README change) with an
+empty HOME (lint, elab and the 298 tests of `make test`), two tests at a time on an
+otherwise idle eight-core machine, took 913 s (15 minutes): 298 passed, 0 failed. Its
+longest tests were `attrib_sample` (352 s), the two full-size sessions (278 s and
+283 s), `ref_cluster_netlist` (139 s) and `formal` (101 s). For release 1.1.0, `.ci/run`
+on a clean clone of its RTL and tests with an empty HOME (lint, elab and the 258 tests of
+`make test`), two tests at a time (`TEST_JOBS=2`) on an eight-core machine beside
+three layout runs and a `make gls`, took 1,022 s (17 minutes): 258 passed, 0 failed. Its longest tests were `attrib_sample`
 (589 s), the two full-size sessions (437 s and 456 s), `ref_cluster_netlist` (207 s)
 and `formal` (133 s, under its 900 s time-out). The project's CI ran release 1.0.1's
 `.ci/run` on its two cores in 1,493 s.
@@ -324,9 +328,9 @@ reports them without failing. Missing features, unmet targets and known weakness
   and 8 by `mbist_hybrid_stages_k0` and `mbist_hybrid_stages_k8` (a TAP-started session
   aborted in MARCH, and the drain). The other top-level abort, chain and reset tests
   were run at 0 and 8 by hand only.
-- `.ci/run` of this version has not been measured on an idle two-core machine, because
-  the layout runs of this version used the same machine throughout. It took 1,022 s on
-  eight cores beside them, and the CI's two-core run of release 1.0.1 took 1,493 s.
+- `.ci/run` has not been measured on an idle two-core machine. It took 913 s on an
+  otherwise idle eight-core machine at two tests at a time, and the CI's two-core run
+  of release 1.0.1 took 1,493 s.
 - The thinnest setup margins after detailed routing are in `seq` (+8.4 ps, from the
   controller's chain busy to STATUS.START_ALLOWED), `cmp` (+12.0 ps, from the fail
   FIFO's count through its empty decode to the status) and `quiesce` (+12.6 ps). The thinnest hold margins
