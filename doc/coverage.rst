@@ -397,10 +397,11 @@ accepted, and by then at most the 16 header words have been issued. An accepted 
 describes at least 22 words (N + 1 >= 2 records of a stride of at least 2 words, after
 the header and before the 2 trailer words), so the subtraction never goes below zero and
 the arm can't be reached. No waiver has been added for it. The other misses of this run
-are ``wkl_regs_image.sv`` 42 and 43, the constant function ``word_at``, which runs only
-at elaboration like the waived copies in ``wkl_regs`` and ``wkl_regs_mbist``, and two
-branches that the left-out runs may reach (``wkl_occ.sv`` 434 and ``wkl_seq.sv`` 341,
-the watchdog counter held at all ones).
+were ``wkl_regs_image.sv`` 42 and 43, a constant function ``word_at`` that runs only at
+elaboration, and two branches that the left-out runs may reach (``wkl_occ.sv`` 434 and ``wkl_seq.sv`` 341,
+the watchdog counter held at all ones). The function has since been replaced by the plain
+expressions that ``wkl_regs_config`` uses for its addresses, so those two lines are gone.
+The table row of ``wkl_regs_image.sv`` is from the run before that change.
 
 The eight cover points of stored-pattern sessions were all hit in this run: a skipped
 period (7,644 increments of ``SKIP_PERIODS``), a header refusal (19), a record check

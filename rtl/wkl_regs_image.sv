@@ -39,19 +39,16 @@ module wkl_regs_image
   typedef logic [WordAddrWidth-1:0] word_addr_t;
   typedef logic [REG_DATA_WIDTH-1:0] word_t;
 
-  function automatic word_addr_t word_at(logic [REG_ADDR_WIDTH-1:0] offset);
-    return word_addr_t'(offset >> 2);
-  endfunction
-
-  localparam word_addr_t AddrBaseLo = word_at(12'h4C0);
-  localparam word_addr_t AddrBaseHi = word_at(12'h4C4);
-  localparam word_addr_t AddrSize = word_at(12'h4C8);
-  localparam word_addr_t AddrCfg = word_at(12'h4CC);
-  localparam word_addr_t AddrStatus = word_at(12'h4D0);
-  localparam word_addr_t AddrBadAddrLo = word_at(12'h4D4);
-  localparam word_addr_t AddrBadAddrHi = word_at(12'h4D8);
-  localparam word_addr_t AddrSkipPeriods = word_at(12'h4DC);
-  localparam word_addr_t AddrStoredSched = word_at(12'h4E0);
+  // Word addresses of the register map
+  localparam word_addr_t AddrBaseLo = word_addr_t'(12'h4C0 >> 2);
+  localparam word_addr_t AddrBaseHi = word_addr_t'(12'h4C4 >> 2);
+  localparam word_addr_t AddrSize = word_addr_t'(12'h4C8 >> 2);
+  localparam word_addr_t AddrCfg = word_addr_t'(12'h4CC >> 2);
+  localparam word_addr_t AddrStatus = word_addr_t'(12'h4D0 >> 2);
+  localparam word_addr_t AddrBadAddrLo = word_addr_t'(12'h4D4 >> 2);
+  localparam word_addr_t AddrBadAddrHi = word_addr_t'(12'h4D8 >> 2);
+  localparam word_addr_t AddrSkipPeriods = word_addr_t'(12'h4DC >> 2);
+  localparam word_addr_t AddrStoredSched = word_addr_t'(12'h4E0 >> 2);
 
   // Bits of the address above 31, none at an address width of 32
   localparam int unsigned HighBits = AXI_ADDR_WIDTH - REG_DATA_WIDTH;

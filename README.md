@@ -289,9 +289,8 @@ reports them without failing. Missing features, unmet targets and known weakness
 - `IMAGE_STATUS.BUS_RESET` falls one edge after the drain stage leaves the bus reset,
   through a flop that keeps the reset fan-out off the core's paths. The specification
   gives that edge as a latest edge only.
-- Two lines of `wkl_regs_image.sv` (its constant function `word_at`) and one branch of
-  `wkl_fetch_issue.sv` (a clamp that an accepted header cannot reach) are not covered
-  and not waived.
+- One branch of `wkl_fetch_issue.sv` (a clamp that an accepted header cannot reach) is
+  not covered and not waived.
 - The memory BIST controller (`mbist`) still carries 8,672 hold buffers in its layout,
   inserted at clock-tree synthesis on its 561 collar fail and chain inputs. The input
   minimum delay now includes the smallest clock insertion delay measured among the
