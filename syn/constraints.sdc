@@ -28,8 +28,6 @@ for {set p 0} {$p <= $shared_partition} {incr p} {
 }
 
 set setup_uncertainty 80
-set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
-set_clock_uncertainty -hold 20 [all_clocks]
 
 # Port budgets
 # Other logic on the SoC side of every port gets 30 % of the period. The flop that
@@ -375,3 +373,9 @@ if {[llength [get_ports -quiet tck]] > 0} {
   set_false_path -hold -from [get_clocks tck] -to $core_clocks
   set_false_path -hold -from $core_clocks -to [get_clocks tck]
 }
+
+# Clock uncertainty
+# Set last, once every clock exists, so that tck has the same margins as the core
+# clocks.
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
