@@ -85,16 +85,18 @@ T + 4    ``misr_tag`` valid for one cycle, the signature includes the word
 The comparator registers the per-position counts at T + 4 and the majority, ties and
 mismatches at T + 5, and pushes entry k of a word at T + 5 + k (k from 0 to 3). A first
 fail is recorded at T + 5 and visible at T + 6. Its vote keeps its own copy of the 16
-signatures and returns the result 34 cycles after the snapshot. ``cmp_seq_busy`` is high
-while a vote runs and while a word still has entries to push, and falls in the cycle of
-the last push, so that a snapshot can be handed over even in the shortest gap between
-passes.
+signatures and returns the result 34 cycles after the snapshot. ``cmp_seq_vote_busy`` is
+high while a vote runs. ``cmp_seq_busy`` is also high while a word still has entries to
+push, and falls in the cycle of the last push, after which the first fails are final.
 
 Tags are at least four cycles apart. The MISRs step only when the tag is valid and
 ``compare`` is set. The sequencer snapshots all 17 signatures in the cycle that the
 shared partition's ``misr_tag`` shows ``interval_end``, and hands the 16 cluster
-signatures to the comparator when ``cmp_seq_busy`` is low. Only the last interval of a
-session can follow the previous one closely, so one pending snapshot is enough.
+signatures to the comparator when ``cmp_seq_vote_busy`` is low. The push pipeline can stay
+busy through a whole session when four or more clusters fail in every shift cycle, so the
+hand-off never waits for it. A pending snapshot therefore waits at most for the vote of
+the interval before it, which took its own snapshot at least one pass earlier, so one
+pending snapshot is enough.
 
 X-control compares the tag's shift cycle with the 16 window entries and, in a
 compressed session, with the mask-stream entries on ``decomp_xctl_stream`` in cycle T,
@@ -976,7 +978,7 @@ net                                   from      to                 A (ps)   form
                                                 slice_shared                the same cycle, with the interval end
                                                                             decoded
 ``seq_cmp_snapshot``                  seq       cmp                1050     the valid bit, which waits for
-                                                                            ``cmp_seq_busy`` of the same cycle
+                                                                            ``cmp_seq_vote_busy`` of the same cycle
 ``seq_prpg_load``                     seq       stimulus           1000     the session clear or a reseed due, from
                                                                             the pass count, the interval and the
                                                                             reseed countdown

@@ -25,6 +25,7 @@ module wkl_cmp
     output vote_t                            cmp_seq_vote,
     output cluster_mask_t                    cmp_seq_failed,
     output logic                             cmp_seq_busy,
+    output logic                             cmp_seq_vote_busy,
     input  logic                             regs_cmp_fifo_pop,
     output cmp_status_t                      cmp_regs_status
 );
@@ -329,15 +330,16 @@ module wkl_cmp
   end
 
   // Sequencer side
-  // Busy drops in the cycle of the last push, so that a snapshot can still be handed
-  // over in the shortest gap between passes (settle 1) when every word fills all four
-  // slots. The first fails are final by then.
+  // The vote keeps its own copy of the signatures and needs nothing from the push
+  // pipeline, so the snapshot hand-off waits for the vote alone. The full busy only
+  // tells the sequencer that the first fails are final.
   for (genvar cluster = 0; cluster < NUM_CLUSTERS; cluster++) begin : g_failed
     assign cmp_seq_failed[cluster] = first_fail_q[cluster].valid || vote_fail_q[cluster].valid;
   end
 
   assign cmp_seq_busy = vote_cmp_busy || valid_s1 || fresh_s2 ||
       ((push_remaining != '0) && !push_last_slot);
+  assign cmp_seq_vote_busy = vote_cmp_busy;
 
   logic unused_tag;
   assign unused_tag = ^{compactor_tag.last_shift, compactor_tag.interval_end};

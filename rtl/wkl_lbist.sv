@@ -329,6 +329,7 @@ module wkl_lbist
   vote_t cmp_seq_vote;
   cluster_mask_t cmp_seq_failed;
   logic cmp_seq_busy;
+  logic cmp_seq_vote_busy;
   quiesce_seq_t quiesce_seq;
   session_event_t seq_report_event;
   logic decomp_synced;
@@ -378,6 +379,7 @@ module wkl_lbist
       .cmp_seq_vote            (cmp_seq_vote),
       .cmp_seq_failed          (cmp_seq_failed),
       .cmp_seq_busy            (cmp_seq_busy),
+      .cmp_seq_vote_busy       (cmp_seq_vote_busy),
       .quiesce_seq             (quiesce_seq),
       .decomp_synced           (decomp_synced),
       .regs_seq_hist_read      (regs_seq_hist_read),
@@ -646,6 +648,7 @@ module wkl_lbist
       .cmp_seq_vote     (cmp_seq_vote),
       .cmp_seq_failed   (cmp_seq_failed),
       .cmp_seq_busy     (cmp_seq_busy),
+      .cmp_seq_vote_busy(cmp_seq_vote_busy),
       .regs_cmp_fifo_pop(regs_cmp_fifo_pop),
       .cmp_regs_status  (cmp_regs_status)
   );

@@ -20,6 +20,7 @@ module wkl_seq_history
     output snapshot_t                          seq_cmp_snapshot,
     input  vote_t                              cmp_seq_vote,
     input  logic                               cmp_seq_busy,
+    input  logic                               cmp_seq_vote_busy,
     input  logic                               regs_seq_hist_read,
     input  logic       [ HIST_INDEX_WIDTH-1:0] regs_seq_hist_index,
     input  master_e                            regs_seq_hist_master,
@@ -61,7 +62,7 @@ module wkl_seq_history
   logic vote_inflight_q;
   signature_t vote_shared_q;
 
-  assign snapshot_send = snapshot_pending_q && seq_history_enable && !cmp_seq_busy &&
+  assign snapshot_send = snapshot_pending_q && seq_history_enable && !cmp_seq_vote_busy &&
       !vote_inflight_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

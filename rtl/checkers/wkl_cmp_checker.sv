@@ -26,7 +26,8 @@ module wkl_cmp_checker
     input logic                                 vote_no_majority,
     input signature_t                           vote_majority,
     input cluster_mask_t                        cmp_seq_failed,
-    input logic                                 cmp_seq_busy
+    input logic                                 cmp_seq_busy,
+    input logic                                 cmp_seq_vote_busy
 );
 
   localparam int unsigned PushSlots = 4;
@@ -143,7 +144,7 @@ module wkl_cmp_checker
 
   // Vote handshake
   snapshot_when_idle_a :
-  assert property (@(posedge clk) disable iff (!rst_n) snapshot_valid |-> !cmp_seq_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot_valid |-> !cmp_seq_vote_busy);
 
   vote_after_snapshot_a :
   assert property (@(posedge clk) disable iff (!rst_n) vote_valid |-> vote_outstanding_q);
@@ -198,5 +199,6 @@ bind wkl_cmp wkl_cmp_checker cmp_checker (
     .vote_no_majority (cmp_seq_vote.no_majority),
     .vote_majority    (cmp_seq_vote.majority),
     .cmp_seq_failed   (cmp_seq_failed),
-    .cmp_seq_busy     (cmp_seq_busy)
+    .cmp_seq_busy     (cmp_seq_busy),
+    .cmp_seq_vote_busy(cmp_seq_vote_busy)
 );

@@ -29,7 +29,7 @@ module wkl_seq_checker
     input logic                             tag_last_shift,
     input logic                             tag_interval_end,
     input logic                             snapshot_valid,
-    input logic                             cmp_seq_busy,
+    input logic                             cmp_seq_vote_busy,
     input session_event_t                   seq_report_event,
     input logic                             lbist_soc_busy,
     input logic                             mbist_session,
@@ -276,7 +276,7 @@ module wkl_seq_checker
 
   // Snapshot hand-off
   snapshot_when_free_a :
-  assert property (@(posedge clk) disable iff (!rst_n) snapshot_valid |-> !cmp_seq_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) snapshot_valid |-> !cmp_seq_vote_busy);
 
   snapshot_one_cycle_a :
   assert property (@(posedge clk) disable iff (!rst_n) snapshot_valid |=> !snapshot_valid);
@@ -406,7 +406,7 @@ bind wkl_seq wkl_seq_checker seq_checker (
     .tag_last_shift       (seq_resp_tag.last_shift),
     .tag_interval_end     (seq_resp_tag.interval_end),
     .snapshot_valid       (seq_cmp_snapshot.valid),
-    .cmp_seq_busy         (cmp_seq_busy),
+    .cmp_seq_vote_busy    (cmp_seq_vote_busy),
     .seq_report_event     (seq_report_event),
     .lbist_soc_busy       (lbist_soc_busy),
     .mbist_session        (mbist_q),

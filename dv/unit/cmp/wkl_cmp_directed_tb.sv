@@ -15,6 +15,7 @@ module wkl_cmp_directed_tb;
   vote_t cmp_seq_vote;
   cluster_mask_t cmp_seq_failed;
   logic cmp_seq_busy;
+  logic cmp_seq_vote_busy;
   logic regs_cmp_fifo_pop;
   cmp_status_t cmp_regs_status;
 
@@ -29,6 +30,7 @@ module wkl_cmp_directed_tb;
       .cmp_seq_vote     (cmp_seq_vote),
       .cmp_seq_failed   (cmp_seq_failed),
       .cmp_seq_busy     (cmp_seq_busy),
+      .cmp_seq_vote_busy(cmp_seq_vote_busy),
       .regs_cmp_fifo_pop(regs_cmp_fifo_pop),
       .cmp_regs_status  (cmp_regs_status)
   );
@@ -138,14 +140,14 @@ module wkl_cmp_directed_tb;
     seq_cmp_snapshot.cluster_signature = signatures;
     @(negedge clk);
     seq_cmp_snapshot.valid = 1'b0;
-    if (cmp_seq_busy !== 1'b1) fail("busy during the vote");
+    if (cmp_seq_busy !== 1'b1 || cmp_seq_vote_busy !== 1'b1) fail("busy during the vote");
     repeat (40) @(negedge clk);
     check_known("after the vote");
     if (vote_count != 1) fail($sformatf("%0d vote results", vote_count));
     if (seen_vote !== {1'b1, 10'd7, 1'b0, 32'hDEADBEEF}) fail($sformatf("vote %h", seen_vote));
     if (cmp_regs_status.vote_fail[12] !== {1'b1, 10'd7}) fail("vote fail of cluster 12");
     if (cmp_seq_failed !== 16'h1208) fail($sformatf("failed clusters %h", cmp_seq_failed));
-    if (cmp_seq_busy !== 1'b0) fail("busy after the vote");
+    if (cmp_seq_busy !== 1'b0 || cmp_seq_vote_busy !== 1'b0) fail("busy after the vote");
 
     // Pop the three entries in order
     expect_head(1'b0, 3, 16'h0001, 8'd5, 16'h0102);

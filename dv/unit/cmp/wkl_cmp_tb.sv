@@ -31,6 +31,7 @@ module wkl_cmp_tb #(
   vote_t cmp_seq_vote;
   cluster_mask_t cmp_seq_failed;
   logic cmp_seq_busy;
+  logic cmp_seq_vote_busy;
   logic regs_cmp_fifo_pop;
   cmp_status_t cmp_regs_status;
 
@@ -45,6 +46,7 @@ module wkl_cmp_tb #(
       .cmp_seq_vote     (cmp_seq_vote),
       .cmp_seq_failed   (cmp_seq_failed),
       .cmp_seq_busy     (cmp_seq_busy),
+      .cmp_seq_vote_busy(cmp_seq_vote_busy),
       .regs_cmp_fifo_pop(regs_cmp_fifo_pop),
       .cmp_regs_status  (cmp_regs_status)
   );
@@ -368,9 +370,9 @@ module wkl_cmp_tb #(
     compactor_tag.last_shift = random_below(2) == 0;
     compactor_tag.interval_end = random_below(2) == 0;
 
-    // Snapshots go out only while the comparator is free, as the sequencer does
+    // Snapshots go out only while the vote is free, as the sequencer does
     seq_cmp_snapshot = '0;
-    if (snapshot_pending && !cmp_seq_busy && !clear) begin
+    if (snapshot_pending && !cmp_seq_vote_busy && !clear) begin
       seq_cmp_snapshot = snapshot_next;
       snapshot_pending = 1'b0;
     end else if (snapshot_pending && (cycle - snapshot_pending_cycle > SnapshotWaitBound)) begin

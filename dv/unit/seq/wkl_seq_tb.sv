@@ -38,6 +38,10 @@ module wkl_seq_tb;
   vote_t cmp_seq_vote;
   cluster_mask_t cmp_seq_failed;
   logic cmp_seq_busy;
+  logic cmp_seq_vote_busy;
+
+  // The comparator model is busy only while it votes
+  assign cmp_seq_vote_busy = cmp_seq_busy;
   quiesce_seq_t quiesce_seq;
   logic decomp_synced;
   logic regs_seq_hist_read;
@@ -82,6 +86,7 @@ module wkl_seq_tb;
       .cmp_seq_vote           (cmp_seq_vote),
       .cmp_seq_failed         (cmp_seq_failed),
       .cmp_seq_busy           (cmp_seq_busy),
+      .cmp_seq_vote_busy      (cmp_seq_vote_busy),
       .quiesce_seq            (quiesce_seq),
       .decomp_synced          (decomp_synced),
       .regs_seq_hist_read     (regs_seq_hist_read),
