@@ -183,6 +183,10 @@ ordered reset, isolation and macro write block at every test pulse).
        majority and the golden check fences clusters 0 to 7. Capture disabled in
        clusters 0 to 7 gives the same split.
      - Intervals and history, Result
+   * - interval_handoff_full_push
+     - Four clusters with chain 9 inverted fail every shift cycle of a two-interval
+     session at L = 4, and both interval snapshots still reach the vote and the history.
+     - Intervals and history
    * - compare_isolation
      - The harness's shared partition splits clusters when isolation is off, and a
        session with isolation on at every capture pulse shows no fail.
