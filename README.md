@@ -245,24 +245,26 @@ them and the RTL of `quiesce`, `regs` and `collar` changed too. `tap`, `occ`, `s
 `occ` and `seq` ran on the RTL of this version's previous closure (`tester_io` and `cmp`
 for release 1.0.0), in which nothing that those units contain or face has changed since.
 `mbist` routed on its first run under the new input budget, with no violation left
-after five passes of the router. These are the figures of release 1.1.0. Of the
-stored-pattern changes since, only the new pattern fetch unit (`fetch`) has been laid
-out. The changes to `seq`, `occ`, `regs`, `stimulus`, `quiesce` and the slices have not
+after five passes of the router. These are the figures of release 1.1.0, except
+for `fetch`, `tap`, `occ`, `quiesce`, `regs`, `slice` and `slice_shared`. `fetch` was laid
+out when it was added. The other six ran on the RTL of the stored-pattern version with the
+clock uncertainty set on every clock, `tck` included, at two cores each beside each
+other. `seq`, `cmp` and `stimulus` have not been laid out since the stored-pattern changes
 (see the known issues).
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result (`make pnr-UNIT`) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `tap` | 1,619 | 231.3 | 43.7% | +109.8 / +216.5 | +29.7 / +17.6 | 0 | 0 | pass |
-| `occ` | 2,107 | 265.4 | 18.8% | +119.2 / +163.6 | +20.6 / +10.0 | 0 | 0 | pass |
-| `quiesce` | 3,672 | 427.7 | 49.3% | +12.6 / +88.3 | +20.4 / +16.1 | 0 | 0 | pass |
+| `tap` | 1,674 | 237.5 | 44.7% | +113.2 / +216.4 | +26.4 / +17.2 | 0 | 0 | pass |
+| `occ` | 2,218 | 274.7 | 18.9% | +42.0 / +127.5 | +23.8 / +8.3 | 0 | 0 | pass |
+| `quiesce` | 3,955 | 458.7 | 49.1% | -14.9 / +69.9 | +23.2 / +18.6 | 0 | 0 | fail, setup at WC (first attempt on this version) |
 | `tester_io` | 1,436 | 181.4 | 10.0% | +797.8 / +901.1 | +36.4 / +18.2 | 0 | 0 | pass |
 | `stimulus` | 7,886 | 1,043.6 | 20.2% | +16.6 / +112.3 | +29.7 / +17.6 | 0 | 0 | pass |
 | `seq` | 9,676 | 1,431.8 | 24.1% | +8.4 / +108.2 | +38.8 / +11.2 | 0 | 0 | pass |
-| `regs` | 22,065 | 2,449.4 | 22.4% | +29.3 / +188.2 | +24.9 / +14.9 | 0 | 0 | pass |
+| `regs` | | | | | | | | fail, pin placement (4,506 pins for 4,444 places at utilisation 18%) |
 | `cmp` | 27,129 | 3,923.6 | 42.0% | +12.0 / +213.0 | +24.7 / +15.1 | 0 | 0 | pass |
-| `slice` | 6,062 | 703.8 | 29.4% | +209.1 / +316.7 | +39.8 / +18.4 | 0 | 0 | pass |
+| `slice` | 6,074 | 708.3 | 29.2% | +194.0 / +306.9 | +32.6 / +17.6 | 0 | 0 | pass |
 | `collar` | 5,634 | 761.7 | 27.6% | +392.7 / +588.2 | +37.0 / +18.2 | 0 | 0 | pass |
-| `slice_shared` | 6,028 | 702.0 | 29.2% | +196.9 / +309.8 | +30.5 / +15.1 | 0 | 0 | pass |
+| `slice_shared` | 6,190 | 717.2 | 29.6% | +211.0 / +318.3 | +23.0 / +18.1 | 0 | 0 | pass |
 | `mbist` | 43,047 | 5,346.0 | 49.7% | +23.3 / +247.9 | +28.4 / +16.5 | 0 | 0 | pass |
 | `fetch` | 13,297 | 1,991.6 | 28.3% | +33.0 / +283.3 | +47.1 / +5.7 | 0 | 0 | pass |
 
@@ -272,12 +274,38 @@ Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make 
 reports them without failing. Missing features, unmet targets and known weaknesses:
 
 - Stored-pattern sessions are not yet released. Their specification, RTL, tests,
-  proof, mutants, synthesis and netlist run are in place, and the new `fetch` unit passes
-  `make pnr`, but `seq`, `occ`, `regs`, `stimulus`, `quiesce`, `slice` and
-  `slice_shared`, whose RTL or budgets the addition changed, have not been laid out
-  again. The budgets of the nets between `seq` and `fetch` (1,300 ps for the start,
+  proof, mutants, synthesis and netlist run are in place. `fetch`, `tap`, `occ`, `slice`
+  and `slice_shared` pass `make pnr` on this version. `quiesce` misses setup at WC by
+  14.9 ps on its first run, and `regs` stops at pin placement, since the stored-pattern
+  ports raised its pin count above what its die edge holds at 18% utilisation. `seq`,
+  `cmp` and `stimulus` have not been laid out again, and neither has `fetch` since the
+  interval hand-off changed the sequencer's ports. The budgets of the nets between `seq` and `fetch` (1,300 ps for the start,
   abort and clear) were set to match the MBIST start, not measured, and only the fetch
   side has been timed against them.
+- `interval_handoff_full_push` fails on its reference-model pre-check (no vote fail
+  predicted for cluster 0 where the specification expects interval 0), so it does not
+  yet show the sequencer's snapshot hand-off, which no longer waits for the fail pushes.
+  It is on the known-issues list. The comparator and sequencer unit tests pass with the
+  new hand-off.
+- Found against this version and not yet mended:
+  - After an abort, the shift pulses still in flight (up to three edges after the
+    sequencer takes the abort) are masked without the mask stream, because the
+    decompressor clears its entries when the session phase ends. In a stored-pattern
+    session an unknown value that the image masks can then fence good clusters, and in a
+    compressed session the output channels can carry the unmasked word.
+  - An error beat accepted on the edge that takes a `CTRL.ABORT` is not recorded
+    (`ERROR.IMAGE` and the cause stay clear), because the fetch unit judges the beat
+    one edge later, against its running flag of that edge.
+  - An image error whose abort reaches the sequencer after CHECK has ended is recorded
+    as `ERROR.IMAGE` beside a passing result.
+  - The bus reset reaches core flops of the fetch unit and the sequencer's start
+    permission without a synchronizer, so a bus reset near a core edge can stop the
+    fetch unit without an abort and leave the session to the watchdog.
+  - A core reset on the edge that hands a burst to the drain stage can offer it with
+    `ARCACHE` and `ARPROT` cleared, because the drain stage loads them straight from
+    flops that the core reset clears.
+  - The netlist reset check of `make gls` leaves the AXI4 ports and the sixth alarm bit
+    unchecked and does not drive `rst_axi_n`.
 - The tests of an error response, a silent memory, a bus reset or an abort in a
   stored-pattern session check the result, classes, cause, bad address, counters, fence
   and fail log, but not the partial signatures, because the model cannot tell at which
@@ -330,10 +358,10 @@ reports them without failing. Missing features, unmet targets and known weakness
 - `.ci/run` has not been measured on an idle two-core machine. It took 913 s on an
   otherwise idle eight-core machine at two tests at a time, and the CI's two-core run
   of release 1.0.1 took 1,493 s.
-- The thinnest setup margins after detailed routing are in `seq` (+8.4 ps, from the
-  controller's chain busy to STATUS.START_ALLOWED), `cmp` (+12.0 ps, from the fail
-  FIFO's count through its empty decode to the status) and `quiesce` (+12.6 ps). The thinnest hold margins
-  at the fast corner are in `occ` (+10.0 ps) and `seq` (+11.2 ps).
+- The thinnest setup margins after detailed routing among the passing units are in
+  `seq` (+8.4 ps, from the controller's chain busy to STATUS.START_ALLOWED) and `cmp`
+  (+12.0 ps, from the fail FIFO's count through its empty decode to the status). The
+  thinnest hold margins at the fast corner are in `occ` (+8.3 ps) and `seq` (+11.2 ps).
 - With some random power-up values (Verilator `+verilator+seed+4` and `+7`, not the seed
   that CI uses) the TAP crossing's bound checker fires at the first TCK edges of a
   hybrid test, before any TAP access. The TCK side's core-reset synchronizer can power
