@@ -440,6 +440,30 @@ test or run that covers it. Test names refer to the tests of ``make test``.
      - The address of the word holding the check word is kept when the check word is
        taken, as the pattern number's is.
      - ``stored_random_errors``, ``stored_hybrid_random_errors``
+   * - V-19
+     - With four or more clusters failing in every shift cycle, every word fills all four
+       push slots and the comparator's busy flag never falls between passes at settle 1
+       with a single pulse. The sequencer handed snapshots over only while that flag was
+       low, so each new interval end overwrote the pending snapshot. With N = 66 and
+       L = 4, ``HIST_STATUS`` read 1, ``PROGRESS[31:16]`` read 1 and the four failing
+       clusters were voted failing in interval 1 instead of 0.
+     - high
+     - The comparator gives the vote's busy flag on its own, and the sequencer hands a
+       snapshot over as soon as the vote is free, since the vote keeps its own copy of
+       the signatures. The full busy flag still tells the sequencer when the first fails
+       are final.
+     - ``unit_cmp``, ``unit_seq``, the checkers' ``snapshot_when_free_a`` and
+       ``snapshot_when_idle_a`` and ``no_snapshot_overrun_a`` in every top-level test.
+       ``interval_handoff_full_push`` is meant to show the case, but it fails on its own
+       model pre-check and is a known issue.
+   * - V-20
+     - The clock uncertainty was set on every clock before ``tck`` was created, so every
+       TCK-to-TCK path was signed off against no uncertainty, and the TAP unit's hold
+       slack of +17.6 ps at BC was not checked against the 20 ps that every other clock
+       must meet.
+     - medium
+     - The uncertainty is set once every clock exists.
+     - ``make pnr-tap`` (hold +17.2 ps at BC with the uncertainty)
    * - M-01
      - Cluster 3's collar has three failing addresses and two spares, and cluster 5's
        collar fails at one address and takes a spare. An all-or-nothing commit keeps
