@@ -368,7 +368,8 @@ core reset, so ``PLL_UNLOCKED`` reads 1 in the first cycles after a core reset, 
 Bits 11 to 13 clear in the SEED phase of a session, together with ``PROGRESS``,
 ``HIST_STATUS``, the fail FIFO and the first-fail and vote registers, so a session
 aborted before SEED leaves them as the previous session left them. RESULT keeps its value
-until the next session ends.
+until the next session ends. ``PROGRESS[15:0]`` reads p in pass p. In pass N and after the
+session it reads N, and 0xFFFF when N is 65,536.
 
 Session phases
 ~~~~~~~~~~~~~~
@@ -515,7 +516,9 @@ A ``CTRL`` write with ``START`` set that is not accepted fails with ``apb_pslver
 includes a write with both ``START`` and ``ABORT`` set, because an abort wins over a start
 in the same cycle. A start accepted in cycle t shows ``BUSY`` from cycle t+1 on and
 increments ``COUNT_RUN``. When a TAP or APB start and a scheduler start meet in one cycle,
-the session starts once and the scheduler's attempt counts as skipped.
+the session starts once and the scheduler's attempt counts as skipped. A ``CTRL.ABORT``
+served in the cycle of a scheduler attempt refuses it, and the attempt counts in
+``COUNT_SKIP``.
 
 ``CTRL.MBIST_START`` starts an MBIST session under the same rules (section "Memory
 BIST"), and ``CTRL.STORED_START`` starts a stored-pattern session under the rules of
@@ -534,12 +537,15 @@ passes (SHIFT) with a capture window (CAPTURE) between consecutive passes, then 
 RESTORE and RELEASE, and returns to IDLE. A stored-pattern session adds HEADER before
 QUIESCE and FILL after SEED (section "Phases of a stored-pattern session").
 
-QUIESCE raises ``lbist_acc_quiesce_req`` and waits for ``acc_lbist_quiesce_ack``. If the
-acknowledge has not arrived after ``QUIESCE_TIMEOUT`` cycles, the request is withdrawn,
-the session goes to RELEASE with a watchdog error and result aborted, and nothing else
-has been switched. With the request rising on edge Q, the acknowledge must be
-sampled high by edge Q + T - 2, where T is ``QUIESCE_TIMEOUT``, so a value below 3 times
-out every session in QUIESCE. HOLD engages the wrappers, sets ``lbist_part_iso`` and
+QUIESCE raises ``lbist_acc_quiesce_req`` on edge Q and waits for
+``acc_lbist_quiesce_ack``. Q is the edge on which ``BUSY`` rises after a start from APB
+or the TAP, one edge later after a scheduler start, and the edge after the one that
+accepts the header in a stored-pattern session. The acknowledge must be sampled high by
+edge Q + T - 2, where T is ``QUIESCE_TIMEOUT``, so a value below 3 times out every
+session in QUIESCE. The timeout is taken on edge Q + T - 1, where HOLD would have begun,
+so RELEASE begins there and the request falls on Q + T. Nothing else has been switched.
+The session has result aborted, sets ``ERROR.WATCHDOG`` and ``ERROR.ABORT`` and
+increments ``COUNT_ABORT``, as after a release timeout. HOLD engages the wrappers, sets ``lbist_part_iso`` and
 ``lbist_part_macro_wblock`` on every partition. SWITCH stops the functional clocks and
 raises scan enable. SEED loads seed 0 into the PRPG and clears the MISRs, the
 comparator's first-fail registers, vote results, the fail FIFO, the drop counter and the
@@ -547,7 +553,8 @@ history.
 
 HOLD begins on edge H, one edge after the first edge on which the block samples the
 acknowledge high while the request is high. The wrappers hold, and ``lbist_part_iso``
-and ``lbist_part_macro_wblock`` rise, on edge H + 1, and the next phase (SWITCH, or
+and ``lbist_part_macro_wblock`` rise, on edge H + 1. They hold the value that
+``acc_wrap_out`` has in the cycle that ends on edge H + 1. The next phase (SWITCH, or
 MARCH in an MBIST session) begins on edge H + 3. HOLD therefore lasts three cycles in
 both session types. For example, an acknowledge that rises on edge 84 is sampled on
 edge 85, HOLD begins on 86, the wrappers hold from 87 and SWITCH begins on 89.
@@ -560,12 +567,13 @@ RESTORE brings every partition back to functional operation:
 
 1. scan enable falls (if it is high) and settles for S cycles with no clock pulse,
 2. every ``lbist_part_rst_n`` is asserted, and then the functional clocks run again,
-3. after 8 functional clock cycles the shared partition's reset is released, and
-   cluster c's reset is released 4 (c + 1) cycles after that,
+3. the shared partition's reset is released, and then each cluster's in turn,
 4. the PE clock force, macro hold and macro write block are already off by then.
 
-When the resets are asserted on edge E, the first functional pulse comes on edge E + 2.
-E is never the edge on which scan enable falls, also at S = 1.
+When the resets are asserted on edge E, the functional pulses come from edge E + 2 on.
+The shared partition's reset is released on edge E + 10, after the pulses of edges E + 2
+to E + 9, and cluster c's on edge E + 10 + 4 (c + 1). E is never the edge on which scan
+enable falls, also at S = 1.
 
 RELEASE releases the wrappers, clears ``lbist_part_iso`` and drops the quiesce request,
 then waits until the acknowledge is low. The result is then posted, ``BUSY`` falls, and
@@ -737,6 +745,14 @@ failed or the shared signature differs from its golden value, and pass otherwise
 failed session sets ``ERROR.SIGNATURE`` and increments ``COUNT_FAIL``. Every cluster
 that failed is set in ``FENCE``, also when the session is aborted after the failure was
 seen. ``FENCE`` drives ``lbist_soc_fence`` and is cleared only by software.
+
+CHECK waits until the last interval has been voted and written to the history. Let D be
+the edge on which the block first sees that done, and in a stored-pattern session also
+the trailer checked (section "Trailer and result"). With the golden check, which takes
+one partition a cycle, clusters first and the shared partition last, RESTORE begins on
+edge D + 19. Without it (``GOLDEN_ENABLE`` clear, or a trailer CRC mismatch) RESTORE
+begins on D + 1. The time from the last shift pulse of pass N to D is free. In a
+stored-pattern session it depends on memory latency and is bounded by the watchdog.
 
 Session end
 ~~~~~~~~~~~
@@ -1191,9 +1207,9 @@ high at that moment is completed with status CORE_RESET within four rising edges
 ``tck``. A core reset that falls after both are low, while REG_ACCESS still reads
 PENDING, ends the access either with CORE_RESET or with the outcome it would have had
 without the reset. The TCK side counts the core as in reset until the fourth rising edge
-of ``tck`` after ``rst_core_n`` rises (the fifth when the release meets a rising edge),
-and an access whose issuing edge falls in that time completes at once with CORE_RESET
-and is not executed. After a core reset the core ignores a request until it has seen the
+of ``tck`` after ``rst_core_n`` rises (the fifth when the release meets a rising edge).
+An access whose issuing edge falls before that edge completes at once with CORE_RESET
+and is not executed, and one whose issuing edge is that edge or a later one is executed. After a core reset the core ignores a request until it has seen the
 request low, so no access is executed twice or invented. When a TAP reset and a core
 reset both meet one outstanding access, the status reads NONE if the core reset came
 before the core acknowledged the access, and DISCARDED or NONE otherwise, depending on
@@ -2261,9 +2277,10 @@ Record check
 The block checks every record before the pass that uses its masks shifts. Record p is
 good when its pattern number is p mod 65,536 and its check word equals the CRC-16 of its
 pattern number and mask words (section "Image format"). A wrong pattern number is cause
-NUMBER, and a wrong check word with the right number is cause CHECK. The words arrive in
-record order, so the check is done during the record's init periods, and for record N
-at the end of its mask periods. The first shift period of pass p is taken only once
+NUMBER, and a wrong check word with the right number is cause CHECK. A record is checked
+when its check word leaves the prefetch buffer, so record 0 can be found bad in any phase
+from QUIESCE to FILL, and the abort then has the outcome of an abort in that phase. The
+first shift period of pass p is taken only once
 record p has been found good. Record 0 is checked too, although pass 0's unload is not
 compacted.
 
