@@ -1456,7 +1456,11 @@ block output must be at its reset value at the end of reset and known in both cl
 phases for 64 cycles after it, with each partition clock equal to ``clk_core``. Among
 them are the MBIST-active levels and the command valid bits, which must be 0, and the
 repair-chain controls. Every collar's fail bit and macro enables must be known and 0,
-and its chain output known, over the same samples.
+and its chain output known, over the same samples. ``rst_axi_n`` is released three cycles
+after ``rst_core_n``, and the AXI4 inputs stay idle. The read master's outputs must be at
+their reset values, with ``lbist_axi_rready`` rising at the third edge after the bus reset
+is released. After the 64 cycles a bus reset alone is applied for six cycles with
+``rst_core_n`` high, and every output is checked through it and for 16 cycles after it.
 
 ``gls_sim_wkl_lbist_insys`` and ``gls_sim_wkl_lbist_hybrid`` run ``compare_one_fault``
 of the harness on the netlist in Verilator, and ``gls_mbist_wkl_lbist_insys`` and

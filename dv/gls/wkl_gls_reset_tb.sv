@@ -7,7 +7,9 @@
 // released, rst_por_n first. Every output of the block must show its reset value at the
 // end of reset and stay known afterwards, sampled in both phases of clk_core, and so must
 // the control outputs of every collar. A partition clock counts as known when it equals
-// clk_core or 0. A read of ID then checks the three-cycle APB access on the netlist.
+// clk_core or 0. rst_axi_n is released a few cycles after rst_core_n, and once the block
+// is out of reset a bus reset alone is applied with rst_core_n held high. The AXI inputs
+// stay idle throughout. A read of ID then checks the three-cycle APB access on the netlist.
 `timescale 1ns / 1ps
 
 `ifdef WKL_GLS_HYBRID
@@ -28,7 +30,13 @@ module wkl_gls_reset_tb;
   localparam int NumClusters = 16;
   localparam int NumChannels = 16;
   localparam int AccWidth = 32;
-  localparam int ErrorClasses = 5;
+  localparam int ErrorClasses = 6;
+  localparam int AxiAddrWidth = 40;
+  localparam int AxiLenWidth = 8;
+  localparam int AxiIdWidth = 4;
+  localparam int AxiCacheWidth = 4;
+  localparam int AxiProtWidth = 3;
+  localparam int AxiDataWidth = 64;
   localparam int MemBits = NumPartitions * 32;
   localparam int MemCmdWidth = 20;
   localparam int MemCmdBits = NumPartitions * MemCmdWidth;
@@ -40,6 +48,9 @@ module wkl_gls_reset_tb;
   localparam realtime TckOffset = 3.3ns;
   localparam int ResetCycles = 12;
   localparam int PorLeadCycles = 2;
+  localparam int AxiLagCycles = 3;
+  localparam int BusResetCycles = 6;
+  localparam int AxiReleaseEdges = 3;
   localparam int CheckCycles = 64;
   localparam int MaxMessages = 20;
   localparam logic [11:0] IdOffset = 12'h000;
@@ -51,6 +62,7 @@ module wkl_gls_reset_tb;
 
   logic clk_core;
   logic rst_core_n;
+  logic rst_axi_n;
   logic pll_lock;
   logic soc_lbist_abort;
   logic apb_psel;
@@ -93,6 +105,21 @@ module wkl_gls_reset_tb;
   logic tdi;
   logic tdo;
   logic tdo_en;
+  logic lbist_axi_arvalid;
+  logic [AxiAddrWidth-1:0] lbist_axi_araddr;
+  logic [AxiLenWidth-1:0] lbist_axi_arlen;
+  logic [2:0] lbist_axi_arsize;
+  logic [1:0] lbist_axi_arburst;
+  logic [AxiIdWidth-1:0] lbist_axi_arid;
+  logic [AxiCacheWidth-1:0] lbist_axi_arcache;
+  logic [AxiProtWidth-1:0] lbist_axi_arprot;
+  logic axi_lbist_arready;
+  logic axi_lbist_rvalid;
+  logic [AxiDataWidth-1:0] axi_lbist_rdata;
+  logic [1:0] axi_lbist_rresp;
+  logic axi_lbist_rlast;
+  logic [AxiIdWidth-1:0] axi_lbist_rid;
+  logic lbist_axi_rready;
   logic [NumChannels-1:0] tester_lbist_chan;
   logic [NumChannels-1:0] lbist_tester_chan;
   logic lbist_tester_strobe;
@@ -142,6 +169,22 @@ module wkl_gls_reset_tb;
       .mem_lbist_fail         (mem_lbist_fail),
       .lbist_mem_chain        (lbist_mem_chain),
       .mem_lbist_chain        (mem_lbist_chain),
+      .rst_axi_n              (rst_axi_n),
+      .lbist_axi_arvalid      (lbist_axi_arvalid),
+      .lbist_axi_araddr       (lbist_axi_araddr),
+      .lbist_axi_arlen        (lbist_axi_arlen),
+      .lbist_axi_arsize       (lbist_axi_arsize),
+      .lbist_axi_arburst      (lbist_axi_arburst),
+      .lbist_axi_arid         (lbist_axi_arid),
+      .lbist_axi_arcache      (lbist_axi_arcache),
+      .lbist_axi_arprot       (lbist_axi_arprot),
+      .axi_lbist_arready      (axi_lbist_arready),
+      .axi_lbist_rvalid       (axi_lbist_rvalid),
+      .axi_lbist_rdata        (axi_lbist_rdata),
+      .axi_lbist_rresp        (axi_lbist_rresp),
+      .axi_lbist_rlast        (axi_lbist_rlast),
+      .axi_lbist_rid          (axi_lbist_rid),
+      .lbist_axi_rready       (lbist_axi_rready),
 `ifdef WKL_GLS_HYBRID
       .tck                    (tck),
       .trst_n                 (trst_n),
@@ -331,6 +374,15 @@ module wkl_gls_reset_tb;
     if ($isunknown(lbist_mem_active)) fail({"lbist_mem_active unknown ", phase});
     if ($isunknown(lbist_mem_cmd)) fail({"lbist_mem_cmd unknown ", phase});
     if ($isunknown(lbist_mem_chain)) fail({"lbist_mem_chain unknown ", phase});
+    if ($isunknown(lbist_axi_arvalid)) fail({"lbist_axi_arvalid unknown ", phase});
+    if ($isunknown(lbist_axi_araddr)) fail({"lbist_axi_araddr unknown ", phase});
+    if ($isunknown(lbist_axi_arlen)) fail({"lbist_axi_arlen unknown ", phase});
+    if ($isunknown(lbist_axi_arsize)) fail({"lbist_axi_arsize unknown ", phase});
+    if ($isunknown(lbist_axi_arburst)) fail({"lbist_axi_arburst unknown ", phase});
+    if ($isunknown(lbist_axi_arid)) fail({"lbist_axi_arid unknown ", phase});
+    if ($isunknown(lbist_axi_arcache)) fail({"lbist_axi_arcache unknown ", phase});
+    if ($isunknown(lbist_axi_arprot)) fail({"lbist_axi_arprot unknown ", phase});
+    if ($isunknown(lbist_axi_rready)) fail({"lbist_axi_rready unknown ", phase});
     if ($isunknown(tdo)) fail({"tdo unknown ", phase});
     if ($isunknown(tdo_en)) fail({"tdo_en unknown ", phase});
     if ($isunknown(lbist_tester_chan)) fail({"lbist_tester_chan unknown ", phase});
@@ -352,6 +404,19 @@ module wkl_gls_reset_tb;
     for (int partition = 0; partition < NumPartitions; partition++) begin
       command_valid[partition] = lbist_mem_cmd[partition*MemCmdWidth+MemCmdWidth-1];
     end
+  endfunction
+
+  // Rising edges of clk_core since rst_axi_n rose, up to the edge that starts the drain
+  // stage's first cycle out of reset
+  int axi_edges;
+
+  always @(posedge clk_core or negedge rst_axi_n) begin
+    if (!rst_axi_n) axi_edges <= 0;
+    else if (axi_edges < AxiReleaseEdges) axi_edges <= axi_edges + 1;
+  end
+
+  function automatic logic rready_expected();
+    return rst_axi_n === 1'b1 && axi_edges >= AxiReleaseEdges;
   endfunction
 
   // Reset values of the interface specification, which hold until a session starts.
@@ -379,6 +444,16 @@ module wkl_gls_reset_tb;
     if (command_valid() !== '0) fail({"lbist_mem_cmd valid bits not 0 ", phase});
     if (lbist_mem_cmd !== '0) fail({"lbist_mem_cmd not 0 ", phase});
     if (lbist_mem_chain !== '0) fail({"lbist_mem_chain not 0 ", phase});
+    if (lbist_axi_arvalid !== 1'b0) fail({"lbist_axi_arvalid not 0 ", phase});
+    if (lbist_axi_araddr !== '0) fail({"lbist_axi_araddr not 0 ", phase});
+    if (lbist_axi_arlen !== '0) fail({"lbist_axi_arlen not 0 ", phase});
+    if (lbist_axi_arsize !== 3'd3) fail({"lbist_axi_arsize not 3 ", phase});
+    if (lbist_axi_arburst !== 2'd1) fail({"lbist_axi_arburst not 1 ", phase});
+    if (lbist_axi_arid !== '0) fail({"lbist_axi_arid not 0 ", phase});
+    if (lbist_axi_arcache !== '0) fail({"lbist_axi_arcache not 0 ", phase});
+    if (lbist_axi_arprot !== '0) fail({"lbist_axi_arprot not 0 ", phase});
+    if (lbist_axi_rready !== rready_expected())
+      fail($sformatf("lbist_axi_rready %b, expected %b %s", lbist_axi_rready, rready_expected(), phase));
     if (tdo !== 1'b0) fail({"tdo not 0 ", phase});
     if (tdo_en !== 1'b0) fail({"tdo_en not 0 ", phase});
     if (lbist_tester_chan !== '0) fail({"lbist_tester_chan not 0 ", phase});
@@ -412,6 +487,7 @@ module wkl_gls_reset_tb;
     // Inputs at defined values, APB and accelerator idle, TAP held in Test-Logic-Reset
     // by TMS
     rst_core_n = 1'b0;
+    rst_axi_n = 1'b0;
     trst_n = 1'b0;
     collar_por_n = 1'b0;
     pll_lock = 1'b1;
@@ -432,6 +508,12 @@ module wkl_gls_reset_tb;
     tms = 1'b1;
     tdi = 1'b0;
     tester_lbist_chan = '0;
+    axi_lbist_arready = 1'b0;
+    axi_lbist_rvalid = 1'b0;
+    axi_lbist_rdata = '0;
+    axi_lbist_rresp = '0;
+    axi_lbist_rlast = 1'b0;
+    axi_lbist_rid = '0;
 
     // Resets low with the clocks stopped, then running
     #(10ns);
@@ -452,13 +534,20 @@ module wkl_gls_reset_tb;
     end
 
     // Release the resets in the low phase of their clocks, the collars' power-on reset
-    // first
+    // first and the bus reset last. The bus reset gets its own release, because the
+    // interconnect leaves reset on its own schedule.
     @(negedge tck);
     trst_n = 1'b1;
     @(negedge clk_core);
     collar_por_n = 1'b1;
     repeat (PorLeadCycles) @(negedge clk_core);
     rst_core_n = 1'b1;
+    fork
+      begin
+        repeat (AxiLagCycles) @(negedge clk_core);
+        rst_axi_n = 1'b1;
+      end
+    join_none
 
     // Known outputs and functional values after reset
     repeat (CheckCycles) begin
@@ -470,6 +559,34 @@ module wkl_gls_reset_tb;
       #(CoreHalfPeriod / 2);
       check_known("after reset, clk_core low");
       check_values("after reset, clk_core low");
+    end
+
+    // Bus reset alone, with rst_core_n high. The read master returns to its reset values
+    // and the rest of the block must not move.
+    @(negedge clk_core);
+    rst_axi_n = 1'b0;
+    repeat (BusResetCycles) begin
+      @(posedge clk_core);
+      #(CoreHalfPeriod / 2);
+      check_known("in bus reset, clk_core high");
+      check_values("in bus reset, clk_core high");
+      @(negedge clk_core);
+      #(CoreHalfPeriod / 2);
+      check_known("in bus reset, clk_core low");
+      check_values("in bus reset, clk_core low");
+    end
+
+    @(negedge clk_core);
+    rst_axi_n = 1'b1;
+    repeat (CheckCycles / 4) begin
+      @(posedge clk_core);
+      #(CoreHalfPeriod / 2);
+      check_known("after bus reset, clk_core high");
+      check_values("after bus reset, clk_core high");
+      @(negedge clk_core);
+      #(CoreHalfPeriod / 2);
+      check_known("after bus reset, clk_core low");
+      check_values("after bus reset, clk_core low");
     end
 
     // One read of ID, which must complete in exactly three cycles
@@ -501,7 +618,8 @@ module wkl_gls_reset_tb;
 
   // Cycle watchdog
   initial begin
-    #(10ns + 2 * CoreHalfPeriod * (ResetCycles + PorLeadCycles + 2 * CheckCycles + 64) + 8 * TckHalfPeriod);
+    #(10ns + 2 * CoreHalfPeriod * (ResetCycles + PorLeadCycles + 3 * CheckCycles + BusResetCycles + 64)
+      + 8 * TckHalfPeriod);
     $display("FAIL gls_reset %s: watchdog", BuildName);
     $fatal(1);
   end
