@@ -187,7 +187,7 @@ measured it.
 | cubes of 1,500 specified bits that encode for 16 channels, 4 init cycles, solved by galois | at least 95% | 100.0% (1,000 of 1,000; the packed elimination agrees on 1,000 of 1,000) | `make encode` |
 | detected faults attributed to the right cluster and interval | at least 98% | 100.00% (2,000 of a fixed random sample of 2,000 of the 119,489 detected faults) | `make attribution` |
 | the same, faults first detected in intervals 0 to 3 | at least 98% | 12 of 12 | `make test` (`attrib_sample`) |
-| block and collar netlists started from unknown values in Icarus, every block output (the six alarm bits and the AXI4 read master included) and every collar's fail bit, chain output and macro enables known after reset, then a bus reset alone, then one APB read | every output | all known and at their reset values (MBIST-active levels, command valid bits, collar fail bits, macro enables, `lbist_axi_arvalid` and `lbist_axi_rready` in bus reset 0), and the read of `ID` completes in three cycles, both builds | `make gls` |
+| block and collar netlists started from unknown values in Icarus, every block output and every collar's fail bit, chain output and macro enables known after reset, then one APB read | every output | with the bench before it took the AXI4 read master, `rst_axi_n` and the sixth alarm bit: all known and at their reset values (MBIST-active levels, command valid bits, collar fail bits and macro enables 0), and the read of `ID` completes in three cycles, both builds. The bench now also drives `rst_axi_n` (with a bus reset alone) and checks every AXI4 output and all six alarm bits, but it has been run only on the RTL in Verilator, not on a netlist | `make gls` |
 | synthesized netlist in the harness top with collar netlists passes `compare_one_fault`, a memory BIST session with repairs (`mbist_stuck_at`) and a stored-pattern session (`stored_smoke`) | pass | all three pass on both builds | `make gls` |
 | collar at the harness's five sizes, slow corner, before placement | 0 or more | 477 to 3,553 cells, setup +574.1 ps or more | `make gls-collars` (run by `make gls`) |
 | March C- over 4,096 words, one background and one pass | 40,960 core cycles | 40,960, checked cycle by cycle | `make test` (`unit_mbist`) |
@@ -304,8 +304,8 @@ reports them without failing. Missing features, unmet targets and known weakness
   - A core reset on the edge that hands a burst to the drain stage can offer it with
     `ARCACHE` and `ARPROT` cleared, because the drain stage loads them straight from
     flops that the core reset clears.
-  - The netlist reset check of `make gls` leaves the AXI4 ports and the sixth alarm bit
-    unchecked and does not drive `rst_axi_n`.
+  - The netlist reset check of `make gls` now drives `rst_axi_n` and checks the AXI4
+    outputs and all six alarm bits, but `make gls` has not been run with it.
 - The tests of an error response, a silent memory, a bus reset or an abort in a
   stored-pattern session check the result, classes, cause, bad address, counters, fence
   and fail log, but not the partial signatures, because the model cannot tell at which
