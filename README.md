@@ -194,11 +194,14 @@ measured it.
 | MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
 | collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,866 cells, 694.6 um2, setup +598.5 ps | `make synth-collar` |
 
-`.ci/run` on a clean clone of this version (before its last README change) with an
-empty HOME (lint, elab and the 298 tests of `make test`), two tests at a time on an
-otherwise idle eight-core machine, took 913 s (15 minutes): 298 passed, 0 failed. Its
-longest tests were `attrib_sample` (352 s), the two full-size sessions (278 s and
-283 s), `ref_cluster_netlist` (139 s) and `formal` (101 s). For release 1.1.0, `.ci/run`
+`.ci/run` on a clean clone of this version's RTL and tests (before the later changes to
+the documents and the netlist reset bench) with an empty HOME (lint, elab and the 299
+tests of `make test`), six tests at a time (`TEST_JOBS=6`) on an eight-core machine
+beside other builds, took 1,340 s: 298 passed, 0 failed, and the known issue
+`interval_handoff_full_push` failed and was not counted. The previous version's run, two
+tests at a time on an otherwise idle eight-core machine, took 913 s. Its longest tests
+were `attrib_sample` (352 s), the two full-size sessions (278 s and 283 s),
+`ref_cluster_netlist` (139 s) and `formal` (101 s). For release 1.1.0, `.ci/run`
 on a clean clone of its RTL and tests with an empty HOME (lint, elab and the 258 tests of
 `make test`), two tests at a time (`TEST_JOBS=2`) on an eight-core machine beside
 three layout runs and a `make gls`, took 1,022 s (17 minutes): 258 passed, 0 failed. Its longest tests were `attrib_sample`
