@@ -479,6 +479,20 @@ module wkl_gls_reset_tb;
     forever #(TckHalfPeriod) tck = ~tck;
   end
 
+  // Both checks in both phases of clk_core, for a number of cycles
+  task automatic check_cycles(input int cycles, input string phase);
+    repeat (cycles) begin
+      @(posedge clk_core);
+      #(CoreHalfPeriod / 2);
+      check_known({phase, ", clk_core high"});
+      check_values({phase, ", clk_core high"});
+      @(negedge clk_core);
+      #(CoreHalfPeriod / 2);
+      check_known({phase, ", clk_core low"});
+      check_values({phase, ", clk_core low"});
+    end
+  endtask
+
   initial begin
     errors = 0;
     samples = 0;
@@ -550,44 +564,17 @@ module wkl_gls_reset_tb;
     join_none
 
     // Known outputs and functional values after reset
-    repeat (CheckCycles) begin
-      @(posedge clk_core);
-      #(CoreHalfPeriod / 2);
-      check_known("after reset, clk_core high");
-      check_values("after reset, clk_core high");
-      @(negedge clk_core);
-      #(CoreHalfPeriod / 2);
-      check_known("after reset, clk_core low");
-      check_values("after reset, clk_core low");
-    end
+    check_cycles(CheckCycles, "after reset");
 
     // Bus reset alone, with rst_core_n high. The read master returns to its reset values
     // and the rest of the block must not move.
     @(negedge clk_core);
     rst_axi_n = 1'b0;
-    repeat (BusResetCycles) begin
-      @(posedge clk_core);
-      #(CoreHalfPeriod / 2);
-      check_known("in bus reset, clk_core high");
-      check_values("in bus reset, clk_core high");
-      @(negedge clk_core);
-      #(CoreHalfPeriod / 2);
-      check_known("in bus reset, clk_core low");
-      check_values("in bus reset, clk_core low");
-    end
+    check_cycles(BusResetCycles, "in bus reset");
 
     @(negedge clk_core);
     rst_axi_n = 1'b1;
-    repeat (CheckCycles / 4) begin
-      @(posedge clk_core);
-      #(CoreHalfPeriod / 2);
-      check_known("after bus reset, clk_core high");
-      check_values("after bus reset, clk_core high");
-      @(negedge clk_core);
-      #(CoreHalfPeriod / 2);
-      check_known("after bus reset, clk_core low");
-      check_values("after bus reset, clk_core low");
-    end
+    check_cycles(CheckCycles / 4, "after bus reset");
 
     // One read of ID, which must complete in exactly three cycles
     @(negedge clk_core);
