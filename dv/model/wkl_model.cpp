@@ -236,9 +236,11 @@ Session Model::run(const Observer& observer) {
   const int settle = clamp_settle(config_.settle);
 
   // Group the clusters by capture behaviour
+  // A capture override can treat each partition differently, so with one every cluster
+  // has a group of its own.
   std::vector<Group> groups;
   std::array<int, kPartitions> group_of{};
-  std::map<std::tuple<bool, std::vector<std::tuple<int, int, int>>>, int> keys;
+  std::map<std::tuple<int, bool, std::vector<std::tuple<int, int, int>>>, int> keys;
   for (int cluster = 0; cluster < kClusters; ++cluster) {
     bool capture = (config_.capture_enable >> cluster) & 1;
     std::vector<std::tuple<int, int, int>> faults;
@@ -249,7 +251,8 @@ Session Model::run(const Observer& observer) {
         }
       }
     }
-    auto key = std::make_tuple(capture, faults);
+    const int own = setup_.capture_override ? cluster : -1;
+    auto key = std::make_tuple(own, capture, faults);
     auto found = keys.find(key);
     if (found == keys.end()) {
       Group group;
