@@ -453,9 +453,8 @@ test or run that covers it. Test names refer to the tests of ``make test``.
        the signatures. The full busy flag still tells the sequencer when the first fails
        are final.
      - ``unit_cmp``, ``unit_seq``, the checkers' ``snapshot_when_free_a`` and
-       ``snapshot_when_idle_a`` and ``no_snapshot_overrun_a`` in every top-level test.
-       ``interval_handoff_full_push`` is meant to show the case, but it fails on its own
-       model pre-check and is a known issue.
+       ``snapshot_when_idle_a`` and ``no_snapshot_overrun_a`` in every top-level test,
+       and ``interval_handoff_full_push``.
    * - V-20
      - The clock uncertainty was set on every clock before ``tck`` was created, so every
        TCK-to-TCK path was signed off against no uncertainty, and the TAP unit's hold

@@ -285,11 +285,6 @@ reports them without failing. Missing features, unmet targets and known weakness
   interval hand-off changed the sequencer's ports. The budgets of the nets between `seq` and `fetch` (1,300 ps for the start,
   abort and clear) were set to match the MBIST start, not measured, and only the fetch
   side has been timed against them.
-- `interval_handoff_full_push` fails on its reference-model pre-check (no vote fail
-  predicted for cluster 0 where the specification expects interval 0), so it does not
-  yet show the sequencer's snapshot hand-off, which no longer waits for the fail pushes.
-  It is on the known-issues list. The comparator and sequencer unit tests pass with the
-  new hand-off.
 - Found against this version and not yet mended:
   - After an abort, the shift pulses still in flight (up to three edges after the
     sequencer takes the abort) are masked without the mask stream, because the
