@@ -1398,6 +1398,25 @@ requires 0, ERROR with the image class, the counters and STATUS.STORED.
        starts while it lasts, and a start in the first cycle out of it passes. In an
        LBIST session and while idle it changes nothing.
      - Resets of a stored-pattern session
+   * - stored_abort_error_beat
+     - A SLVERR beat accepted in the passes on edge X and a CTRL.ABORT taken on each edge
+       from X - 3 to X + 3. The error is recorded (ERROR 0x28, cause 7, the beat's
+       address) when the abort is taken on X or later, and dropped with its beat
+       (ERROR 0x08, cause 0) when it is taken before X.
+     - Requests that meet, Image errors, Abort
+   * - stored_bus_reset_check_end
+     - N = 2, L = 6, I = 4, E = 1 at a memory latency of 4. A CTRL.ABORT on each edge
+       around the end of CHECK, then ``rst_axi_n`` falling before each edge from 24
+       before to 10 after the last one on which the abort was still taken. Every session
+       is either aborted with ERROR 0x28, cause 12 and COUNT_ABORT incremented, or
+       completed with no cause and no error, and the aborted edges all come first.
+     - Resets of a stored-pattern session, Image errors
+   * - stored_error_beat_check_end
+     - An image longer than the prefetch buffer, with the burst that holds the trailer
+       answered late, so that a SLVERR on either trailer word arrives from 8 edges before
+       CHECK to 80 after it, with the golden check on and off. CHECK waits for the
+       trailer, so every case aborts with cause 7 and the beat's address.
+     - Image errors, Trailer and result
    * - stored_scheduler
      - MBIST_SCHED.EVERY 2 and STORED_SCHED.EVERY 4 give LMLMSMLMSM over ten slots, each
        session passing, and with IMAGE_SIZE 0 the refused stored-pattern slot is used
