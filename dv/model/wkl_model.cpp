@@ -295,7 +295,7 @@ Session Model::run(const Observer& observer) {
   PassMasks pass_mask{};
   bool stopped = false;
   for (int pass = 0; pass <= patterns; ++pass) {
-    if (pass == stop_pass_) {
+    if (pass == stop_pass_ && stop_cycles_ <= 0) {
       stopped = true;
       break;
     }
@@ -361,7 +361,8 @@ Session Model::run(const Observer& observer) {
 
       // Cycle by cycle: MISRs and the cross-cluster compare
       const int pattern = pass - 1;
-      for (int cycle = 0; cycle < length; ++cycle) {
+      const int unloaded = pass == stop_pass_ ? std::min(stop_cycles_, length) : length;
+      for (int cycle = 0; cycle < unloaded; ++cycle) {
         for (Group& group : groups) {
           group.misr = misr_step(group.misr, group.words[cycle]);
           if (group.unknown[cycle]) group.misr_known = false;
@@ -435,7 +436,8 @@ Session Model::run(const Observer& observer) {
       }
 
       // Interval end: snapshot and vote
-      if (pattern % kIntervalPatterns == kIntervalPatterns - 1 || pattern == patterns - 1) {
+      const bool interval_end = pattern % kIntervalPatterns == kIntervalPatterns - 1 || pattern == patterns - 1;
+      if (unloaded == length && interval_end) {
         Interval interval;
         for (int partition = 0; partition < kPartitions; ++partition) {
           const Group& group = groups[group_of[partition]];
@@ -480,6 +482,11 @@ Session Model::run(const Observer& observer) {
         }
         session.intervals.push_back(interval);
       }
+    }
+
+    if (pass == stop_pass_) {
+      stopped = true;
+      break;
     }
 
     // Load: the stimulus of cycle k ends in cell k - (L - Lc)

@@ -169,7 +169,15 @@ class Model {
 
   // Ends the run before anything of this pass happens, as an abort held at its first
   // shift period does. The result is aborted, and the golden check does not run.
-  void set_stop_pass(int pass) { stop_pass_ = pass; }
+  void set_stop_pass(int pass) { set_stop(pass, 0); }
+
+  // Ends the run after the first `cycles` shift cycles of this pass, as an abort after
+  // which those shift pulses still fall. Their unloads are masked, compacted and compared
+  // like any other, and nothing of the pass follows them. The result is aborted.
+  void set_stop(int pass, int cycles) {
+    stop_pass_ = pass;
+    stop_cycles_ = cycles;
+  }
 
   // Recomputes the golden check and the result of a finished run for other goldens
   static void judge(Session& session, const Config& config);
@@ -197,6 +205,7 @@ class Model {
   int fault_start_ = 0;
   PassSource source_;
   int stop_pass_ = -1;
+  int stop_cycles_ = 0;
   int length_;
   // Byte tables for the ring generator and the phase shifter
   std::array<std::array<uint64_t, 256>, 8> next_table_{};

@@ -251,11 +251,19 @@ StoredPrediction StoredModel::run() const {
     }
   };
   model.set_source(source);
-  if (prediction.bad_record >= 0) model.set_stop_pass(int(prediction.bad_record));
+  const bool aborted = abort_pass_ >= 0 && (prediction.bad_record < 0 || abort_pass_ < prediction.bad_record);
+  if (aborted) {
+    model.set_stop(abort_pass_, abort_cycles_);
+  } else if (prediction.bad_record >= 0) {
+    model.set_stop_pass(int(prediction.bad_record));
+  }
   prediction.session = model.run();
 
   Session& session = prediction.session;
-  if (prediction.bad_record >= 0) {
+  if (aborted) {
+    session.result = kResultAborted;
+    session.errors = kErrorAbort;
+  } else if (prediction.bad_record >= 0) {
     session.errors = kErrorImage | kErrorAbort;
   } else if (!prediction.crc_ok) {
     // The goldens can't be trusted, so only the cross-cluster results count, and the

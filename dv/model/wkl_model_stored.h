@@ -139,6 +139,13 @@ class StoredModel {
   // Faults of the setup act on the captures of this pattern and later
   void set_fault_start(int pattern) { fault_start_ = pattern; }
 
+  // An abort after which the first `cycles` shift pulses of this pass still fall. The
+  // session ends aborted there, with the abort class, unless a bad record ends it first.
+  void set_abort(int pass, int cycles) {
+    abort_pass_ = pass;
+    abort_cycles_ = cycles;
+  }
+
   StoredPrediction run() const;
 
   // LBIST configuration that the session runs with: N, L and the response settings from
@@ -155,6 +162,8 @@ class StoredModel {
   std::vector<uint64_t> image_;
   StoredWindow window_;
   int fault_start_ = 0;
+  int abort_pass_ = -1;
+  int abort_cycles_ = 0;
 };
 
 }  // namespace wkl::model
