@@ -530,6 +530,15 @@ VOTE_FAIL, HIST_STATUS and FAIL_STATUS at 0.
      - A start word that never comes ends the session through the watchdog, not
        before the limit.
      - Compressed session, Abort
+   * - comp_abort_mask_stream
+     - N = 2, L = 16, E = 4, I = 4, SETTLE 2 and CHAN_CLUSTER_ENABLE 0x0007, with stream
+       entries over every shift cycle of cluster-class chains 10 and 41 and shared chains
+       5 and 58. CTRL.ABORT on every edge from P - 3 to P of each shift pulse P of passes
+       1 and 2, and on the four edges after the last pulse of each pass. The shift pulses
+       up to A + 3 fall and no other, a launch among them gets its capture, and the word
+       of each shift pulse reaches the channels masked as the model gives it. A session
+       without an abort and aborts in an init and a mask period are the controls.
+     - Abort, Mask stream, Output channels
 
 TAP and the two masters
 -----------------------
@@ -1272,7 +1281,10 @@ skipped periods, which the specification says change no result, cannot change it
 prediction. It also checks the header in the specification's order and gives the cause
 and the bad address, finds the first bad record and stops the session before that
 record's pass, and compares the trailer CRC, skipping the golden check and failing the
-session on a mismatch as section "Trailer and result" says.
+session on a mismatch as section "Trailer and result" says. For an abort it stops after
+a given number of shift cycles of one pass, with the unloads of those cycles masked,
+compacted and compared like any other. The test finds that count from the frame, as
+the shift pulses of the schedule up to edge A + 3.
 
 ``stored_model_reference`` checks it against a plain cycle-by-cycle run of the image,
 which decodes the header again, reads the records through a buffer that runs empty at
@@ -1387,6 +1399,15 @@ requires 0, ERROR with the image class, the counters and STATUS.STORED.
        address handshakes, with ARREADY held low for three cycles, each followed by a
        session on another image that must read its own header (design review P-05).
      - Abort of a stored-pattern session, AXI4 read master
+   * - stored_abort_mask_stream
+     - N = 4, L = 8, I = 4, E = 2 and SETTLE 5, with the stream entry 0x00070029 in every
+       record as the only mask, over chain 10, whose cells capture unknown values that
+       differ between clusters. CTRL.ABORT at the same offsets around each shift pulse of
+       passes 1 to 4. The shift pulses up to A + 3 fall and no other, a launch among them
+       gets its capture, and FENCE, the fail FIFO, FIRST_FAIL, VOTE_FAIL and every
+       SIGNATURE equal the model stopped after those pulses. A session without an abort
+       and aborts in init and mask periods are the controls.
+     - Abort, Response path, Mask stream
    * - stored_core_reset_drain
      - A core reset with 64 or more beats owed at latency 1,024, and one with a silent
        memory and an address offered: DRAIN reads 1 in the first cycle after the reset,
