@@ -174,11 +174,27 @@ module wkl_decomp
   // of a frame drops the previous frame's entries.
   logic mask_take;
   logic mask_first;
+  logic active_q;
+  logic stream_clear;
   channel_word_t low_half_q;
   stream_masks_t entry_q;
 
-  assign mask_take  = strobe_q && (kind_q == WORD_MASK);
+  // A mask word strobed after the session phase has ended reaches no entry
+  assign mask_take = strobe_q && active && (kind_q == WORD_MASK);
   assign mask_first = mask_take && (mask_word_q == '0);
+
+  // Keep the entries for one cycle after the session phase ends. After an abort the clock
+  // controller still gives the shift pulse decided in the first cycle of RESTORE, and
+  // X-control matches that pulse's tag against the entries in the cycle after.
+  assign stream_clear = !active && !active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= active;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,7 +210,7 @@ module wkl_decomp
     logic entry_clear;
     logic entry_write;
 
-    assign entry_clear = !active || mask_first;
+    assign entry_clear = stream_clear || mask_first;
     assign entry_write = mask_take && (mask_word_q == HighWord);
 
     always_ff @(posedge clk or negedge rst_n) begin

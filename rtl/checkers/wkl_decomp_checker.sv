@@ -30,6 +30,7 @@ module wkl_decomp_checker
   localparam int unsigned CountWidth = 8;
 
   logic quiet;
+  logic quiet_controls;
   logic stream_valid;
 
   always_comb begin
@@ -39,8 +40,9 @@ module wkl_decomp_checker
     end
   end
 
-  assign quiet = !strobe && !decomp_synced && !step && !decomp_prpg_clear &&
-      (decomp_prpg_inject == '0) && !stream_valid;
+  assign quiet_controls = !strobe && !decomp_synced && !step && !decomp_prpg_clear &&
+      (decomp_prpg_inject == '0);
+  assign quiet = quiet_controls && !stream_valid;
 
   // The pin marks tester words only
   tester_strobe_compressed_a :
@@ -175,11 +177,26 @@ module wkl_decomp_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       mask_strobe && (mask_word_q != '0) |-> mask_word_q == last_mask_word_q + MASK_WORD_WIDTH'(1));
 
-  // Entries change only with a mask word or at the end of a session
+  // Entries change only with a mask word in a session, and they stay for one cycle after
+  // it, in which the tag of the last shift pulse after an abort is masked
+  logic active_before_q;
+  logic active_two_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_before_q     <= 1'b0;
+      active_two_before_q <= 1'b0;
+    end else begin
+      active_before_q     <= active;
+      active_two_before_q <= active_before_q;
+    end
+  end
+
   stream_held_a :
-  assert property (@(posedge clk) disable iff (!rst_n) active && !mask_strobe |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (active && !mask_strobe) || (!active && active_before_q) |=> $stable(
       decomp_xctl_stream
-  ) || !active);
+  ));
 
   for (genvar entry = 0; entry < MASK_ENTRIES_MAX; entry++) begin : g_entry
     stream_entry_limit_a :
@@ -187,9 +204,11 @@ module wkl_decomp_checker
         decomp_xctl_stream[entry].valid |-> mask_entries > MASK_ENTRIES_WIDTH'(entry));
   end
 
-  // Nothing outside a compressed or stored-pattern session
+  // Nothing outside a compressed or stored-pattern session, but the entries of its last
+  // frame in the second cycle after it
   idle_outside_session_a :
-  assert property (@(posedge clk) disable iff (!rst_n) !active && $past(!active) |-> quiet);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !active && !active_before_q |-> quiet_controls && (!stream_valid || active_two_before_q));
 
   idle_lbist_a :
   assert property (@(posedge clk) disable iff (!rst_n) !compressed && !stored |-> quiet);

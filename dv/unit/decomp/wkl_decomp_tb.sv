@@ -394,6 +394,14 @@ module wkl_decomp_tb
     return c;
   endfunction
 
+  // Period m of the shift period with the given index in the given pass
+  function automatic int shift_period_of(input int pass, input int index);
+    for (int m = 1; m < periods.size(); m++)
+    if (periods[m].kind == PERIOD_SHIFT && periods[m].pass == pass && periods[m].index == index)
+      return m;
+    return -1;
+  endfunction
+
   function automatic int capture_periods(input int settle);
     return (2 * settle - 1 + SHIFT_PERIOD - 1) / SHIFT_PERIOD;
   endfunction
@@ -450,6 +458,7 @@ module wkl_decomp_tb
     bit aborted;
     bit reset;
     int finish;   // last edge of the record
+    int pulse_offset;  // directed abort: a shift pulse falls on edge stop + pulse_offset
   } session_rec_t;
 
   int sessions_checked;
@@ -457,6 +466,8 @@ module wkl_decomp_tb
   int resets;
   int strobes_checked;
   int pulses_checked;
+  int tags_checked;
+  int late_tags_checked;
 
   // Timeline check from Z
   task automatic check_session(input session_cfg_t c, input session_rec_t r);
@@ -702,15 +713,22 @@ module wkl_decomp_tb
     end
 
     // Mask stream: entries of the current frame, updated word by word
+    // A word taken after the phase has left the loop reaches no entry. The entries stay
+    // in force for the tag of the last pulse that the abort lets fall (edge A_s + 3, its
+    // tag in the cycle from A_s + 1), and are cleared on the edge that ends that cycle.
     begin
       stream_masks_t expected;
       logic [NUM_CHANNELS-1:0] low_half;
+      bit in_loop;
+      bit was_in_loop;
       expected = '0;
       low_half = '0;
       for (int e = z; e <= r.finish && e - z < span; e++) begin
         int i;
         i = e - z;
-        if (mask_edge[i]) begin
+        in_loop = trace[e-1].phase inside {PHASE_SYNC, PHASE_SHIFT, PHASE_CAPTURE};
+        was_in_loop = trace[e-2].phase inside {PHASE_SYNC, PHASE_SHIFT, PHASE_CAPTURE};
+        if (mask_edge[i] && in_loop) begin
           int m;
           int word_index;
           m = mask_word_index[i];
@@ -719,12 +737,27 @@ module wkl_decomp_tb
           if (word_index % 2 == 0) low_half = words[m];
           else expected[word_index/2] = {words[m][7:0], low_half};
         end
-        if (!(trace[e-1].phase inside {PHASE_SYNC, PHASE_SHIFT, PHASE_CAPTURE})) expected = '0;
-        if (e <= last && trace[e].stream != expected)
+        if (!in_loop && !was_in_loop) expected = '0;
+        if (trace[e].stream != expected)
           fail($sformatf(
                "mask stream %h after edge Z + %0d, expected %h", trace[e].stream, i, expected));
+        if (trace[e].sample_valid) begin
+          tags_checked++;
+          if (e > r.stop) late_tags_checked++;
+          if (trace[e].stream != expected)
+            fail($sformatf(
+                 "mask stream %h at the tag of the shift pulse on edge Z + %0d",
+                 trace[e].stream,
+                 i + 2
+                 ));
+        end
       end
     end
+
+    // A directed abort must leave a shift pulse on edge A_s + offset, with its tag
+    if (r.pulse_offset > 0 &&
+        (!trace[r.stop+r.pulse_offset-2].sample_valid || trace[r.stop+r.pulse_offset].pulse != '1))
+      fail($sformatf("no shift pulse on edge A_s + %0d after the directed abort", r.pulse_offset));
 
     // Exit after an abort: a committed pair completes, then functional clocks within
     // the bound
@@ -752,7 +785,7 @@ module wkl_decomp_tb
       end
       for (int e = r.stop + 1; e <= r.finish; e++) begin
         if (trace[e].strobe || trace[e].advance || trace[e].clear || trace[e].inject != '0 ||
-            trace[e].stream != '0)
+            (e > r.stop + 1 && trace[e].stream != '0))
           fail($sformatf("decompressor activity after edge %0d, after the abort", e));
       end
     end else begin
@@ -767,7 +800,7 @@ module wkl_decomp_tb
       if (done_edge < 0) fail("no done after the last pass");
       for (int e = r.stop + 1; e <= r.finish; e++) begin
         if (trace[e].strobe || trace[e].advance || trace[e].clear || trace[e].inject != '0 ||
-            trace[e].stream != '0)
+            (e > r.stop + 1 && trace[e].stream != '0))
           fail($sformatf("decompressor activity after edge %0d, after the pattern loop", e));
       end
     end
@@ -791,7 +824,7 @@ module wkl_decomp_tb
 
   // One session
   task automatic run_session(input session_cfg_t c, input int abort_after, input int reset_after,
-                             input bit abort_in_sync);
+                             input bit abort_in_sync, input int pulse_offset);
     session_rec_t r;
     int cycle;
     int limit;
@@ -817,7 +850,7 @@ module wkl_decomp_tb
     grid_anchor = -1;
     repeat (SETTLE_MAX + 2) @(negedge clk);
 
-    r = '{z: -1, stop: -1, default: 0};
+    r = '{z: -1, stop: -1, pulse_offset: pulse_offset, default: 0};
     start_request = 1'b1;
     @(negedge clk);
     start_request = 1'b0;
@@ -879,6 +912,8 @@ module wkl_decomp_tb
     resets = 0;
     strobes_checked = 0;
     pulses_checked = 0;
+    tags_checked = 0;
+    late_tags_checked = 0;
     grid_anchor = -1;
     junk_mode = 1'b0;
     early_start = 1'b0;
@@ -901,12 +936,27 @@ module wkl_decomp_tb
       int abort_after;
       int reset_after;
       bit abort_in_sync;
+      int pulse_offset;
       c = random_cfg(index);
       abort_after = -1;
       reset_after = -1;
       abort_in_sync = 1'b0;
+      pulse_offset = 0;
       pick = $urandom_range(0, 19);
-      if (index > 1 && pick < 5) begin
+      if (index >= 2 && index <= 4) begin
+        // Aborts taken 3, 2 and 1 edges before shift pulse 5 of pass 1, whose unload must
+        // still be masked by the frame's mask stream
+        pulse_offset = 5 - index;
+        c.settle = 2;
+        c.single_pulse = 1'b0;
+        c.shift_length = 16;
+        c.patterns = 2;
+        c.mask_entries = MASK_ENTRIES_MAX;
+        c.init_cycles = 4;
+        build_periods(c);
+        abort_after = SHIFT_PERIOD * shift_period_of(1, 5) + 2 - pulse_offset;
+        aborts++;
+      end else if (index > 1 && pick < 5) begin
         abort_after = $urandom_range(0, SHIFT_PERIOD * session_periods(c));
         aborts++;
       end else if (index > 1 && pick == 5) begin
@@ -916,14 +966,15 @@ module wkl_decomp_tb
         reset_after = $urandom_range(0, SHIFT_PERIOD * session_periods(c));
         resets++;
       end
-      run_session(c, abort_after, reset_after, abort_in_sync);
+      run_session(c, abort_after, reset_after, abort_in_sync, pulse_offset);
       if (edge_now > MaxEdges - 20000) break;
     end
 
     if (errors == 0) begin
       $display(
-          "PASS wkl_decomp: %0d sessions checked, %0d aborted, %0d reset, %0d strobes, %0d pulse edges, %0d edges",
-          sessions_checked, aborts, resets, strobes_checked, pulses_checked, edge_now);
+          "PASS wkl_decomp: %0d sessions checked, %0d aborted, %0d reset, %0d strobes, %0d pulse edges, %0d tags (%0d after an abort), %0d edges",
+          sessions_checked, aborts, resets, strobes_checked, pulses_checked, tags_checked,
+          late_tags_checked, edge_now);
       $finish;
     end else begin
       $display("FAIL wkl_decomp: %0d errors", errors);
