@@ -228,7 +228,7 @@ M30   wkl_compactor.sv:43       datapath  index + 1                 unit_datapat
 M31   wkl_regs_config.sv:422    datapath  index + 1                 unit_regs                     killed
 M32   wkl_decomp.sv:169         control   index + 1                 unit_decomp                   does not build
 M33   wkl_tap_cdc.sv:113        control   replace 1'b1 with 1'b0    unit_tap_cdc                  killed
-M34   wkl_decomp.sv:219         control   swap && and ||            unit_decomp                   killed
+M34   wkl_decomp.sv:235         control   swap && and ||            unit_decomp                   killed
 M35   wkl_tap_cdc.sv:161        control   replace 1'b1 with 1'b0    unit_tap_cdc_ack_reset        killed
 M36   wkl_decomp.sv:156         datapath  swap && and ||            unit_decomp                   killed
 M37   wkl_decomp.sv:146         datapath  invert if condition       unit_decomp                   killed
@@ -402,7 +402,7 @@ row's test now. It killed M35 in 45 s::
    scripts/run_mutants.py --work build/mutants/m35 M35
 
 M40 changes ``sync_seen_q && !active`` to ``sync_seen_q || !active`` in the enable of
-the start-word flag in ``wkl_decomp`` (line 62), and it is equivalent in the block. The
+the start-word flag in ``wkl_decomp`` (line 78), and it is equivalent in the block. The
 two designs differ only on an edge where the flag is set, the session is active and no
 start word matches. There the mutant clears the flag, which blocks a second match, one
 session early. The flag is read only by the match, and the match needs the SYNC phase.
