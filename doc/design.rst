@@ -102,9 +102,9 @@ X-control compares the tag's shift cycle with the 16 window entries and, in a
 compressed session, with the mask-stream entries on ``decomp_xctl_stream`` in cycle T,
 and registers the hits together with each stream entry's class and chain. The decode
 onto the chains runs in T + 1 from those registers, so a frame that replaces the entries
-right after the last tag of a pass cannot reach that tag's masks. Outside compressed
-sessions ``decomp_xctl_stream`` has no valid entry (the X-control checker asserts it),
-and X-control ignores the stream when ``COMP_CFG.COMPRESSED`` is clear.
+right after the last tag of a pass cannot reach that tag's masks. Outside compressed and
+stored-pattern sessions ``decomp_xctl_stream`` has no valid entry (the X-control checker
+asserts it), and X-control ignores the stream in every other session type.
 
 In a compressed session the sequencer sets ``observe`` and clears ``compare`` in every
 tag of passes 1 to N. The MISRs and the comparator read only ``compare``, so they never
@@ -223,12 +223,17 @@ takes no word, so its ring stays at 0 and its stimulus is 0.
 The first mask word of a frame clears every mask-stream entry. Word 2e is held as the low
 half, and word 2e + 1 completes entry e on the edge that takes it. An entry at or above
 ``MASK_ENTRIES`` shows invalid. The entries then hold until the next frame's first mask
-word, or until the session leaves SYNC, SHIFT and CAPTURE.
+word. When the session leaves SYNC, SHIFT and CAPTURE they hold for one more cycle and
+clear on the second edge after the phase change.
 
 The decompressor acts only in a compressed session in SYNC, SHIFT or CAPTURE. After an
 abort the strobe of a take decided before it can still be high in the first cycle of
-RESTORE, but no ring advance or clear follows, and the entries clear on the edge after
-the phase changes. ``decomp_synced`` is also gated by SYNC, so an abort in the cycle of
+RESTORE, but no ring advance, ring clear or entry write follows. The extra cycle of the
+entries is for the clock controller, which still gives the shift pulse decided in the
+first cycle of RESTORE. With the abort taken on edge A_s that pulse falls on A_s + 3 and
+its tag is in the cycle that ends on A_s + 2, where X-control matches it against the
+entries. They clear on that same edge, so the tag is masked by its own frame's entries
+like any other. ``decomp_synced`` is also gated by SYNC, so an abort in the cycle of
 the match leaves it low.
 
 ================================  ========================================================
@@ -315,7 +320,9 @@ the compressed session's, so the ring, the phase shifter and the mask stream see
 words exactly as they would see the tester's. The strobe pin stays low, and the tester
 output channels stay 0 because the session configuration has ``COMPRESSED`` clear.
 The decompressor counts FILL as active, since the first period's take reaches it while
-the sequencer still shows FILL.
+the sequencer still shows FILL. After an abort it keeps the entries one more cycle, as in
+a compressed session (section "Compressed sessions"), and ``seq_xctl_stored`` holds until
+the next start, so the tag of the last shift pulse is masked by the image's entries.
 
 X-control applies the mask-stream entries in stored-pattern sessions too
 (``seq_xctl_stored``), on top of the static masks and the windows. The phase shifter

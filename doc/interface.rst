@@ -830,8 +830,12 @@ QUIESCE, and one taken on edge H + 3, where the next phase would begin, is one i
 For example, a ``CTRL.ABORT`` write served in the cycle that ends on edge H + 3, with
 the acknowledge falling on edge H + 12, releases the wrappers on H + 4 and the request
 on H + 5, and the session ends on edge H + 14. In a capture window whose launch pulse has
-been committed, the capture pulse follows first. An abort in RESTORE or RELEASE changes
-nothing.
+been committed, the capture pulse follows first. After an abort in SHIFT or CAPTURE the
+pulses of the schedule up to edge A_s + 3 still fall (a launch pulse among them is
+followed by its capture pulse), the shift cycles they unload are masked, compacted,
+compared and put on the output channels like any other, the failures they show are
+fenced, and no other shift, launch or capture pulse follows. An abort in RESTORE or
+RELEASE changes nothing.
 
 An aborted session has result aborted, sets ``ERROR.ABORT``, and increments
 ``COUNT_ABORT``. A watchdog abort also sets ``ERROR.WATCHDOG``, a parity abort
