@@ -464,6 +464,21 @@ test or run that covers it. Test names refer to the tests of ``make test``.
      - medium
      - The uncertainty is set once every clock exists.
      - ``make pnr-tap`` (hold +17.2 ps at BC with the uncertainty)
+   * - V-21
+     - After an abort the shift pulse decided in the first cycle of RESTORE still falls,
+       on edge A_s + 3, but the decompressor cleared its mask-stream entries on A_s + 1,
+       before X-control matched that pulse's tag. With an unknown value in chain 10 of
+       every cluster that the image masks, a stored-pattern session aborted three edges
+       before a shift pulse of pass 1 fenced good clusters (``FENCE`` 0x929c) or pushed
+       a no-majority entry, and in a compressed session ``lbist_tester_chan`` carried
+       0xb53b where the masked word was 0x9439.
+     - high
+     - The entries stay one cycle after the session phase ends and clear on A_s + 2,
+       after the last tag has been matched. A mask word strobed after the phase change
+       writes no entry.
+     - ``unit_decomp`` and ``unit_decomp_seed7`` (sessions aborted 3, 2 and 1 edges
+       before a shift pulse of pass 1, with the stream checked at every tag), the
+       decompressor checker's ``idle_outside_session_a`` and ``stream_held_a``
    * - M-01
      - Cluster 3's collar has three failing addresses and two spares, and cluster 5's
        collar fails at one address and takes a spare. An all-or-nothing commit keeps
