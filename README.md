@@ -286,11 +286,6 @@ reports them without failing. Missing features, unmet targets and known weakness
   abort and clear) were set to match the MBIST start, not measured, and only the fetch
   side has been timed against them.
 - Found against this version and not yet mended:
-  - After an abort, the shift pulses still in flight (up to three edges after the
-    sequencer takes the abort) are masked without the mask stream, because the
-    decompressor clears its entries when the session phase ends. In a stored-pattern
-    session an unknown value that the image masks can then fence good clusters, and in a
-    compressed session the output channels can carry the unmasked word.
   - An error beat accepted on the edge that takes a `CTRL.ABORT` is not recorded
     (`ERROR.IMAGE` and the cause stay clear), because the fetch unit judges the beat
     one edge later, against its running flag of that edge. `stored_abort_error_beat`
