@@ -43,6 +43,7 @@ module wkl_fetch
     output logic                                  fetch_seq_trailer_ok,
     output image_goldens_t                        fetch_seq_goldens,
     output logic                                  fetch_seq_abort,
+    output logic                                  fetch_seq_cause_set,
     output logic                                  fetch_drain_busy,
     output logic                                  fetch_bus_reset,
     // Decompressor control
@@ -106,7 +107,7 @@ module wkl_fetch
 
   // Session
   // running_q is high from the start until an abort, the session end or an image error
-  // that stops the unit. Only then are beats written and words delivered.
+  // that stops the unit. Only then are words delivered.
   logic running_q;
   logic stop;
   logic fatal;
@@ -119,6 +120,23 @@ module wkl_fetch
       running_q <= 1'b0;
     end else if (seq_fetch_start || stop) begin
       running_q <= seq_fetch_start && !stop;
+    end
+  end
+
+  // Running state of the last edge
+  // A beat accepted on an edge, and a record or trailer verdict registered on it, are
+  // judged in the next cycle against this flop, so that an error found on the edge of an
+  // abort still counts. An edge that ends the session without an abort counts as stopped.
+  logic completing;
+  logic found_running_q;
+
+  assign completing = seq_fetch_clear && !seq_fetch_abort;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_running_q <= 1'b0;
+    end else begin
+      found_running_q <= running_q && !completing;
     end
   end
 
@@ -243,8 +261,8 @@ module wkl_fetch
   logic beat_taken;
   logic beat_error;
 
-  assign beat_taken = beat_valid && running_q;
-  assign beat_error = beat_taken && beat_resp[1];
+  assign beat_taken = beat_valid && found_running_q;
+  assign beat_error = beat_taken && beat_resp[1] && !completing;
   assign beat_write = beat_taken && !beat_resp[1];
 
   // Address of the beat now arriving, as a word address
@@ -735,7 +753,10 @@ module wkl_fetch
 
   // Image errors
   // Only the first error of a session is reported. The bad record is seen one edge after
-  // its check word, and the trailer mismatch once the CRC has been compared.
+  // its check word, and the trailer mismatch once the CRC has been compared. An error that
+  // aborts is dropped on an edge that ends the session without an abort, since the
+  // sequencer would take its abort only after the end. Its abort pulse is held back when
+  // the sequencer stops the unit on the same edge, so that every pulse is taken.
   logic record_failed;
   logic trailer_failed;
   logic bus_lost;
@@ -748,10 +769,10 @@ module wkl_fetch
   image_cause_e cause_next;
   word_addr_t bad_addr_next;
 
-  assign record_failed = running_q && record_checked && record_bad;
+  assign record_failed = found_running_q && record_checked && record_bad && !completing;
   assign bus_lost = running_q && bus_reset_q;
-  assign fatal = beat_error || record_failed || bus_lost;
-  assign trailer_failed = running_q && trailer_done && !trailer_ok && !trailer_seen_q;
+  assign fatal = (running_q && (beat_error || record_failed)) || bus_lost;
+  assign trailer_failed = found_running_q && trailer_done && !trailer_ok && !trailer_seen_q;
 
   // Errors found on the same edge keep the one with the lower code
   always_comb begin
@@ -782,8 +803,19 @@ module wkl_fetch
   end
 
   logic error_now;
+  logic abort_now;
+  logic error_late;
 
-  assign error_now = !error_seen_q && (fatal || header_refused || trailer_failed);
+  assign error_now = !error_seen_q && (beat_error || record_failed || (bus_lost && !completing) ||
+      header_refused || trailer_failed);
+  assign abort_now = error_now && fatal && !seq_fetch_abort && !seq_fetch_clear;
+
+  // An error judged after the stop is recorded on the coming edge, which is too late for
+  // the session end that the sequencer may post on it, so it counts as set already. It
+  // reads flops only, because the stop inputs arrive late.
+  assign error_late = !running_q && found_running_q && !error_seen_q &&
+      ((beat_valid && beat_resp[1]) || (record_checked && record_bad) ||
+       (trailer_done && !trailer_ok && !trailer_seen_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -793,7 +825,7 @@ module wkl_fetch
     end else begin
       error_seen_q <= !seq_fetch_start && (error_seen_q || error_now);
       error_q      <= !seq_fetch_start && error_now;
-      abort_q      <= !seq_fetch_start && error_now && fatal;
+      abort_q      <= !seq_fetch_start && abort_now;
     end
   end
 
@@ -835,6 +867,7 @@ module wkl_fetch
   assign fetch_seq_trailer_ok = trailer_ok;
   assign fetch_seq_goldens = goldens_q;
   assign fetch_seq_abort = abort_q;
+  assign fetch_seq_cause_set = (cause_q != IMAGE_CAUSE_NONE) || error_late;
   assign fetch_drain_busy = drain_busy;
   assign fetch_bus_reset = bus_reset_q;
 

@@ -429,8 +429,6 @@ module wkl_lbist
   logic fetch_regs_header_ok_unused;
   logic fetch_regs_error_unused;
 
-  assign fetch_cause_set = (fetch_regs_cause != IMAGE_CAUSE_NONE);
-
   always_comb begin
     axi_fetch_r       = '0;
     axi_fetch_r.valid = axi_lbist_rvalid;
@@ -465,6 +463,7 @@ module wkl_lbist
       .fetch_seq_trailer_ok    (fetch_seq_trailer_ok),
       .fetch_seq_goldens       (fetch_seq_goldens),
       .fetch_seq_abort         (fetch_seq_abort),
+      .fetch_seq_cause_set     (fetch_cause_set),
       .fetch_drain_busy        (fetch_drain_busy),
       .fetch_bus_reset         (fetch_bus_reset),
       .decomp_fetch_request    (decomp_fetch_request),

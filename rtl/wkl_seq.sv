@@ -702,15 +702,16 @@ module wkl_seq
 
   assign seq_report_memory = event_memory_q;
   // ERROR.IMAGE goes with the end of every stored-pattern session that recorded an image
-  // cause. The fetch unit records the first one up to the edge that stops it, which is
-  // the abort or the end, so the cause is complete when the event goes out a cycle later.
+  // cause. The fetch unit's cause-set level also counts an error that it judges in the
+  // cycle after an abort stopped it, so it is complete when the event goes out.
   assign seq_report_image = stored_q && fetch_seq_cause_set;
 
   // Fetch unit hand-off
   // The start goes out with the edge that enters HEADER. The abort follows the accepted
-  // abort, and the end of the session stops the unit in every other case.
+  // abort and the quiesce timeout, and the end of the session stops the unit in every
+  // other case.
   assign seq_fetch_start = start_accept && start_stored && !start_mbist;
-  assign seq_fetch_abort = stored_q && abort_accept;
+  assign seq_fetch_abort = stored_q && (abort_accept || quiesce_timeout);
   assign seq_fetch_clear = stored_q && (session_done || (in_check && (phase_next == PHASE_RESTORE)));
   assign seq_report_mbist_start = start_accept && start_mbist;
 

@@ -283,8 +283,9 @@ dict set unit_arrival decomp_xctl_stream 600
 dict set unit_arrival seq_fetch_start 1300
 dict set unit_arrival seq_fetch_abort 1300
 dict set unit_arrival seq_fetch_clear 1300
-# The other units see some of these nets under their own port names, and the cause
-# flag of the sequencer is a compare over the cause flops outside both units.
+# The other units see some of these nets under their own port names. The cause flag
+# of the sequencer compares the cause flops with none and adds an error judged after a
+# stop, all from flops of the fetch unit.
 dict set unit_arrival fetch_seq_filled 650
 dict set unit_arrival fetch_occ_filled 650
 dict set unit_arrival fetch_drain_busy 550

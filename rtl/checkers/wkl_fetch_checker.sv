@@ -23,6 +23,8 @@ module wkl_fetch_checker
     input logic                              seq_fetch_abort,
     input logic                              seq_fetch_clear,
     input logic                              fetch_drain_busy,
+    input logic                              fetch_seq_cause_set,
+    input logic                              cause_recorded,
     input logic                              decomp_fetch_request,
     input logic                              fetch_decomp_available,
     input logic    [       NUM_CHANNELS-1:0] fetch_decomp_word,
@@ -199,6 +201,13 @@ module wkl_fetch_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_fetch_abort || seq_fetch_clear |=> !fetch_decomp_available);
 
+  // Image errors
+  // The sequencer posts ERROR.IMAGE from the cause-set level, so the level never claims
+  // a cause that is not recorded on the next edge
+  cause_set_recorded_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_seq_cause_set && !seq_fetch_start |=> cause_recorded);
+
 endmodule
 
 bind wkl_fetch wkl_fetch_checker #(
@@ -219,6 +228,8 @@ bind wkl_fetch wkl_fetch_checker #(
     .seq_fetch_abort       (seq_fetch_abort),
     .seq_fetch_clear       (seq_fetch_clear),
     .fetch_drain_busy      (fetch_drain_busy),
+    .fetch_seq_cause_set   (fetch_seq_cause_set),
+    .cause_recorded        (cause_q != IMAGE_CAUSE_NONE),
     .decomp_fetch_request  (decomp_fetch_request),
     .fetch_decomp_available(fetch_decomp_available),
     .fetch_decomp_word     (fetch_decomp_word),

@@ -44,7 +44,9 @@ module wkl_seq_checker
     input logic                             image_abort,
     input logic                             header_refused,
     input logic                             fetch_start,
-    input logic                             fetch_clear
+    input logic                             fetch_clear,
+    input logic                             abort_accept,
+    input logic                             report_image
 );
 
   logic abort_level;
@@ -353,6 +355,14 @@ module wkl_seq_checker
   fetch_clear_stored_a :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_clear |-> stored_session);
 
+  // The fetch unit records an aborting cause only when its abort is taken
+  image_abort_taken_a :
+  assert property (@(posedge clk) disable iff (!rst_n) image_abort |-> abort_accept);
+
+  image_never_with_pass_a :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_report_event.done && seq_report_event.result == RESULT_PASS |-> !report_image);
+
   no_seed_stored_a :
   assert property (@(posedge clk) disable iff (!rst_n)
       stored_session && seq_phase != PHASE_IDLE |-> !seq_prpg_load);
@@ -421,5 +431,7 @@ bind wkl_seq wkl_seq_checker seq_checker (
     .image_abort          (image_abort),
     .header_refused       (header_refused),
     .fetch_start          (seq_fetch_start),
-    .fetch_clear          (seq_fetch_clear)
+    .fetch_clear          (seq_fetch_clear),
+    .abort_accept         (abort_accept),
+    .report_image         (seq_report_image)
 );

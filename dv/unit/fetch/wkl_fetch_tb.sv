@@ -57,6 +57,7 @@ module wkl_fetch_tb
     output logic [        MISR_WIDTH-1:0] golden_cluster,
     output logic [        MISR_WIDTH-1:0] golden_shared,
     output logic                          fetch_abort,
+    output logic                          cause_set,
     output logic                          drain_busy,
     output logic                          bus_reset_status,
     // Decompressor control
@@ -174,6 +175,7 @@ module wkl_fetch_tb
       .fetch_seq_trailer_ok    (trailer_ok),
       .fetch_seq_goldens       (goldens),
       .fetch_seq_abort         (fetch_abort),
+      .fetch_seq_cause_set     (cause_set),
       .fetch_drain_busy        (drain_busy),
       .fetch_bus_reset         (bus_reset_status),
       .decomp_fetch_request    (decomp_request),
