@@ -343,6 +343,7 @@ class Bench {
     if (top_->seq_fetch_clear || top_->seq_fetch_abort) step();
     if (top_->drain_busy || top_->bus_reset_status) test_.fail("bench: start while the start rules refuse it");
     log_ = SessionLog();
+    late_error_allowed_ = false;
     stage_ = Stage::kHeader;
     wait_ = 0;
     top_->seq_fetch_start = 1;
@@ -413,11 +414,15 @@ class Bench {
 
     // Once stopped by an abort or the end, the unit offers no word from the stop edge on,
     // and raises no pulse and no HEADER_OK after it. An error found on the stop edge
-    // itself is recorded. The verdicts to the sequencer may still settle, since nothing
-    // takes them then.
+    // itself is recorded. When the stop is an abort, that includes an error response
+    // accepted on it and a bad record or trailer verdict registered on it, whose error
+    // pulse comes one edge later. The verdicts to the sequencer may still settle, since
+    // nothing takes them then.
     const uint64_t stop = log_.abort_edge != 0 ? log_.abort_edge : log_.end_edge;
+    if (stop != 0 && set_edge == stop) late_error_allowed_ = log_.abort_edge == stop && error_found_on(stop);
     const bool word_late = stop != 0 && set_edge >= stop && available;
-    const bool pulse_late = stop != 0 && set_edge > stop && (top_->fetch_abort || top_->regs_error);
+    const bool pulse_late = stop != 0 && ((set_edge > stop && top_->fetch_abort) ||
+                                          (set_edge > stop + (late_error_allowed_ ? 1 : 0) && top_->regs_error));
     const bool verdict_late = stop != 0 && set_edge > stop && top_->regs_header_ok && !header_ok_before_;
     if (word_late || pulse_late || verdict_late) {
       if (log_.after_stop++ == 0)
@@ -428,6 +433,8 @@ class Bench {
                                " after the session stopped on edge " + std::to_string(stop);
     }
     header_ok_before_ = top_->regs_header_ok;
+    record_bad_before_ = top_->record_checked && top_->record_bad;
+    trailer_done_before_ = top_->trailer_done;
 
     if (top_->decomp_request) {
       ++log_.requests;
@@ -441,6 +448,16 @@ class Bench {
         taken_ = false;
       }
     }
+  }
+
+  // An image error whose evidence the unit registered on this edge: an error response
+  // accepted on it, or a bad record or trailer verdict that rose on it
+  bool error_found_on(uint64_t edge) const {
+    for (auto beat = slave_.beats().rbegin(); beat != slave_.beats().rend() && beat->edge >= edge; ++beat)
+      if (beat->edge == edge && beat->resp >= kAxiSlverr) return true;
+    const bool record = top_->record_checked && top_->record_bad && !record_bad_before_;
+    const bool trailer = top_->trailer_done && !top_->trailer_ok && !trailer_done_before_;
+    return record || trailer;
   }
 
   // The abort is high in the next cycle and taken at the edge that ends it
@@ -725,6 +742,12 @@ class Bench {
       case Stage::kEnding:
         top_->decomp_request = 0;
         top_->seq_fetch_clear = 1;
+        // The sequencer takes an abort that meets the end of CHECK, and the abort wins
+        if (top_->fetch_abort && !log_.aborted) {
+          log_.aborted = true;
+          log_.abort_edge = edge_ + 1;
+          top_->seq_fetch_abort = 1;
+        }
         log_.end_edge = edge_ + 1;
         log_.ended = true;
         stage_ = Stage::kDone;
@@ -762,6 +785,9 @@ class Bench {
   bool pass_end_ = false;
   uint64_t idle_ = 0;
   bool header_ok_before_ = false;
+  bool record_bad_before_ = false;
+  bool trailer_done_before_ = false;
+  bool late_error_allowed_ = false;
 
   std::vector<Offer> offers_;
   bool offer_open_ = false;

@@ -1244,3 +1244,177 @@ WKL_TEST(fetch_abort_on_header_accept) {
   }
   outcome.done();
 }
+
+// An error response accepted on the edge that takes an abort is an image error found on
+// that edge, so it is recorded beside the abort. The sweep places the abort from the edge
+// before the error beat's acceptance to the edge after it, on a header beat and on a
+// data beat.
+WKL_TEST(fetch_error_on_abort_edge) {
+  Outcome outcome(test);
+  std::mt19937_64 random(test.seed() * 0x9E3779B97F4A7C15ULL + 17);
+  const AxiSlaveConfig config = slave_config(test.seed(), 20);
+  const Stored stored = make_stored(random, Shape{6, 40, 4, 2});
+  struct Case {
+    std::string name;
+    uint64_t word;
+    uint8_t resp;
+  };
+  const std::vector<Case> cases{{"SLVERR on header word 15", 15, kAxiSlverr},
+                                {"DECERR on a record 2 word", stored.record_word(2) + 1, kAxiDecerr}};
+  for (const Case& entry : cases) {
+    const uint64_t addr = stored.addr(entry.word);
+    const uint32_t cause = entry.resp == kAxiSlverr ? kCauseSlverr : kCauseDecerr;
+
+    // The reference run gives the acceptance edge, which repeats exactly below
+    uint64_t accept = 0;
+    {
+      Bench bench(test, config);
+      place(bench, stored);
+      bench.slave().set_error(addr, entry.resp);
+      run_session(bench);
+      for (const AxiBeatRecord& beat : bench.slave().beats())
+        if (beat.addr == addr && beat.resp == entry.resp) accept = beat.edge;
+      test.check(accept != 0, entry.name + ": reference run: error beat never accepted");
+    }
+    for (int offset = -1; offset <= 1; ++offset) {
+      try {
+        const std::string what =
+            entry.name + ", abort on acceptance edge " + (offset >= 0 ? "+" : "") + std::to_string(offset);
+        Bench bench(test, config);
+        place(bench, stored);
+        bench.slave().set_error(addr, entry.resp);
+        const uint64_t abort_edge = accept + uint64_t(int64_t(offset));
+        // The sequencer posts ERROR.IMAGE from the cause-set level of the cycle after the
+        // end, which is the cycle after the abort edge when the abort ends HEADER
+        bool set_after_abort = false;
+        bench.set_hook([&](Bench& b) {
+          if (b.edge() + 1 == abort_edge) b.abort();
+          if (b.edge() == abort_edge) set_after_abort = b.top().cause_set;
+        });
+        const SessionLog& log = run_session(bench);
+        bench.set_hook(nullptr);
+        test.check_eq(log.abort_edge, abort_edge, what + ": abort edge");
+        test.check(set_after_abort == (offset >= 0), what + ": cause set in the cycle after the abort edge");
+        if (offset < 0) {
+          Checks checks(test, what);
+          checks.equal(log.errors, 0, "image error pulses");
+          checks.equal(uint32_t(bench.top().regs_cause), uint32_t(kCauseNone), "cause");
+          check_stopped(checks, log);
+          checks.done();
+        } else {
+          ErrorExpect expect;
+          expect.cause = cause;
+          expect.addr = addr;
+          expect.abort_pulse = -1;
+          check_error(test, bench, log, expect, what);
+          test.check_eq(log.error_edge, accept + 1, what + ": edge of the image error");
+        }
+        test.check(bench.drain(5000), what + ": the drain stage never emptied");
+        bench.check_bus();
+      } catch (const TestFailure& failure) {
+        outcome.add(failure.what());
+      }
+    }
+  }
+
+  // An abort that ends HEADER on the acceptance edge of the last header beat leaves
+  // nothing owed, so a sequencer may start again in the next cycle. The old beat is
+  // judged in that cycle and must neither stop the new session nor leave it a cause,
+  // while the old session still counts its error.
+  outcome.run([&] {
+    const std::string what = "start in the cycle after the abort edge";
+    const uint64_t addr = stored.addr(15);
+    uint64_t accept = 0;
+    {
+      Bench bench(test, config);
+      place(bench, stored);
+      bench.slave().set_error(addr, kAxiSlverr);
+      run_session(bench);
+      for (const AxiBeatRecord& beat : bench.slave().beats())
+        if (beat.addr == addr) accept = beat.edge;
+    }
+    Bench bench(test, config);
+    place(bench, stored);
+    bench.slave().set_error(addr, kAxiSlverr);
+    bool old_set = false;
+    bool restarted = false;
+    size_t first = 0;
+    bench.set_hook([&](Bench& b) {
+      if (b.edge() + 1 == accept) {
+        b.abort();
+        b.top().seq_fetch_clear = 1;
+      }
+      if (b.edge() == accept && !restarted) {
+        old_set = b.top().cause_set;
+        b.slave().clear_all_errors();
+        first = b.offers().size();
+        b.start();
+        restarted = true;
+      }
+    });
+    bench.start();
+    test.check(bench.step_until([&] { return restarted; }, 20000), what + ": abort never placed");
+    bench.set_hook(nullptr);
+    test.check(old_set, what + ": the old session's error not counted");
+    test.check_eq(bench.log().start_edge, accept + 1, what + ": start edge");
+    const SessionLog& log = bench.run();
+    check_complete(test, bench, stored, log, first, what + ", new session");
+  });
+  outcome.done();
+}
+
+// A bus reset that the unit sees on the edge on which the session completes, or later,
+// comes after the end and records nothing. One edge earlier it aborts the session with
+// cause BUS_RESET, because its abort is then taken on the edge of the end.
+WKL_TEST(fetch_bus_reset_at_end) {
+  Outcome outcome(test);
+  std::mt19937_64 random(test.seed() * 0x9E3779B97F4A7C15ULL + 18);
+  const AxiSlaveConfig config = slave_config(test.seed(), 4);
+  const Stored stored = make_stored(random, Shape{2, 6, 4, 1});
+  uint64_t end = 0;
+  {
+    Bench bench(test, config);
+    place(bench, stored);
+    size_t first = 0;
+    const SessionLog& log = run_session(bench, &first);
+    check_complete(test, bench, stored, log, first, "reference run");
+    end = log.end_edge;
+  }
+  for (int offset = -2; offset <= 1; ++offset) {
+    try {
+      const std::string what = "bus reset seen on the end edge " + std::string(offset >= 0 ? "+" : "") +
+                               std::to_string(offset);
+      Bench bench(test, config);
+      place(bench, stored);
+      const uint64_t seen = end + uint64_t(int64_t(offset));
+      bench.set_hook([&](Bench& b) {
+        if (b.edge() + 1 == seen) b.bus_reset(true);
+      });
+      const SessionLog& log = run_session(bench);
+      bench.set_hook(nullptr);
+      bench.step(3);
+      bench.bus_reset(false);
+      if (offset < 0) {
+        ErrorExpect expect;
+        expect.cause = kCauseBusReset;
+        expect.abort_pulse = 1;
+        check_error(test, bench, log, expect, what);
+        test.check(log.aborted, what + ": session not aborted");
+      } else {
+        Checks checks(test, what);
+        checks.check(log.ended && !log.aborted, "session did not complete");
+        checks.equal(log.errors, 0, "image error pulses");
+        checks.equal(log.unit_aborts, 0, "abort pulses");
+        checks.equal(uint32_t(bench.top().regs_cause), uint32_t(kCauseNone), "cause");
+        checks.equal(uint64_t(bench.top().regs_bad_addr), uint64_t(0), "bad address");
+        check_stopped(checks, log);
+        checks.done();
+      }
+      check_next_session(test, bench, random, what);
+      bench.check_bus();
+    } catch (const TestFailure& failure) {
+      outcome.add(failure.what());
+    }
+  }
+  outcome.done();
+}
