@@ -280,12 +280,14 @@ mismatch it skips the compares, so only the cycle compares and votes can fail a 
 A mismatch alone fails the session without ``ERROR.SIGNATURE``.
 
 The fetch unit's abort (error response, bad record, bus reset) joins the other abort
-sources. ``ERROR.IMAGE`` goes out with the session end whenever the fetch unit's
-``IMAGE_STATUS.CAUSE`` is set, which is exactly the specification's rule: the unit
-records its first error up to the edge that stops it, and the event leaves a cycle after
-that edge. ``seq_fetch_abort`` follows every accepted abort of a stored-pattern session,
-and ``seq_fetch_clear`` the end of CHECK and the end of the session, so no beat or check
-changes anything after either. ``IMAGE_STATUS.HEADER_OK`` is the sequencer's own flop,
+sources, and the unit raises it only when the sequencer will take it. ``ERROR.IMAGE``
+goes out with the session end whenever ``fetch_seq_cause_set`` is high in the cycle of
+the event. The flag covers ``IMAGE_STATUS.CAUSE`` and also an error that the unit judges
+in the cycle after an abort stopped it, which it records only on the edge that ends the
+cycle of the event (section "Pattern fetch"). ``seq_fetch_abort`` follows every accepted
+abort of a stored-pattern session and the quiesce timeout, and ``seq_fetch_clear`` the
+end of CHECK and the end of the session, so no beat or check changes anything after
+either. ``IMAGE_STATUS.HEADER_OK`` is the sequencer's own flop,
 set on the HEADER to QUIESCE step, so that an abort that meets the verdict leaves it
 clear.
 
@@ -1000,7 +1002,7 @@ net                                   from      to                 A (ps)   form
                                                                             the register start, the scheduler start
                                                                             and the permission of the cycle
 ``seq_fetch_abort``                   seq       fetch              1300     an abort accepted in a stored-pattern
-                                                                            session
+                                                                            session, or its quiesce timeout
 ``seq_fetch_clear``                   seq       fetch              1300     the session end, or the step from CHECK
                                                                             to RESTORE of the next phase
 ``fetch_seq_filled``                  fetch     occ                650      the fill compares over the held and
@@ -1012,7 +1014,8 @@ net                                   from      to                 A (ps)   form
 ``fetch_decomp_available``            fetch     stimulus           450      the port's valid flop qualified by the
                                                                             running flag
 ``fetch_seq_cause_set``               fetch     seq                450      a compare of the cause flops with NONE,
-                                                                            outside both units
+                                                                            ORed with an error judged after an
+                                                                            abort, all from flops of the unit
 ``fetch_occ_record_ok``               fetch     occ                450      the record verdict flops, combined
                                                                             outside both units
 ``occ_decomp_request``                occ       stimulus           650      the phase-0 decode of a period that takes
@@ -1236,6 +1239,9 @@ port                             dir    type                  meaning
 ``fetch_seq_abort``              out    1                     pulse, an image error that aborts the
                                                               session (error response, bad record, bus
                                                               reset)
+``fetch_seq_cause_set``          out    1                     level, ``IMAGE_STATUS.CAUSE`` is set, or an
+                                                              error judged after an abort sets it on
+                                                              the next edge
 ``fetch_drain_busy``             out    1                     level, ``IMAGE_STATUS.DRAIN``
 ``fetch_bus_reset``              out    1                     level, ``IMAGE_STATUS.BUS_RESET``
 ``decomp_fetch_request``         in     1                     pulse, a period needs a word
@@ -1271,7 +1277,13 @@ rises on that edge, and the data bursts are planned from it on.
 cycle in which they are high, and so does an image error that aborts. No new burst is
 planned, a burst already handed to the drain stage stays offered until its handshake,
 the beats still owed are accepted at the port and dropped, ``fetch_decomp_available``
-falls, and no beat, verdict or error changes anything after that edge. A burst that
+falls, and no beat, verdict or error changes anything after that edge. A beat accepted
+on that edge, and a record or trailer verdict registered on it, are still judged in the
+next cycle against ``found_running_q``, the running state of that edge. So an error
+among them is recorded one edge later when the stop was an abort, and dropped when it
+was the end of the session without one. For example, an error beat accepted on the edge
+that takes a ``CTRL.ABORT`` sets the cause on the next edge, without an abort pulse.
+A burst that
 was planned but not yet handed over is dropped, and it is never seen at the port. The
 verdicts, the cause, the bad address and the skip count keep their values until the
 next start. The sequencer raises ``seq_fetch_clear`` when any stored-pattern session
@@ -1350,6 +1362,13 @@ on the next edge, together with ``fetch_seq_abort``. A bus reset is found as ``r
 reported on the next edge, together with ``fetch_seq_abort``. A refused header raises
 the error, but not ``fetch_seq_abort``, because the sequencer takes the header verdict
 itself, and neither does a CRC mismatch.
+
+An error that aborts is dropped, with no cause and no pulse, in a cycle in which
+``seq_fetch_clear`` is high without ``seq_fetch_abort``. The session then ends without
+an abort on the coming edge, and the sequencer would see the pulse only after CHECK (or
+after HEADER), when it takes no abort. ``fetch_seq_abort`` is also held back in a cycle
+in which the sequencer stops the unit itself, so every pulse is taken, as the
+sequencer's checker asserts.
 
 Owed beats and room
 ~~~~~~~~~~~~~~~~~~~

@@ -464,6 +464,33 @@ test or run that covers it. Test names refer to the tests of ``make test``.
      - medium
      - The uncertainty is set once every clock exists.
      - ``make pnr-tap`` (hold +17.2 ps at BC with the uncertainty)
+   * - V-22
+     - In a stored-pattern session a beat with ``axi_lbist_rresp`` 2 is accepted on the
+       edge that takes a ``CTRL.ABORT``. The fetch unit judged the registered beat
+       against its running flag, which the abort had already cleared, so the session
+       ended with ``ERROR`` 0x08 and cause 0 instead of 0x28, cause SLVERR and the beat's
+       address.
+     - medium
+     - A beat, a record verdict and a trailer verdict are judged against the running
+       state of the edge that registered them, so an error found on the edge of an
+       abort is recorded one edge later. The unit's cause-set flag counts that error
+       already, so a session that the abort ends in HEADER still reports
+       ``ERROR.IMAGE``, and a start in the next cycle is not stopped by the old beat.
+     - ``unit_fetch`` (``fetch_error_on_abort_edge``)
+   * - V-23
+     - A bus reset seen on the last edge of CHECK (N = 2, L = 6, I = 4, E = 1, 4 cycles
+       of latency) recorded cause BUS_RESET and raised the fetch unit's abort, which
+       reached the sequencer after CHECK and was dropped. The session passed with
+       ``ERROR`` 0x20 and cause 12. An error response or a bad record whose abort
+       arrives after CHECK took the same path.
+     - high
+     - An error that aborts is recorded only when the sequencer takes its abort, or
+       another abort, no later than its edge A_s. One found while the session ends
+       without an abort changes nothing, and the unit raises its abort only when the
+       sequencer will take it. The sequencer also stops the unit on a quiesce timeout.
+     - ``unit_fetch`` (``fetch_bus_reset_at_end``), the sequencer checker's
+       ``image_abort_taken_a`` and ``image_never_with_pass_a``, and the fetch checker's
+       ``cause_set_recorded_a`` in every top-level test
    * - M-01
      - Cluster 3's collar has three failing addresses and two spares, and cluster 5's
        collar fails at one address and takes a spare. An all-or-nothing commit keeps

@@ -819,7 +819,11 @@ low. From SWITCH on, the session goes through RESTORE.
 The sequencer takes an abort on edge A_s, which is the abort edge A of the bound below
 for a ``CTRL.ABORT`` write from APB or the TAP, A + 2 for the abort pin and
 ``pll_lock``, which pass a two-flop synchronizer, and A + 1 for the watchdog and a
-parity error. The next phase begins on A_s. After an abort in QUIESCE, RELEASE begins on
+parity error. In a stored-pattern session it takes an error response on A + 2, where A
+is the edge that accepts the beat, and a bad record on A + 2, where A is the edge on
+which the record is found bad (section "Record check"). It takes a bus reset on the edge
+after the one on which the fetch unit sees the bus reset. The next phase begins on A_s.
+After an abort in QUIESCE, RELEASE begins on
 A_s and the request is low from edge A_s + 1. The wrappers were never engaged. After an
 abort in HOLD, RELEASE begins on A_s, the wrappers, ``lbist_part_iso`` and
 ``lbist_part_macro_wblock`` (in an MBIST session also ``lbist_clu_pe_clk_force``) are
@@ -2340,8 +2344,10 @@ Image errors
 
 An image error is one of the causes below. The first one of a session sets
 ``IMAGE_STATUS.CAUSE`` and the bad address from the cycle after it is found, and later
-ones change nothing. Once a session has been aborted, from any source, or has ended,
-no beat or check changes anything.
+ones change nothing. Once a session has been aborted, from any source, or has ended, no
+beat or check changes anything. A bus reset or an image error found after CHECK, which
+includes one whose edge A_s (section "Abort") would come after the edge on which CHECK
+ends, changes nothing and records no cause.
 
 =====  =========  ============================================  ===============================
 code   cause      found when                                    bad address

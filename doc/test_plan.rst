@@ -1667,6 +1667,18 @@ judge that first edge. They run on every edge after it.
        session, no header verdict, fill, record verdict, trailer verdict or abort shows
        for eight cycles before the next start.
      - Resets
+   * - fetch_error_on_abort_edge
+     - An abort taken one edge before, on and one edge after the acceptance of an error
+       beat, on header word 15 and on a data beat. On and after that edge the cause and
+       the beat's address are recorded one edge after the acceptance, and the cause-set
+       flag is high in the cycle after the abort edge. A session started in the cycle
+       after an abort that ends HEADER on the last header beat runs clean.
+     - Requests that meet, Abort, Image errors
+   * - fetch_bus_reset_at_end
+     - A bus reset seen two and one edges before the end of the session aborts it with
+       cause BUS_RESET. Seen on the end edge or later, it leaves no cause, no error and
+       no abort pulse, and the session completes.
+     - Image errors, Abort
 
 Every test ends with the monitor's verdict and the drain checks, and a test with several
 cases runs them all and names every one that failed. ``make test-unit_fetch-NAME`` runs
