@@ -131,9 +131,12 @@ module wkl_fetch_formal
   end
 
   // Session, as wkl_fetch runs it
-  // Beats are written only while the session runs, and an error response is not
-  // written. The buffer's words are counted from the start.
+  // A beat is written when the session ran on the edge that accepted it, and an error
+  // response is not written. The unit drops the beat of a stop that ends the session
+  // without an abort, and the harness takes every stop as an abort, which writes the
+  // most. The buffer's words are counted from the start.
   logic running_q;
+  logic found_running_q;
   logic [GhostWidth-1:0] buffer_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -144,7 +147,15 @@ module wkl_fetch_formal
     end
   end
 
-  assign beat_write   = beat_valid && running_q && !beat_resp[1];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_running_q <= 1'b0;
+    end else begin
+      found_running_q <= running_q;
+    end
+  end
+
+  assign beat_write   = beat_valid && found_running_q && !beat_resp[1];
   assign word_release = release_word && running_q && (buffer_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
