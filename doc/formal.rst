@@ -283,8 +283,10 @@ The harness connects ``wkl_fetch_drain`` and ``wkl_fetch_issue`` as ``wkl_fetch`
 at a 16-bit address, bursts of up to 4 beats, at most 3 bursts owed and a buffer of 8
 words. The buffer is smaller than the 12 beats that could be owed, so the room rule is
 what keeps the owed beats inside it. The buffer itself is a count: a beat is written
-while the session runs and has no error response, and a word leaves it in any cycle
-while it holds one and the session runs. The core reset, the bus reset, ARREADY, RVALID
+when the session ran on the edge that accepted it and it has no error response, and a
+word leaves it in any cycle while it holds one and the session runs. Every stop counts
+as an abort here, so a beat accepted on the stop edge is written, as the unit writes it
+after an abort. The core reset, the bus reset, ARREADY, RVALID
 and RRESP are free in every cycle, and so are the stop (an abort, the session end or an
 image error), the hold of the window check, the header limit and its word count, the
 header's word count, the base address, ARCACHE and ARPROT. RVALID may come while
