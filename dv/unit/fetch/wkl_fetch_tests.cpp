@@ -1248,7 +1248,7 @@ WKL_TEST(fetch_abort_on_header_accept) {
 // An error response accepted on the edge that takes an abort is an image error found on
 // that edge, so it is recorded beside the abort. The sweep places the abort from the edge
 // before the error beat's acceptance to the edge after it, on a header beat and on a
-// data beat.
+// data beat, and likewise around the edge on which a bad record is found.
 WKL_TEST(fetch_error_on_abort_edge) {
   Outcome outcome(test);
   std::mt19937_64 random(test.seed() * 0x9E3779B97F4A7C15ULL + 17);
@@ -1314,6 +1314,58 @@ WKL_TEST(fetch_error_on_abort_edge) {
       } catch (const TestFailure& failure) {
         outcome.add(failure.what());
       }
+    }
+  }
+
+  // A bad record found on the edge of the abort counts the same way. The record's
+  // verdict rises on the edge on which it is found.
+  Stored bad = make_stored(random, Shape{6, 40, 4, 2});
+  bad.image->set_channel_word(bad.image->layout().number_index(2), uint16_t(3));
+  bad.image->reseal_crc();
+  uint64_t found = 0;
+  {
+    Bench bench(test, config);
+    place(bench, bad);
+    bench.set_hook([&](Bench& b) {
+      if (found == 0 && b.top().record_checked && b.top().record_bad) found = b.edge();
+    });
+    run_session(bench);
+    test.check(found != 0, "bad record: reference run: record never found bad");
+  }
+  for (int offset = -1; offset <= 1; ++offset) {
+    try {
+      const std::string what = "bad record, abort on the edge it is found " + std::string(offset >= 0 ? "+" : "") +
+                               std::to_string(offset);
+      Bench bench(test, config);
+      place(bench, bad);
+      const uint64_t abort_edge = found + uint64_t(int64_t(offset));
+      bool set_after_abort = false;
+      bench.set_hook([&](Bench& b) {
+        if (b.edge() + 1 == abort_edge) b.abort();
+        if (b.edge() == abort_edge) set_after_abort = b.top().cause_set;
+      });
+      const SessionLog& log = run_session(bench);
+      bench.set_hook(nullptr);
+      test.check_eq(log.abort_edge, abort_edge, what + ": abort edge");
+      test.check(set_after_abort == (offset >= 0), what + ": cause set in the cycle after the abort edge");
+      if (offset < 0) {
+        Checks checks(test, what);
+        checks.equal(log.errors, 0, "image error pulses");
+        checks.equal(uint32_t(bench.top().regs_cause), uint32_t(kCauseNone), "cause");
+        check_stopped(checks, log);
+        checks.done();
+      } else {
+        ErrorExpect expect;
+        expect.cause = kCauseNumber;
+        expect.addr = bad.addr(bad.record_word(2));
+        expect.abort_pulse = -1;
+        check_error(test, bench, log, expect, what);
+        test.check_eq(log.error_edge, found + 1, what + ": edge of the image error");
+      }
+      test.check(bench.drain(5000), what + ": the drain stage never emptied");
+      bench.check_bus();
+    } catch (const TestFailure& failure) {
+      outcome.add(failure.what());
     }
   }
 
