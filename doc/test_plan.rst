@@ -1669,10 +1669,11 @@ judge that first edge. They run on every edge after it.
      - Resets
    * - fetch_error_on_abort_edge
      - An abort taken one edge before, on and one edge after the acceptance of an error
-       beat, on header word 15 and on a data beat. On and after that edge the cause and
-       the beat's address are recorded one edge after the acceptance, and the cause-set
-       flag is high in the cycle after the abort edge. A session started in the cycle
-       after an abort that ends HEADER on the last header beat runs clean.
+       beat, on header word 15 and on a data beat, and around the edge on which a record
+       with a wrong pattern number is found bad. On and after that edge the cause and
+       the bad address are recorded on the next edge, and the cause-set flag is high in
+       the cycle after the abort edge. A session started in the cycle after an abort
+       that ends HEADER on the last header beat runs clean.
      - Requests that meet, Abort, Image errors
    * - fetch_bus_reset_at_end
      - A bus reset seen two and one edges before the end of the session aborts it with
