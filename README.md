@@ -286,14 +286,6 @@ reports them without failing. Missing features, unmet targets and known weakness
   abort and clear) were set to match the MBIST start, not measured, and only the fetch
   side has been timed against them.
 - Found against this version and not yet mended:
-  - An error beat accepted on the edge that takes a `CTRL.ABORT` is not recorded
-    (`ERROR.IMAGE` and the cause stay clear), because the fetch unit judges the beat
-    one edge later, against its running flag of that edge. `stored_abort_error_beat`
-    shows it and is on the known-issues list.
-  - An image error whose abort reaches the sequencer after CHECK has ended is recorded
-    as `ERROR.IMAGE` beside a passing result. `stored_bus_reset_check_end` shows it for
-    a bus reset on the last edge on which a `CTRL.ABORT` is still taken in CHECK and is
-    on the known-issues list.
   - The bus reset reaches core flops of the fetch unit and the sequencer's start
     permission without a synchronizer, so a bus reset near a core edge can stop the
     fetch unit without an abort and leave the session to the watchdog.
