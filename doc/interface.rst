@@ -751,8 +751,41 @@ the edge on which the block first sees that done, and in a stored-pattern sessio
 the trailer checked (section "Trailer and result"). With the golden check, which takes
 one partition a cycle, clusters first and the shared partition last, RESTORE begins on
 edge D + 19. Without it (``GOLDEN_ENABLE`` clear, or a trailer CRC mismatch) RESTORE
-begins on D + 1. The time from the last shift pulse of pass N to D is free. In a
-stored-pattern session it depends on memory latency and is bounded by the watchdog.
+begins on D + 1.
+
+Let P be the edge of the last shift pulse of pass N. The last interval's vote starts
+once its snapshot has left the MISRs and the vote of the interval before it has
+finished, so in an LBIST session
+
+  D = V = max(P + 39, P' + 74)
+
+where P' is the edge of the last shift pulse of pass 64 floor((N - 1) / 64), which ends
+the interval before the last. With N of 64 or less there is no such interval and
+D = P + 39. The second term only wins when the passes after P' take fewer than 35 cycles
+in all. An LBIST pass takes 4L + 2S - 1 cycles (4L + 2S - 2 with a single pulse), so for
+example N = 65 at L = 1 and S = 1 with a single pulse has P' = P - 4 and D = P + 70.
+Nothing else moves D. The number of failing clusters and the fail pushes, the compare
+enables and the reseeding leave it alone.
+
+Scan enable is already low in CHECK, so no port changes on the edge on which RESTORE
+begins. The resets are asserted three edges later (edge E of section "Phases"), on
+D + 22 with the golden check and on D + 4 without it. For example, a session of 10
+patterns at L = 4 asserts its resets on P + 61 with the golden check and on P + 43
+without it.
+
+In a stored-pattern session the trailer check can come later. Let h be the edge that
+takes trailer word T + 1 on the read data channel, and K = R + 1 - floor((2E + 1) / 4)
+the number of image words after the one that holds record N's check word (R, E and T as
+in section "Image format"). These words leave the prefetch buffer in order, at most two
+in every three cycles, so
+
+  max(V, h + 7) <= D <= max(V, h + 7 + floor((K - 1) / 2))
+
+D takes the lower value when trailer word T + 1 arrives ceil(K / 2) or more edges after
+trailer word T, and the upper one when all K words arrive on consecutive edges. For
+example, a trailer word T + 1 that arrives alone on P + 60 gives D = P + 67, and the
+resets follow on P + 71 without the golden check. A trailer that never arrives holds the
+session in CHECK until the watchdog or another abort ends it.
 
 Session end
 ~~~~~~~~~~~
@@ -827,6 +860,8 @@ released on edge A_s + 1, and the request falls on A_s + 2. In both cases the se
 then ends as after any RELEASE (section "Phases"), on edge L + 1, with R the edge on
 which the request fell. An abort taken on edge H, where HOLD would begin, is one in
 QUIESCE, and one taken on edge H + 3, where the next phase would begin, is one in HOLD.
+Likewise, an abort taken on the edge on which RESTORE would begin after CHECK (section
+"Result") is one in CHECK, and the session has result aborted.
 For example, a ``CTRL.ABORT`` write served in the cycle that ends on edge H + 3, with
 the acknowledge falling on edge H + 12, releases the wrappers on H + 4 and the request
 on H + 5, and the session ends on edge H + 14. In a capture window whose launch pulse has

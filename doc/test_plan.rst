@@ -187,6 +187,24 @@ ordered reset, isolation and macro write block at every test pulse).
      - Four clusters with chain 9 inverted fail every shift cycle of a two-interval
      session at L = 4, and both interval snapshots still reach the vote and the history.
      - Intervals and history
+   * - check_length_lbist, hybrid_check_length_lbist (hybrid)
+     - Sessions with N from 6 to 200, L from 1 to 256, settle 1 and 3, launch-capture
+       and single pulse, with and without the golden check, reduced compare enables and
+       reseeding. Each has its resets asserted on the edge that the CHECK length of
+       the specification gives from the last shift pulses of pass N and of the pass
+       that ends the interval before the last, including sessions in which the last
+       vote waits for the one before it.
+     - Result, Phases
+   * - check_length_fail_push
+     - The same with six clusters that fail every shift cycle, so that the push slots
+       are full and entries are dropped. The resets come on the same edge as without
+       failures.
+     - Result, Cross-cluster compare
+   * - check_length_abort
+     - A CTRL.ABORT served on the edge on which RESTORE begins ends the session aborted,
+       and one served on the edge after it leaves a passing session. Both assert the
+       resets on the predicted edge.
+     - Result, Abort
    * - compare_isolation
      - The harness's shared partition splits clusters when isolation is off, and a
        session with isolation on at every capture pulse shows no fail.
@@ -1336,6 +1354,13 @@ requires 0, ERROR with the image class, the counters and STATUS.STORED.
        an image of fewer words. The first image has 410 words at latency 1,024, the
        second 48 words at latency 600, and both sessions pass as the model predicts.
      - Phases of a stored-pattern session
+   * - check_length_stored, hybrid_check_length_stored (hybrid)
+     - Stored-pattern sessions whose trailer is in the buffer early, at latency 1, 300
+       and 1,024, have their resets asserted as in an LBIST session. With the image's
+       last words held back past pass N and then sent one at a time, or all K back to
+       back, the resets come on the edge that the trailer bound gives from the edge of
+       the last beat, at its lower or upper end where the specification says so.
+     - Result
    * - stored_faulty_cluster
      - A fault that appears in cluster 9 before the capture of pattern 90 is named by
        FIRST_FAIL (pattern 90), VOTE_FAIL (interval 1) and FENCE.
