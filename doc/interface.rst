@@ -753,9 +753,11 @@ one partition a cycle, clusters first and the shared partition last, RESTORE beg
 edge D + 19. Without it (``GOLDEN_ENABLE`` clear, or a trailer CRC mismatch) RESTORE
 begins on D + 1.
 
-Let P be the edge of the last shift pulse of pass N. The last interval's vote starts
-once its snapshot has left the MISRs and the vote of the interval before it has
-finished, so in an LBIST session
+Let P be the edge of the last shift pulse of pass N. CHECK begins on edge P + S, and the
+watchdog count restarts there for the last time before RESTORE, so a ``WATCHDOG_LIMIT``
+below the number of edges from P + S to the start of RESTORE aborts the session in
+CHECK. The last interval's vote starts once its snapshot has left the MISRs and the vote
+of the interval before it has finished, so in an LBIST session
 
   D = V = max(P + 39, P' + 74)
 
@@ -1000,14 +1002,16 @@ A compressed session walks through QUIESCE, HOLD, SWITCH and SEED as an LBIST se
 does, except that SEED loads no seed. It then enters the SYNC phase (code 10) and waits
 for the start word 0xC3A5 on ``tester_lbist_chan``. From the start word on, everything
 the block does at the channels is on one grid of four core cycles that the tester
-controls, so neither the TCK crossing nor the quiesce acknowledge moves it. The
-watchdog runs in SYNC, so a start word that never comes ends the session through the
-watchdog (with ``WATCHDOG_LIMIT`` 0 the session waits for an abort). An abort in SYNC
-goes through RESTORE, as from SEED. After the last pass the session goes through CHECK,
+controls, so neither the TCK crossing nor the quiesce acknowledge moves it. The watchdog
+runs in SYNC, so a start word that never comes ends the session through the watchdog
+(with ``WATCHDOG_LIMIT`` 0 the session waits for an abort). An abort in SYNC goes
+through RESTORE, as from SEED. After the last pass the session goes through CHECK,
 RESTORE and RELEASE as an LBIST session does, and ends with result pass and no error
-class. It sets no bit of
-``ERROR.SIGNATURE``, ``FENCE`` or ``COUNT_FAIL``, and ``SIGNATURE``, ``FIRST_FAIL``,
-``VOTE_FAIL``, ``HIST_STATUS`` and the fail FIFO stay as SEED cleared them.
+class. Its CHECK has no vote and no golden check, so with the last shift pulse of pass N
+on edge P, RESTORE begins on edge P + S + 2 and the resets are asserted on P + S + 5. It
+sets no bit of ``ERROR.SIGNATURE``, ``FENCE`` or ``COUNT_FAIL``, and ``SIGNATURE``,
+``FIRST_FAIL``, ``VOTE_FAIL``, ``HIST_STATUS`` and the fail FIFO stay as SEED cleared
+them.
 
 The tester must drive a word other than the start word until ``STATUS.PHASE`` shows
 SYNC (it can poll the status TDR), and then change its channel words every four core

@@ -205,6 +205,15 @@ ordered reset, isolation and macro write block at every test pulse).
        and one served on the edge after it leaves a passing session. Both assert the
        resets on the predicted edge.
      - Result, Abort
+   * - check_length_watchdog
+     - A WATCHDOG_LIMIT one below the number of edges from P + S to the start of RESTORE
+       aborts the session in CHECK with ERROR.WATCHDOG, and one equal to it lets the
+       session pass, at settle 1, 3 and 8.
+     - Result, Abort
+   * - hybrid_check_length_compressed (hybrid)
+     - Compressed sessions at settle 1, 3, 8 and 20, one of them over two intervals,
+       assert their resets on P + S + 5.
+     - Compressed session
    * - compare_isolation
      - The harness's shared partition splits clusters when isolation is off, and a
        session with isolation on at every capture pulse shows no fail.

@@ -63,3 +63,18 @@ WKL_TEST(check_length_stored) {
   uint64_t seed = test.seed() * 0x5707 + 11;
   for (const StoredCheckCase& item : cases) stored_check_case(test, item, seed++);
 }
+
+// CHECK begins S edges after the last shift pulse, so a WATCHDOG_LIMIT one below its
+// length aborts the session there and one equal to it lets the session pass
+WKL_TEST(check_length_watchdog) {
+  LbistCheckCase cases[] = {{10, 4, 1, false, true}, {12, 4, 3, true, false}, {8, 2, 8, false, true}};
+  uint64_t seed = test.seed() * 0x3D06 + 7;
+  for (LbistCheckCase item : cases) {
+    item.watchdog = true;
+    for (int offset : {-1, 0}) {
+      item.watchdog_offset = offset;
+      lbist_check_case(test, item, seed);
+    }
+    ++seed;
+  }
+}

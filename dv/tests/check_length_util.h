@@ -36,8 +36,12 @@ constexpr uint64_t kVoteAfterPulse = 39;
 constexpr uint64_t kVoteAfterPrevious = 74;
 constexpr uint64_t kTrailerAfterBeat = 7;
 constexpr uint64_t kResetAfterRestore = 3;
+constexpr uint64_t kCompressedRestoreAfterCheck = 2;
 
 inline uint64_t restore_after_done(bool golden) { return golden ? 19 : 1; }
+
+// CHECK begins S edges after the last shift pulse of pass N
+inline uint64_t check_after_pulse(uint32_t settle) { return std::clamp<uint32_t>(settle, 1, 20); }
 
 // Earliest and latest reset edge that the specification allows
 struct ResetWindow {
@@ -137,13 +141,17 @@ struct LbistCheckCase {
   // Abort served on the edge on which RESTORE begins, or on the one after
   bool abort_at_restore = false;
   bool abort_after_restore = false;
+  // WATCHDOG_LIMIT this far from the number of edges of CHECK (N up to 64 only)
+  bool watchdog = false;
+  int watchdog_offset = 0;
 };
 
 inline std::string describe(const LbistCheckCase& item) {
   return "N " + std::to_string(item.patterns) + ", L " + std::to_string(item.length) + ", S " +
          std::to_string(item.settle) + (item.single_pulse ? " single" : "") + (item.golden ? ", golden" : "") +
          (item.failing_clusters ? ", " + std::to_string(item.failing_clusters) + " failing" : "") +
-         (item.abort_at_restore ? ", abort at RESTORE" : "") + (item.abort_after_restore ? ", abort after RESTORE" : "");
+         (item.abort_at_restore ? ", abort at RESTORE" : "") + (item.abort_after_restore ? ", abort after RESTORE" : "") +
+         (item.watchdog ? ", watchdog at CHECK length " + std::to_string(item.watchdog_offset) : "");
 }
 
 // One LBIST session, its reset edge against the formula, and an abort placed from it
@@ -156,6 +164,12 @@ inline void lbist_check_case(TestContext& test, const LbistCheckCase& item, uint
   config.golden_enable = item.golden;
   config.compare_enable = item.compare_enable;
   config.reseed_interval = item.reseed;
+  if (item.watchdog) {
+    test.check(item.patterns <= kIntervalPatterns, what + ": watchdog case with more than one interval");
+    const int64_t check_edges = int64_t(kVoteAfterPulse + restore_after_done(item.golden)) -
+                                int64_t(check_after_pulse(item.settle));
+    config.watchdog_limit = uint32_t(check_edges + item.watchdog_offset);
+  }
   predict_passing(test, config, setup);
   if (item.failing_clusters > 0) invert_chain(setup, item.failing_clusters, 9);
 
@@ -189,7 +203,11 @@ inline void lbist_check_case(TestContext& test, const LbistCheckCase& item, uint
     test.check(WKL_FIELD_GET(fail_status, WKL_FAIL_STATUS_DROPPED_MASK, WKL_FAIL_STATUS_DROPPED_SHIFT) > 0,
                what + ": no fail entry dropped, so the push slots were never full");
   }
-  if (abort) {
+  if (item.watchdog) {
+    const bool fired = item.watchdog_offset < 0;
+    test.check_eq(status_result(status) == model::kResultAborted, fired, what + ": result aborted");
+    test.check_eq((error & WKL_ERROR_WATCHDOG_MASK) != 0, fired, what + ": ERROR.WATCHDOG");
+  } else if (abort) {
     harness.wait(abort_write);
     test.check(!abort_write->error, what + ": CTRL.ABORT refused");
     test.check_eq(abort_write->serve_edge, restore_edge + (item.abort_after_restore ? 1 : 0),
@@ -200,7 +218,7 @@ inline void lbist_check_case(TestContext& test, const LbistCheckCase& item, uint
   } else {
     test.check(status_result(status) != model::kResultAborted, what + ": session aborted");
   }
-  if (item.failing_clusters == 0 && !item.abort_at_restore)
+  if (item.failing_clusters == 0 && !item.abort_at_restore && !(item.watchdog && item.watchdog_offset < 0))
     test.check_eq(status_result(status), uint32_t(model::kResultPass), what + ": STATUS.RESULT");
 }
 
