@@ -1368,8 +1368,10 @@ requires 0, ERROR with the image class, the counters and STATUS.STORED.
        and 1,024, have their resets asserted as in an LBIST session. With the image's
        last words held back past pass N and then sent one at a time, or all K back to
        back, the resets come on the edge that the trailer bound gives from the edge of
-       the last beat, at its lower or upper end where the specification says so.
-     - Result
+       the last beat, at its lower or upper end where the specification says so. With
+       a trailer CRC mismatch the golden check is skipped and RESTORE follows D by one
+       edge.
+     - Result, Trailer and result
    * - stored_faulty_cluster
      - A fault that appears in cluster 9 before the capture of pattern 90 is named by
        FIRST_FAIL (pattern 90), VOTE_FAIL (interval 1) and FENCE.

@@ -47,7 +47,7 @@ WKL_TEST(check_length_abort) {
 
 // A memory that has the trailer in the buffer early leaves the vote to set D, and a
 // trailer held back past the last pass sets it, whether its words come one at a time or
-// back to back
+// back to back. A CRC mismatch skips the golden check.
 WKL_TEST(check_length_stored) {
   StoredCheckCase cases[] = {
       {6, 16, 4, 2, 3, false, true, 1},
@@ -59,6 +59,8 @@ WKL_TEST(check_length_stored) {
       {60, 8, 4, 1, 1, false, false, 1, {5, 60, 0, true}},
       {8, 64, 15, 4, 3, false, true, 1, {22, 40, 0, true}},
       {8, 64, 15, 4, 1, false, false, 1, {20, 10, 3, false}},
+      {6, 16, 4, 2, 3, false, true, 1, {}, true},
+      {60, 8, 4, 1, 1, false, true, 1, {2, 60, 20, false}, true},
   };
   uint64_t seed = test.seed() * 0x5707 + 11;
   for (const StoredCheckCase& item : cases) stored_check_case(test, item, seed++);

@@ -241,13 +241,15 @@ struct StoredCheckCase {
   bool golden = true;
   int latency = 1;
   TrailerHold hold;
+  bool bad_crc = false;
 };
 
 inline std::string describe(const StoredCheckCase& item) {
   return "stored N " + std::to_string(item.patterns) + ", L " + std::to_string(item.length) + ", I " +
          std::to_string(item.init) + ", E " + std::to_string(item.entries) + ", S " + std::to_string(item.settle) +
          (item.single_pulse ? " single" : "") + (item.golden ? ", golden" : "") + ", latency " +
-         std::to_string(item.latency) + (item.hold.words ? ", " + std::to_string(item.hold.words) + " words held" : "");
+         std::to_string(item.latency) + (item.hold.words ? ", " + std::to_string(item.hold.words) + " words held" : "") +
+         (item.bad_crc ? ", CRC mismatch" : "");
 }
 
 inline void stored_check_case(TestContext& test, const StoredCheckCase& item, uint64_t seed) {
@@ -262,7 +264,8 @@ inline void stored_check_case(TestContext& test, const StoredCheckCase& item, ui
   config.single_pulse = item.single_pulse;
   config.golden_enable = item.golden;
   config.watchdog_limit = 0x10000;
-  const StoredCase run = passing_case(test, setup, config, item.init, item.entries, random());
+  StoredCase run = passing_case(test, setup, config, item.init, item.entries, random());
+  if (item.bad_crc) run.image.words.back() ^= 1;
   stored_memory(harness, random(), item.latency, &run);
 
   CheckEdges edges;
@@ -278,8 +281,8 @@ inline void stored_check_case(TestContext& test, const StoredCheckCase& item, ui
     if (item.hold.words == 0 || open_for_good) return;
     if (edges.shift_pulses.size() == pulses && release == 0) release = h.cycle() + item.hold.first_release;
 
-    // A beat offered while RVALID may rise goes through, so the slave is opened for
-    // single edges and closed again at the next one
+    // A beat that the slave has already offered still goes through after set_silent,
+    // so the slave is opened for one edge at a time and closed again at the next
     if (opened) {
       h.axi().set_silent(true);
       opened = false;
@@ -304,7 +307,8 @@ inline void stored_check_case(TestContext& test, const StoredCheckCase& item, ui
   run_stored(test, harness, run, what, options);
   test.check(item.hold.words == 0 || edges.beats.back() > edges.shift_pulses.back(),
              what + ": the last word arrived before the last shift pulse");
-  check_reset_edge(test, edges, stored_reset_window(test, edges, run, item.golden, what), what);
+  const bool golden_check = item.golden && !item.bad_crc;
+  check_reset_edge(test, edges, stored_reset_window(test, edges, run, golden_check, what), what);
 }
 
 }  // namespace wkl::tests
