@@ -83,7 +83,7 @@ MBIST_LINT_STAGES := 0 2 8
 
 # The pattern fetch unit is linted and elaborated alone too, at the default size, at the
 # smallest size of its proofs and at the widest address
-FETCH_FILES := rtl/wkl_pkg.sv rtl/wkl_reset_sync.sv rtl/wkl_fifo.sv rtl/wkl_regfile_1r1w.sv \
+FETCH_FILES := rtl/wkl_pkg.sv rtl/wkl_sync.sv rtl/wkl_reset_sync.sv rtl/wkl_fifo.sv rtl/wkl_regfile_1r1w.sv \
   rtl/wkl_fetch_drain.sv rtl/wkl_fetch_issue.sv rtl/wkl_fetch_check.sv rtl/wkl_fetch.sv
 FETCH_CHECKERS := rtl/checkers/wkl_fifo_checker.sv rtl/checkers/wkl_regfile_checker.sv \
   rtl/checkers/wkl_fetch_checker.sv

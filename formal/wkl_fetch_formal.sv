@@ -43,7 +43,7 @@ module wkl_fetch_formal
   logic issue_valid;
   logic [ADDR_WIDTH-1:0] issue_addr;
   logic [LenWidth-1:0] issue_len;
-  logic issue_ready;
+  logic issue_taken;
   axi_ar_t ar;
   axi_r_t r;
   logic rready;
@@ -78,7 +78,7 @@ module wkl_fetch_formal
       .issue_len        (issue_len),
       .issue_cache      (cache),
       .issue_prot       (prot),
-      .issue_ready      (issue_ready),
+      .issue_taken      (issue_taken),
       .lbist_axi_ar     (ar),
       .axi_lbist_arready(arready),
       .axi_lbist_r      (r),
@@ -110,7 +110,7 @@ module wkl_fetch_formal
       .issue_valid (issue_valid),
       .issue_addr  (issue_addr),
       .issue_len   (issue_len),
-      .issue_ready (issue_ready),
+      .issue_taken (issue_taken),
       .reserved    (reserved),
       .outstanding (outstanding),
       .held        (held),
@@ -191,12 +191,15 @@ module wkl_fetch_formal
     end
   end
 
-  // Beats on their way: owed, offered at the port, and planned but not yet handed over
+  // Beats on their way: owed, offered at the port, and planned but not yet handed over.
+  // A planned burst waits one edge before its request rises, and the request stays up
+  // for the edge after its take, while its burst is offered.
   logic [GhostWidth-1:0] offered;
   logic [GhostWidth-1:0] planned;
 
   assign offered = ar.valid ? GhostWidth'(ar.len) + GhostWidth'(1) : '0;
-  assign planned = u_issue.request_q ? GhostWidth'(u_issue.request_len_q) + GhostWidth'(1) : '0;
+  assign planned = (u_issue.take_q || (u_issue.request_q && !issue_taken)) ?
+      GhostWidth'(u_issue.request_len_q) + GhostWidth'(1) : '0;
 
   // Address offered in the cycle before, while the drain stage was out of bus reset
   logic pending_q = 1'b0;
@@ -249,7 +252,7 @@ module wkl_fetch_formal
       assert (int'(reserved) == int'(held) + int'(outstanding));
       assert (int'(reserved) <= BUFFER_DEPTH);
       if (!tracked_q) begin
-        assert (!u_issue.request_q && reserved == '0);
+        assert (!u_issue.take_q && !u_issue.request_q && reserved == '0);
       end
     end
     if (axi_rst_n && started_q) begin

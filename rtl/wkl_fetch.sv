@@ -79,9 +79,7 @@ module wkl_fetch
   typedef logic [NUM_CHANNELS-1:0] channel_word_t;
 
   // Bus reset
-  // The drain stage leaves the bus reset on the second edge after rst_axi_n rises. Its
-  // assertion is asynchronous, so the core side reads the drain stage's outputs only as
-  // levels that end or refuse a session.
+  // The drain stage leaves the bus reset on the second edge after rst_axi_n rises.
   logic axi_rst_n;
 
   wkl_reset_sync u_axi_reset (
@@ -90,19 +88,20 @@ module wkl_fetch
       .rst_sync_n (axi_rst_n)
   );
 
-  // The session and the status read the bus reset through a flop of their own, because
-  // axi_rst_n is also the unbuffered reset net of the whole drain stage. The flop follows
-  // the assertion at once and the release one edge later, so the status still reads 0
-  // in the drain stage's first cycle out of reset.
-  logic bus_reset_q;
+  // The bus reset asserts between edges, so the core side sees it only through a
+  // synchronizer. It samples the drain stage's reset rather than the pin, because the
+  // reset synchronizer holds that low until two edges after the pin rises, so a pulse
+  // shorter than a cycle still reaches the first stage. The synchronizer has no reset,
+  // so neither reset can change its output between edges, and the two edges of the core
+  // reset's release flush it.
+  logic bus_reset_sync;
 
-  always_ff @(posedge clk or negedge axi_rst_n) begin
-    if (!axi_rst_n) begin
-      bus_reset_q <= 1'b1;
-    end else begin
-      bus_reset_q <= 1'b0;
-    end
-  end
+  wkl_sync u_bus_reset_sync (
+      .clk     (clk),
+      .rst_n   (1'b1),
+      .async_in(!axi_rst_n),
+      .sync_out(bus_reset_sync)
+  );
 
   // Session
   // running_q is high from the start until an abort, the session end or an image error
@@ -167,7 +166,9 @@ module wkl_fetch
   logic issue_valid;
   logic [ADDR_WIDTH-1:0] issue_addr;
   logic [LenWidth-1:0] issue_len;
-  logic issue_ready;
+  logic [AXI_CACHE_WIDTH-1:0] issue_cache;
+  logic [AXI_PROT_WIDTH-1:0] issue_prot;
+  logic issue_taken;
   logic beat_valid;
   axi_data_t beat_data;
   axi_resp_e beat_resp;
@@ -197,9 +198,9 @@ module wkl_fetch
       .issue_valid      (issue_valid),
       .issue_addr       (issue_addr),
       .issue_len        (issue_len),
-      .issue_cache      (cache_q),
-      .issue_prot       (prot_q),
-      .issue_ready      (issue_ready),
+      .issue_cache      (issue_cache),
+      .issue_prot       (issue_prot),
+      .issue_taken      (issue_taken),
       .lbist_axi_ar     (lbist_axi_ar),
       .axi_lbist_arready(axi_lbist_arready),
       .axi_lbist_r      (axi_lbist_r),
@@ -223,6 +224,8 @@ module wkl_fetch
       .stop        (stop),
       .hold        (!window_checked_q),
       .base        (regs_image_cfg.base[ADDR_WIDTH-1:0]),
+      .cache       (cache_q),
+      .prot        (prot_q),
       .first_words (WordsWidth'(IMAGE_HEADER_WORDS)),
       .limit_valid (header_accept),
       .limit_words (image_words),
@@ -231,12 +234,33 @@ module wkl_fetch
       .issue_valid (issue_valid),
       .issue_addr  (issue_addr),
       .issue_len   (issue_len),
-      .issue_ready (issue_ready),
+      .issue_cache (issue_cache),
+      .issue_prot  (issue_prot),
+      .issue_taken (issue_taken),
       .reserved    (reserved),
       .outstanding (outstanding),
       .held        (held),
       .filled      (filled)
   );
+
+  // Drain flag
+  // The synchronized level is two edges late, so a burst taken on either of the last two
+  // edges counts too. A stored-pattern start then never meets an address or a beat that
+  // the flag does not show.
+  logic drain_busy_sync;
+  logic issue_taken_last_q;
+
+  wkl_sync u_drain_sync (
+      .clk     (clk),
+      .rst_n   (1'b1),
+      .async_in(drain_busy),
+      .sync_out(drain_busy_sync)
+  );
+
+  // No reset, so a burst taken on the core reset's first edge still shows after it
+  always_ff @(posedge clk) begin
+    issue_taken_last_q <= issue_taken;
+  end
 
   // Beats into the buffer
   // A beat with an error response is not written, and it stops the unit.
@@ -749,7 +773,7 @@ module wkl_fetch
   word_addr_t bad_addr_next;
 
   assign record_failed = running_q && record_checked && record_bad;
-  assign bus_lost = running_q && bus_reset_q;
+  assign bus_lost = running_q && bus_reset_sync;
   assign fatal = beat_error || record_failed || bus_lost;
   assign trailer_failed = running_q && trailer_done && !trailer_ok && !trailer_seen_q;
 
@@ -835,8 +859,8 @@ module wkl_fetch
   assign fetch_seq_trailer_ok = trailer_ok;
   assign fetch_seq_goldens = goldens_q;
   assign fetch_seq_abort = abort_q;
-  assign fetch_drain_busy = drain_busy;
-  assign fetch_bus_reset = bus_reset_q;
+  assign fetch_drain_busy = drain_busy_sync || issue_taken || issue_taken_last_q;
+  assign fetch_bus_reset = bus_reset_sync;
 
   assign fetch_decomp_available = out_valid_q && running_q;
   assign fetch_decomp_word = out_word_q;

@@ -5,6 +5,7 @@
 // register is empty, and ARVALID then stays up with its payload until ARREADY. The owed
 // counts follow every handshake at the port, so beats of bursts whose session was
 // aborted or lost to a core reset are still accepted, and the core side drops them.
+// Everything the core side reads leaves a flop that the bus reset does not clear.
 
 module wkl_fetch_drain
   import wkl_pkg::*;
@@ -24,7 +25,7 @@ module wkl_fetch_drain
     input  logic      [       LenWidth-1:0] issue_len,
     input  logic      [AXI_CACHE_WIDTH-1:0] issue_cache,
     input  logic      [ AXI_PROT_WIDTH-1:0] issue_prot,
-    output logic                            issue_ready,
+    output logic                            issue_taken,
     // AXI4 read channels
     output axi_ar_t                         lbist_axi_ar,
     input  logic                            axi_lbist_arready,
@@ -56,6 +57,7 @@ module wkl_fetch_drain
   logic rready_q;
   logic ar_handshake;
   logic r_handshake;
+  logic issue_ready;
   logic issue_handshake;
   logic beat_counted;
   logic [BeatsOwedWidth-1:0] beats_owed_q;
@@ -66,6 +68,17 @@ module wkl_fetch_drain
   assign r_handshake = axi_lbist_r.valid && rready_q;
   assign issue_ready = rready_q && !arvalid_q && !bursts_full;
   assign issue_handshake = issue_valid && issue_ready;
+
+  // Hand-off from the core side
+  // The core side drops its request on the edge after a take. The address register is
+  // full until then, so the same burst is never taken twice.
+  logic issue_taken_q;
+
+  always_ff @(posedge clk) begin
+    issue_taken_q <= issue_handshake;
+  end
+
+  assign issue_taken = issue_taken_q;
 
   // Address channel register
   // The payload loads only while ARVALID is low, so it holds until the handshake.
@@ -121,23 +134,20 @@ module wkl_fetch_drain
 
   assign lbist_axi_rready = rready_q;
 
+  // Registered beat
+  // These flops have no reset, so a bus reset changes what the core side reads only on
+  // a clock edge. RREADY is low in the bus reset, so the valid flop clears on its first
+  // edge.
   logic beat_valid_q;
   axi_data_t beat_data_q;
   axi_resp_e beat_resp_q;
 
-  always_ff @(posedge clk or negedge rst_axi_n) begin
-    if (!rst_axi_n) begin
-      beat_valid_q <= 1'b0;
-    end else begin
-      beat_valid_q <= beat_counted;
-    end
+  always_ff @(posedge clk) begin
+    beat_valid_q <= beat_counted;
   end
 
-  always_ff @(posedge clk or negedge rst_axi_n) begin
-    if (!rst_axi_n) begin
-      beat_data_q <= '0;
-      beat_resp_q <= AXI_RESP_OKAY;
-    end else if (beat_counted) begin
+  always_ff @(posedge clk) begin
+    if (beat_counted) begin
       beat_data_q <= axi_lbist_r.data;
       beat_resp_q <= axi_lbist_r.resp;
     end

@@ -6,7 +6,8 @@
 // planned only when the buffer has room for all of its beats beside the words it holds
 // and the beats already reserved, and the reservation is given back as words leave the
 // buffer. The plan is formed over two cycles from registers, so the decision to offer a
-// burst reads only flops.
+// burst reads only flops. The burst is offered to the drain stage one edge after its
+// plan, from flops that the core reset does not clear asynchronously.
 
 module wkl_fetch_issue
   import wkl_pkg::*;
@@ -18,32 +19,36 @@ module wkl_fetch_issue
     localparam int unsigned LenWidth = $clog2(BURST_BEATS),
     localparam int unsigned CountWidth = $clog2(BUFFER_DEPTH + 1)
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // Session control
-    input  logic                  start,
-    input  logic                  stop,
-    input  logic                  hold,
+    input  logic                       start,
+    input  logic                       stop,
+    input  logic                       hold,
     // Only the word address bits of the base are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [ADDR_WIDTH-1:0] base,
+    input  logic [     ADDR_WIDTH-1:0] base,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [WordsWidth-1:0] first_words,
-    input  logic                  limit_valid,
-    input  logic [WordsWidth-1:0] limit_words,
+    input  logic [AXI_CACHE_WIDTH-1:0] cache,
+    input  logic [ AXI_PROT_WIDTH-1:0] prot,
+    input  logic [     WordsWidth-1:0] first_words,
+    input  logic                       limit_valid,
+    input  logic [     WordsWidth-1:0] limit_words,
     // Buffer events
-    input  logic                  beat_write,
-    input  logic                  word_release,
+    input  logic                       beat_write,
+    input  logic                       word_release,
     // Burst to the drain stage
-    output logic                  issue_valid,
-    output logic [ADDR_WIDTH-1:0] issue_addr,
-    output logic [  LenWidth-1:0] issue_len,
-    input  logic                  issue_ready,
+    output logic                       issue_valid,
+    output logic [     ADDR_WIDTH-1:0] issue_addr,
+    output logic [       LenWidth-1:0] issue_len,
+    output logic [AXI_CACHE_WIDTH-1:0] issue_cache,
+    output logic [ AXI_PROT_WIDTH-1:0] issue_prot,
+    input  logic                       issue_taken,
     // State
-    output logic [CountWidth-1:0] reserved,
-    output logic [CountWidth-1:0] outstanding,
-    output logic [CountWidth-1:0] held,
-    output logic                  filled
+    output logic [     CountWidth-1:0] reserved,
+    output logic [     CountWidth-1:0] outstanding,
+    output logic [     CountWidth-1:0] held,
+    output logic                       filled
 );
 
   localparam int unsigned PageWords = 512;
@@ -114,6 +119,7 @@ module wkl_fetch_issue
   end
 
   // Take a burst
+  logic take_q;
   logic request_q;
   logic plan;
   logic take;
@@ -201,28 +207,49 @@ module wkl_fetch_issue
   end
 
   // Burst offered to the drain stage
-  // The payload has no reset, since it is read only with request_q.
+  // The drain stage is not on the core reset, so nothing it reads may be cleared
+  // asynchronously. The plan loads the payload on one edge and raises request_q on the
+  // next, and request_q clears synchronously. A core reset whose arrival tears the
+  // payload on one edge therefore clears the request on the next, and a request that
+  // goes metastable has a cycle to settle before the drain stage samples it. The request
+  // stays up until the edge after the take. A stop clears it too, but the drain stage
+  // can still take the burst on the edge that ends the stop. The payload has no reset,
+  // since it is read only with request_q.
   logic [ADDR_WIDTH-1:0] request_addr_q;
-  logic [  LenWidth-1:0] request_len_q;
+  logic [LenWidth-1:0] request_len_q;
+  logic [AXI_CACHE_WIDTH-1:0] request_cache_q;
+  logic [AXI_PROT_WIDTH-1:0] request_prot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      take_q <= 1'b0;
+    end else begin
+      take_q <= take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       request_q <= 1'b0;
-    end else if (take || stop || (request_q && issue_ready)) begin
-      request_q <= take;
+    end else if (take_q || stop || issue_taken) begin
+      request_q <= take_q && !stop;
     end
   end
 
   always_ff @(posedge clk) begin
     if (plan) begin
-      request_addr_q <= {page_q, offset_q, 3'b000};
-      request_len_q  <= LenWidth'(beats_q - 1'b1);
+      request_addr_q  <= {page_q, offset_q, 3'b000};
+      request_len_q   <= LenWidth'(beats_q - 1'b1);
+      request_cache_q <= cache;
+      request_prot_q  <= prot;
     end
   end
 
-  assign issue_valid = request_q && !stop;
+  assign issue_valid = request_q;
   assign issue_addr  = request_addr_q;
   assign issue_len   = request_len_q;
+  assign issue_cache = request_cache_q;
+  assign issue_prot  = request_prot_q;
 
   // Buffer filled
   // Once the image limit is in place, the buffer counts as filled when it holds all but

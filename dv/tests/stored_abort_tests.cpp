@@ -354,7 +354,7 @@ WKL_TEST(stored_core_reset_drain) {
 }
 
 // A bus reset alone in a stored-pattern session, in an LBIST session and while idle, and
-// a start in the first cycle after the drain stage leaves reset
+// a start in the first cycle in which IMAGE_STATUS.BUS_RESET reads 0 again
 WKL_TEST(stored_bus_reset) {
   std::mt19937_64 random(test.seed() * 0xB05 + 3);
   const uint32_t length = 16;
@@ -393,15 +393,16 @@ WKL_TEST(stored_bus_reset) {
     test.check_eq(read_ok(test, harness, WKL_REG_COUNT_ABORT), before.abort + 1, what + ": COUNT_ABORT");
     test.check(!try_start_stored(harness), what + ": a stored-pattern start was accepted in bus reset");
 
-    // Release, and start in the first cycle out of bus reset, which begins at the third
-    // edge after the release
+    // Release, and start in the first cycle in which BUS_RESET reads 0. The drain stage's
+    // first cycle out of reset begins at the third edge after the release, and the status
+    // follows one edge later.
     clear_outcome(test, harness);
     const StoredCounters second = stored_counters(test, harness);
     harness.set_bus_reset(false);
     const uint64_t release = harness.cycle();
-    ApbHandle first = harness.queue_write(WKL_REG_CTRL, kCtrlStoredStart, 0xF, release + 3);
+    ApbHandle first = harness.queue_write(WKL_REG_CTRL, kCtrlStoredStart, 0xF, release + 4);
     harness.wait(first);
-    test.check_eq(first->serve_edge, release + 4, what + ": serve edge of the first start");
+    test.check_eq(first->serve_edge, release + 5, what + ": serve edge of the first start");
     test.check(!first->error, what + ": the start in the first cycle after the bus reset was refused");
     wait_idle(test, harness, stored_cycle_bound(run, 200));
     harness.step(4);

@@ -22,6 +22,7 @@ module wkl_fetch_checker
     input logic                              seq_fetch_start,
     input logic                              seq_fetch_abort,
     input logic                              seq_fetch_clear,
+    input logic                              drain_busy,
     input logic                              fetch_drain_busy,
     input logic                              decomp_fetch_request,
     input logic                              fetch_decomp_available,
@@ -32,7 +33,9 @@ module wkl_fetch_checker
     input logic    [         CountWidth-1:0] reserved,
     input logic    [         CountWidth-1:0] held,
     input logic    [         CountWidth-1:0] outstanding,
+    input logic                              take_q,
     input logic                              request_q,
+    input logic                              issue_taken,
     input logic    [$clog2(BURST_BEATS)-1:0] request_len_q,
     input logic                              beat_write,
     input logic                              read_enable,
@@ -76,11 +79,14 @@ module wkl_fetch_checker
   assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n)
       lbist_axi_ar.valid |-> (ar_first % PageBytes) + ar_bytes <= PageBytes);
 
-  // Inside the window of the running session, offered only while it runs
+  // Inside the window of the running session, and taken at the latest on the edge that
+  // stops it
   ar_in_window_a :
   assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n || !rst_n) lbist_axi_ar.valid && $rose(
       lbist_axi_ar.valid
-  ) |-> running_q && ar_first >= longint'(base_q) * AXI_BEAT_BYTES &&
+  ) |-> $past(
+      running_q
+  ) && ar_first >= longint'(base_q) * AXI_BEAT_BYTES &&
       ar_first + ar_bytes <= (longint'(base_q) + longint'(window_words_q)) * AXI_BEAT_BYTES);
 
   // Owed bursts and beats
@@ -120,7 +126,11 @@ module wkl_fetch_checker
 
   drain_busy_a :
   assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n)
-      fetch_drain_busy == (lbist_axi_ar.valid || beats_owed != '0));
+      drain_busy == (lbist_axi_ar.valid || beats_owed != '0));
+
+  // The core side's flag is late only in falling
+  drain_flag_a :
+  assert property (@(posedge clk) disable iff (!rst_axi_n || !axi_rst_n) drain_busy |-> fetch_drain_busy);
 
   // Bus reset
   // The drain stage's flops clear as the pin falls. A simulation that starts with the pin
@@ -135,7 +145,7 @@ module wkl_fetch_checker
   // Every owed beat has a slot, so the buffer never overflows, also after an abort or a
   // core reset.
   start_after_drain_a :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_fetch_start |-> !fetch_drain_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_fetch_start |-> !drain_busy);
 
   buffer_in_range_a :
   assert property (@(posedge clk) disable iff (!rst_n) int'(count_q) <= BUFFER_DEPTH);
@@ -157,7 +167,7 @@ module wkl_fetch_checker
   logic tracked_q;
 
   assign offered = lbist_axi_ar.valid ? int'(lbist_axi_ar.len) + 1 : 0;
-  assign planned = request_q ? int'(request_len_q) + 1 : 0;
+  assign planned = (take_q || (request_q && !issue_taken)) ? int'(request_len_q) + 1 : 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,6 +228,7 @@ bind wkl_fetch wkl_fetch_checker #(
     .seq_fetch_start       (seq_fetch_start),
     .seq_fetch_abort       (seq_fetch_abort),
     .seq_fetch_clear       (seq_fetch_clear),
+    .drain_busy            (drain_busy),
     .fetch_drain_busy      (fetch_drain_busy),
     .decomp_fetch_request  (decomp_fetch_request),
     .fetch_decomp_available(fetch_decomp_available),
@@ -228,7 +239,9 @@ bind wkl_fetch wkl_fetch_checker #(
     .reserved              (reserved),
     .held                  (held),
     .outstanding           (outstanding),
+    .take_q                (u_issue.take_q),
     .request_q             (u_issue.request_q),
+    .issue_taken           (issue_taken),
     .request_len_q         (u_issue.request_len_q),
     .beat_write            (beat_write),
     .read_enable           (read_enable),

@@ -94,6 +94,8 @@ struct FrameTiming {
   bool abort_on_bad_record = false;
   // Cycles from an abort to the end of the session (restore)
   int clear_delay = 8;
+  // Cycles from the trailer verdict to the end of the session, as the sequencer's CHECK
+  uint64_t check_cycles = 0;
 };
 
 enum class Stage { kIdle, kHeader, kFill, kLoop, kTrailer, kAborting, kEnding, kDone };
@@ -260,6 +262,7 @@ class Bench {
   }
   void bus_reset(bool asserted) {
     if (!asserted && !top_->rst_axi_n) bus_release_edge_ = edge_;
+    if (asserted && top_->rst_axi_n) bus_fall_edge_ = edge_;
     if (asserted) {
       bus_release_edge_ = kNever;
       offer_open_ = false;
@@ -377,6 +380,13 @@ class Bench {
     return log_;
   }
 
+  // Steps until the bus reset status has risen and fallen again. The status is two edges
+  // late in rising, so a test that only waits for it to read 0 can start too early.
+  bool leave_bus_reset(uint64_t max_cycles = 20) {
+    return step_until([&] { return bool(top_->bus_reset_status); }, max_cycles) &&
+           step_until([&] { return !top_->bus_reset_status; }, max_cycles);
+  }
+
   // Waits until nothing is offered or owed and the drain stage is out of bus reset,
   // which is when the start rules let a stored-pattern session start
   bool drain(uint64_t max_cycles = 100000) {
@@ -490,29 +500,35 @@ class Bench {
     if (drain_errors_++ == 0) first_drain_error_ = "edge " + std::to_string(edge_) + ": " + text;
   }
 
-  // After each edge: the busy level follows the offered address and the owed beats of
-  // that edge. With rst_axi_n released before edge R + 1, the drain stage is in reset
-  // through edge R + 2, and from edge R + 3 on RREADY is high and the bus reset status
-  // is low. The status is high while the pin is low and after edge R + 1, and free after
-  // edge R + 2.
+  // After each edge. Let rst_axi_n fall after edge F - 1 and rise after edge R. The drain
+  // stage is in reset through edge R + 2, and from edge R + 3 on RREADY is high. The bus
+  // reset status and the drain flag pass two-flop synchronizers, so on edges F and F + 1
+  // they are free. After that the status is high through edge R + 3 and low from R + 4,
+  // and the drain flag is low while the drain stage is in reset. Out of reset the drain
+  // flag is high on every edge after which an address is offered or a beat is owed, and
+  // on the two edges after that one.
   void check_drain() {
     const bool pin_low = !top_->rst_axi_n;
     const bool released = !pin_low && bus_release_edge_ != kNever;
     const bool out_of_reset = released && edge_ >= bus_release_edge_ + 3;
-    const bool status_free = released && edge_ == bus_release_edge_ + 2;
-    if (!status_free && bool(top_->bus_reset_status) == out_of_reset)
+    const bool settling = edge_ <= bus_fall_edge_ + 2;
+    const bool busy = out_of_reset && (top_->arvalid || slave_.beats_owed() > 0);
+    const bool flag = busy || busy_before_[0] || busy_before_[1];
+    busy_before_[1] = busy_before_[0];
+    busy_before_[0] = busy;
+    const bool status = !released || edge_ <= bus_release_edge_ + 3;
+    if (!settling && bool(top_->bus_reset_status) != status)
       drain_error(std::string("bus reset status ") + (top_->bus_reset_status ? "high" : "low") + " " +
                   (pin_low ? "with rst_axi_n low" : "on edge R + " + std::to_string(edge_ - bus_release_edge_)));
+    if (!settling && bool(top_->drain_busy) != flag)
+      drain_error(std::string("drain busy ") + (top_->drain_busy ? "high" : "low") + " with ARVALID " +
+                  std::to_string(int(top_->arvalid)) + " and " + std::to_string(slave_.beats_owed()) +
+                  " beats owed" + (out_of_reset ? "" : " in the bus reset"));
     if (!out_of_reset) {
-      if (top_->arvalid || (top_->rready && !status_free))
-        drain_error("ARVALID or RREADY high before the drain stage leaves reset");
+      if (top_->arvalid || top_->rready) drain_error("ARVALID or RREADY high before the drain stage leaves reset");
       return;
     }
     if (!top_->rready) drain_error("RREADY low outside the bus reset");
-    const bool busy = top_->arvalid || slave_.beats_owed() > 0;
-    if (bool(top_->drain_busy) != busy)
-      drain_error(std::string("drain busy ") + (top_->drain_busy ? "high" : "low") + " with ARVALID " +
-                  std::to_string(int(top_->arvalid)) + " and " + std::to_string(slave_.beats_owed()) + " beats owed");
   }
 
   bool timeout(uint64_t limit, const char* what) {
@@ -708,12 +724,15 @@ class Bench {
         break;
       case Stage::kTrailer:
         if (top_->trailer_done) {
-          log_.trailer_done = true;
-          log_.trailer_ok = top_->trailer_ok;
-          log_.golden_cluster = top_->golden_cluster;
-          log_.golden_shared = top_->golden_shared;
-          log_.trailer_edge = edge_;
-          finish_with_clear();
+          if (!log_.trailer_done) {
+            log_.trailer_done = true;
+            log_.trailer_ok = top_->trailer_ok;
+            log_.golden_cluster = top_->golden_cluster;
+            log_.golden_shared = top_->golden_shared;
+            log_.trailer_edge = edge_;
+            wait_ = 0;
+          }
+          if (wait_++ >= timing_.check_cycles) finish_with_clear();
         } else {
           timeout(timing_.trailer_limit, "trailer");
         }
@@ -766,6 +785,8 @@ class Bench {
   std::vector<Offer> offers_;
   bool offer_open_ = false;
   uint64_t bus_release_edge_ = kNever;
+  uint64_t bus_fall_edge_ = 0;
+  bool busy_before_[2] = {false, false};
   int drain_errors_ = 0;
   std::string first_drain_error_;
 };

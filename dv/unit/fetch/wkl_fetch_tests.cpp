@@ -981,6 +981,8 @@ WKL_TEST(fetch_bus_reset) {
   std::mt19937_64 random(test.seed() * 0x9E3779B97F4A7C15ULL + 12);
   Bench bench(test, slave_config(test.seed(), 300));
   bench.timing().fill_limit = 40000;
+  // The bus reset takes up to four edges to abort, so the trailer verdict is kept that long
+  bench.timing().check_cycles = 8;
   const std::vector<std::pair<Stage, int>> points{{Stage::kHeader, 3}, {Stage::kHeader, 250}, {Stage::kFill, 50},
                                                   {Stage::kLoop, 700}, {Stage::kTrailer, 1}};
   int index = 0;
@@ -1011,7 +1013,8 @@ WKL_TEST(fetch_bus_reset) {
       expect.abort_pulse = 1;
       check_error(test, bench, log, expect, what);
       test.check(!log.trailer_done || point.first == Stage::kTrailer, what + ": trailer verdict after the reset");
-      // The drain stage leaves reset on the second edge, and the start follows at once
+      // The status falls two edges after the drain stage leaves reset, and the start
+      // follows at once
       test.check(bench.step_until([&] { return !bench.top().bus_reset_status; }, 10), what + ": still in bus reset");
       const Stored next = make_stored(random, Shape{3, 20, 4, 1});
       place(bench, next);
@@ -1035,9 +1038,9 @@ WKL_TEST(fetch_bus_reset) {
   bench.step(5);
   test.check(bench.slave().beats_owed() > 0 && bench.top().drain_busy, "idle: nothing owed after the abort");
   bench.bus_reset(true);
-  bench.step(1);
-  test.check(!bench.top().drain_busy, "idle: drain busy in the bus reset");
   bench.step(3);
+  test.check(!bench.top().drain_busy, "idle: drain busy in the bus reset");
+  bench.step(1);
   bench.bus_reset(false);
   test.check(bench.step_until([&] { return !bench.top().bus_reset_status; }, 10), "idle: still in bus reset");
   test.check_eq(uint32_t(bench.top().regs_cause), uint32_t(kCauseNone),
@@ -1132,7 +1135,7 @@ WKL_TEST(fetch_first_cycle_after_reset) {
       bench.bus_reset(true);
       bench.step(1 + round);
       bench.bus_reset(false);
-      test.check(bench.step_until([&] { return !bench.top().bus_reset_status; }, 10), "still in bus reset");
+      test.check(bench.leave_bus_reset(), "still in bus reset");
       first = bench.offers().size();
       bench.slave().clear_log();
       bench.settle();
