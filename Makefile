@@ -57,7 +57,7 @@ endif
 TABLES_GENERATOR := scripts/gen_tables.py
 CUBE_ENCODER := scripts/encode_cubes.py
 
-.PHONY: ci lint elab test tables encode venv synth mutants coverage formal clean
+.PHONY: ci lint elab test tables encode venv synth mutants coverage formal clean test-reset_crossing
 
 # Lint and elaboration run side by side, and the tests after them
 ci:
@@ -198,6 +198,25 @@ test-check_gf2: venv
 	@test -f scripts/check_gf2.py || { echo "FAIL check_gf2: scripts/check_gf2.py is missing"; exit 1; }
 	$(PYTHON) scripts/check_gf2.py
 
+# Reset crossings of the pattern fetch unit, checked on its flattened netlist: no
+# core side flop or port reads the bus reset or a flop on it except through the first
+# stage of a synchronizer, and no drain stage flop reads a flop that the core reset
+# clears
+STRUCTURE_TESTS := reset_crossing
+CROSSING_DIR := $(BUILD_DIR)/reset_crossing
+
+test-reset_crossing:
+	@test -f syn/reset_crossing.tcl || { echo "FAIL reset_crossing: syn/reset_crossing.tcl is missing"; exit 1; }
+	@mkdir -p $(CROSSING_DIR)
+	@rm -f $(CROSSING_DIR)/wkl_fetch.log
+	@printf '%s\n' $(FETCH_FILES) > $(CROSSING_DIR)/wkl_fetch.f
+	CROSSING_FILELIST=$(CROSSING_DIR)/wkl_fetch.f CROSSING_DIR=$(CROSSING_DIR) TMPDIR=/tmp \
+	  $(YOSYS) -q -l $(CROSSING_DIR)/wkl_fetch.log -c syn/reset_crossing.tcl \
+	  || { echo "FAIL reset_crossing: log in $(CROSSING_DIR)/wkl_fetch.log"; exit 1; }
+	@grep -q "RESET CROSSING PASS wkl_fetch" $(CROSSING_DIR)/wkl_fetch.log \
+	  || { echo "FAIL reset_crossing: no verdict in $(CROSSING_DIR)/wkl_fetch.log"; exit 1; }
+	@echo "PASS reset_crossing"
+
 # Unit tests of the wrappers
 FIFO_SOURCES := rtl/wkl_fifo.sv rtl/checkers/wkl_fifo_checker.sv dv/unit/wkl_fifo_tb.sv
 REGFILE_SOURCES := rtl/wkl_regfile_1r1w.sv rtl/checkers/wkl_regfile_checker.sv dv/unit/wkl_regfile_tb.sv
@@ -312,7 +331,8 @@ ci-coverage:
 LONG_TESTS := $(filter session_full_%,$(TOP_TESTS)) $(filter attrib_%,$(UNIT_TESTS)) $(FORMAL_TESTS) \
   $(filter ref_cluster_netlist,$(UNIT_TESTS)) $(MUTANT_TESTS) \
   $(filter unit_datapath unit_tap_cdc unit_tap_cdc_seed9,$(UNIT_TESTS)) $(GF2_TESTS)
-ALL_TESTS := $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(UNIT_TESTS) $(TOP_TESTS) $(HYBRID_TESTS))
+ALL_TESTS := $(LONG_TESTS) $(filter-out $(LONG_TESTS),$(UNIT_TESTS) $(TOP_TESTS) $(HYBRID_TESTS) \
+  $(STRUCTURE_TESTS))
 
 # The top-level tests share the harness binaries, the coverage ones once dv/coverage.mk
 # is there, so they are built before the tests start in parallel, one test per core.
