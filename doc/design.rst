@@ -332,7 +332,8 @@ skip count, drain and bus-reset levels. The stored-pattern start permission is a
 values the words take at the coming edge: parity, the compare rule without the
 compressed exemption, an ``IMAGE_SIZE`` of at least 128 and ``ISO_OFF`` clear. The
 sequencer ANDs it with its phase, the pins, the stale acknowledge, the chain and the
-fetch unit's drain and bus-reset levels, which leave flops. A ``CTRL`` write with more
+fetch unit's drain and bus-reset levels, which come from its synchronizers (section
+"Reset crossings"). A ``CTRL`` write with more
 than one start bit fails.
 
 ``ERROR.IMAGE`` and ``IRQ_ENABLE.IMAGE`` sit in the reporting unit beside the memory
@@ -1006,8 +1007,8 @@ net                                   from      to                 A (ps)   form
 ``fetch_seq_filled``                  fetch     occ                650      the fill compares over the held and
                                                                             outstanding counts (``fetch_occ_filled``
                                                                             at the clock controller)
-``fetch_drain_busy``                  fetch     seq, regs          550      the address flag ORed with a zero test
-                                                                            of the owed count (``fetch_seq_drain_busy``
+``fetch_drain_busy``                  fetch     seq, regs          550      the drain synchronizer ORed with the two
+                                                                            take flops (``fetch_seq_drain_busy``
                                                                             and ``fetch_regs_drain`` there)
 ``fetch_decomp_available``            fetch     stimulus           450      the port's valid flop qualified by the
                                                                             running flag
@@ -1180,11 +1181,10 @@ The unit has three parts besides the buffer:
 
 * ``wkl_fetch_drain`` holds the port state, that is, the address channel register and
   the count of beats and bursts still owed. It is the only part on the bus reset
-  ``rst_axi_n``, which ``wkl_fetch`` synchronizes through ``wkl_reset_sync``, apart
-  from one flag flop that the core side reads (section "Owed beats and room"). It
+  ``rst_axi_n``, which ``wkl_fetch`` synchronizes through ``wkl_reset_sync``. It
   takes a burst from the core side only while its address register is empty, and once
   ARVALID is up it stays up with the same payload until ARREADY, whatever the core
-  does.
+  does. The crossings between it and the core side are in section "Reset crossings".
 * ``wkl_fetch_issue`` plans the bursts on the core side. It walks the image addresses,
   cuts each burst at 16 beats, at the 4 KB boundary and at the words left in the part
   being read (the header, then the rest of the image), and plans a burst only when the
@@ -1258,7 +1258,7 @@ cycle that ends on edge S, so that HEADER begins on S. On S the unit latches
 address, ``HEADER_OK`` and the skip count. The window check is done on edge S + 2. A
 window that runs past the top of the address space raises ``fetch_seq_header_done`` on
 S + 3 with cause WINDOW, and nothing is read. Otherwise the header burst is planned in
-the cycle after S + 3 and ARVALID rises on S + 5 at the earliest. The sequencer must
+the cycle after S + 3 and ARVALID rises on S + 6 at the earliest. The sequencer must
 raise the start only while ``fetch_drain_busy`` and ``fetch_bus_reset`` are low.
 
 ``fetch_seq_header_done`` and ``fetch_seq_header_ok`` are the verdict of the checks
@@ -1271,8 +1271,10 @@ rises on that edge, and the data bursts are planned from it on.
 cycle in which they are high, and so does an image error that aborts. No new burst is
 planned, a burst already handed to the drain stage stays offered until its handshake,
 the beats still owed are accepted at the port and dropped, ``fetch_decomp_available``
-falls, and no beat, verdict or error changes anything after that edge. A burst that
-was planned but not yet handed over is dropped, and it is never seen at the port. The
+falls, and no beat, verdict or error changes anything after that edge. A burst whose
+request is already up can still be taken by the drain stage on that edge, and it is
+then offered like any other. A burst planned in that cycle or the one before is dropped
+and never seen at the port. The
 verdicts, the cause, the bad address and the skip count keep their values until the
 next start. The sequencer raises ``seq_fetch_clear`` when any stored-pattern session
 ends, so a completed session and one refused in HEADER stop the unit too.
@@ -1346,8 +1348,9 @@ and skipping it after a CRC mismatch, belong to the sequencer.
 ``fetch_regs_error`` and the cause come on the edge after the error is found, and only
 the first error of a session is kept. Errors found in one cycle keep the lowest code.
 An error response is found in the cycle after its beat's handshake edge and reported
-on the next edge, together with ``fetch_seq_abort``. A bus reset is found as ``rst_axi_n`` falls and
-reported on the next edge, together with ``fetch_seq_abort``. A refused header raises
+on the next edge, together with ``fetch_seq_abort``. A bus reset is found in the first
+cycle in which its synchronizer's output is high and reported on the next edge,
+together with ``fetch_seq_abort``. A refused header raises
 the error, but not ``fetch_seq_abort``, because the sequencer takes the header verdict
 itself, and neither does a CRC mismatch.
 
@@ -1383,19 +1386,73 @@ have all arrived, so none can land in a new session's buffer. A bus reset alone 
 the drain stage. A stored-pattern session that is running then ends with cause
 BUS_RESET, since its owed beats will never come.
 
-The bus reset asserts asynchronously, so the drain stage's outputs can change in the
-middle of a core cycle. The core side reads them only as levels that end or refuse a
-stored-pattern session, and any word that such a change corrupts belongs to a session
-that ends with cause BUS_RESET.
+Reset crossings
+~~~~~~~~~~~~~~~
 
-The core side sees the bus reset through ``bus_reset_q``, a flop that the synchronized
-reset sets asynchronously and that falls on the first edge after the drain stage leaves
-reset. It drives ``fetch_bus_reset`` and the abort of a running session. The
-synchronized reset itself is the unbuffered reset net of about 140 drain flops, and
-before placement its fan-out alone took 650 ps on the way to the sequencer and the
-reporting counters. ``IMAGE_STATUS.BUS_RESET`` therefore falls one edge after the drain
-stage leaves reset, in its first cycle with ``lbist_axi_rready`` high, as the interface
-specification allows.
+The drain stage and the core side share ``clk_core`` but not a reset, and either reset
+asserts between edges. A flop on one reset can therefore change at any point of a cycle
+as seen from a flop on the other. A flop that samples it near its edge can go metastable
+or, across a bus, take some bits old and some new. We keep two rules so that this never
+reaches logic that acts on it:
+
+* No core side flop or output reads the bus reset, or a flop that the bus reset clears,
+  except the first stage of a synchronizer.
+* No drain stage flop reads a flop that the core reset clears asynchronously, the core
+  reset itself or a port driven from the core side.
+
+``make test-reset_crossing`` checks both on the unit's netlist after ``read_slang``, cut
+down to single-bit cells, by following every flop input and core side output back
+through combinational logic. It is part of ``make test``. The crossings are these:
+
+=================  ============  ===========  ========================================
+signal             from          to           how it crosses
+=================  ============  ===========  ========================================
+bus reset level    drain reset   core side    ``u_bus_reset_sync``, without reset
+drain flag         drain stage   seq, regs    ``u_drain_sync``, without reset, ORed
+                                              with the take acknowledge of the last
+                                              two edges
+registered beat    drain stage   buffer       ``beat_valid_q``, ``beat_data_q`` and
+                                              ``beat_resp_q``, flops without reset
+take acknowledge   drain stage   planner      ``issue_taken_q``, a flop without reset
+burst request      planner       drain stage  ``request_q``, cleared synchronously
+burst payload      planner       drain stage  address, length, ARCACHE and ARPROT,
+                                              flops without reset
+=================  ============  ===========  ========================================
+
+The bus reset synchronizer samples the drain stage's reset, not the pin. The reset
+synchronizer holds that net low until the second edge after ``rst_axi_n`` rises, so even
+a glitch on the pin is low across a whole edge and reaches the first stage on the edge
+after it falls or the one after that. For example, a pin low from just after edge 99 to
+just before edge 100 keeps the drain stage in reset until edge 101. The first stage
+takes it on 100, ``fetch_bus_reset`` is high from 101 to 102, the unit records cause
+BUS_RESET and raises ``fetch_seq_abort`` on 102, and the sequencer takes the abort on
+103. The status reads 1 in the drain stage's first cycle out of reset and 0 from the
+edge after. The synchronizers have no reset. Neither reset can then change their outputs
+between edges, and the two edges of the core reset's synchronized release flush them.
+
+The drain flag's synchronizer is two edges late. A burst that the drain stage takes on
+edge E raises ARVALID on E, but the synchronized flag shows it only from E + 2, so the
+core side ORs in the take acknowledge (high in the cycle after a take) and its copy one
+edge later. The flag is then never low while an address is offered or a beat is owed
+(checker property ``drain_flag_a``), and a stored-pattern start never meets either
+(``start_after_drain_a``). It stays high for two cycles after the drain stage empties.
+
+The registered beat has no reset. RREADY is low in the bus reset, so ``beat_valid_q``
+clears on the reset's first edge, and a beat torn by the assertion belongs to a session
+that the bus reset aborts before the word could reach the port. The take acknowledge
+also has no reset, so the planner drops its request even when a bus reset follows the
+take.
+
+In the other direction, the planner loads a burst's payload on the edge of its plan and
+raises ``request_q`` on the next. ``request_q`` clears synchronously on the core reset
+and stays up until the edge after the take, while the address register is full, so the
+same burst is never taken twice. A core reset whose arrival tears the payload on one
+edge has cleared the request by the next, and a request that goes metastable has a whole
+cycle to settle before the drain stage samples it. ARCACHE and ARPROT come with the
+payload, so a burst is never offered with the core reset's zeros. The cost is one edge
+of latency on every burst and one burst that can still be taken on the edge of a stop
+(section "Ports"). Bursts are issued at most one every four cycles, which is far more
+than one beat a cycle needs.
 
 Synthesis and netlist runs
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1412,7 +1469,8 @@ in-system    106,294  16,049.3  +544.1    -21.9
 hybrid       109,696  16,505.4  +491.3    -21.9
 ===========  =======  ========  ========  =======
 
-Before the bus reset flag of section "Owed beats and room", the first runs missed setup
+Before the bus reset reached the core side through a flop of its own (now the
+synchronizer of section "Reset crossings"), the first runs missed setup
 by 216.3 ps (in-system) and 183.9 ps (hybrid). Every failing path started at the bus
 reset synchronizer and ran through the drain stage's unbuffered reset net to the
 reporting counters. The port refill rule of section "Word stream" keeps the clock

@@ -464,6 +464,39 @@ test or run that covers it. Test names refer to the tests of ``make test``.
      - medium
      - The uncertainty is set once every clock exists.
      - ``make pnr-tap`` (hold +17.2 ps at BC with the uncertainty)
+   * - V-24
+     - The fetch unit's bus reset flag was set asynchronously by the drain stage's reset
+       and read with no synchronizer by ``running_q``, ``abort_q``, ``error_seen_q`` and
+       ``cause_q``, and by the stored-pattern start permission together with the drain
+       flag, which fell with the same reset. A fall of ``rst_axi_n`` whose effect reached
+       one core edge inside its capture window could stop ``running_q`` without raising
+       ``abort_q``, and the session then hung quiesced until the watchdog, or for good
+       with ``WATCHDOG_LIMIT`` = 0. The two cones settled about 137 ps apart in a plain
+       ASAP7 mapping.
+     - high
+     - The bus reset level and the drain flag reach the core side only through two-flop
+       synchronizers without reset. The bus reset synchronizer samples the drain stage's
+       reset, which is held until two edges after the pin rises, so a glitch is still
+       seen. The drain flag also counts the takes of the last two edges. The beat and
+       the take acknowledge leave drain stage flops that the bus reset does not clear.
+     - ``reset_crossing``, which fails on the previous RTL. Zero-delay simulation
+       cannot show the split. ``stored_bus_reset``, ``unit_fetch`` (``fetch_bus_reset``,
+       ``fetch_first_cycle_after_reset``) and the checker's ``drain_flag_a`` and
+       ``start_after_drain_a`` run on the fixed design.
+   * - V-25
+     - ``cache_q``, ``prot_q`` and the burst request were cleared by the core reset and
+       read directly by the drain stage, which the core reset does not clear. A core
+       reset just before a hand-off edge could raise ARVALID with ARCACHE and ARPROT at
+       0 (a secure access) and hold that burst until its handshake.
+     - medium
+     - The planner loads the whole payload into flops without reset on the edge of the
+       plan and raises the request on the next. The request clears synchronously and
+       stays up until the edge after the take, so no drain stage flop reads a flop that
+       the core reset clears asynchronously.
+     - ``reset_crossing``, which fails on the previous RTL, and proof ``fetch_drain``
+       (ARVALID and its payload hold until the handshake across a core reset).
+       ``unit_fetch`` (``fetch_core_reset_owed``) and ``stored_core_reset_drain`` run
+       on the fixed design.
    * - M-01
      - Cluster 3's collar has three failing addresses and two spares, and cluster 5's
        collar fails at one address and takes a spare. An all-or-nothing commit keeps

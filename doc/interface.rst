@@ -184,15 +184,26 @@ signal). Registers return to their reset values.
 Its release is synchronized in the same way, so the drain stage leaves reset at the
 second rising edge of ``clk_core`` after ``rst_axi_n`` rises, and its first cycle out of
 reset begins at the third. ``lbist_axi_rready`` is high from that third edge, so a beat
-offered in the first cycle is accepted on the edge that ends it, and
-``IMAGE_STATUS.BUS_RESET`` reads 0 from that cycle on at the latest. While the drain
-stage is in reset, ``lbist_axi_arvalid`` and ``lbist_axi_rready`` are low, so the block
+offered in the first cycle is accepted on the edge that ends it. While the drain stage
+is in reset, ``lbist_axi_arvalid`` and ``lbist_axi_rready`` are low, so the block
 neither offers an address nor accepts a beat. A bus reset alone clears the count of
 beats owed, which is right because the interconnect is reset with it and owes nothing
 afterwards. It aborts a stored-pattern session that is running (section "Image errors")
 and changes nothing else. A core reset alone leaves the drain stage as it is: an address
 already offered stays offered until its handshake, and the beats still owed are accepted
 and dropped, so ``IMAGE_STATUS.DRAIN`` can read 1 in the first cycle after a core reset.
+
+The rest of the block sees the bus reset through a two-flop synchronizer, which samples
+the drain stage's reset and not the pin. Let F be the first rising edge of ``clk_core``
+after ``rst_axi_n`` falls. ``IMAGE_STATUS.BUS_RESET`` reads 1 from edge F + 1, or from
+F + 2 when ``rst_axi_n`` falls too close to F for the synchronizer to take it on F. It
+still reads 1 in the drain stage's first cycle out of reset and reads 0 from the fourth
+edge after ``rst_axi_n`` rises. A pulse on ``rst_axi_n`` shorter than a cycle counts as a
+bus reset too, because the drain stage stays in reset until the second edge after the
+pin rises. For example, with ``rst_axi_n`` low from shortly after edge 99 to shortly
+before edge 100, F is edge 100, the drain stage is in reset until edge 101,
+``lbist_axi_rready`` is high from edge 102, and ``BUS_RESET`` reads 1 from edge 101 and 0
+from edge 103.
 
 No port accepts a transfer while the logic behind it is in reset. APB and the core's
 side of the TAP crossing wait for the core reset, and the read channels wait for the
@@ -819,7 +830,10 @@ low. From SWITCH on, the session goes through RESTORE.
 The sequencer takes an abort on edge A_s, which is the abort edge A of the bound below
 for a ``CTRL.ABORT`` write from APB or the TAP, A + 2 for the abort pin and
 ``pll_lock``, which pass a two-flop synchronizer, and A + 1 for the watchdog and a
-parity error. The next phase begins on A_s. After an abort in QUIESCE, RELEASE begins on
+parity error. For a bus reset in a stored-pattern session, A is the first rising edge of
+``clk_core`` after ``rst_axi_n`` falls (edge F of section "Resets"), and A_s is A + 3, or
+A + 4 when ``rst_axi_n`` falls too close to A for the synchronizer to take it on A.
+The next phase begins on A_s. After an abort in QUIESCE, RELEASE begins on
 A_s and the request is low from edge A_s + 1. The wrappers were never engaged. After an
 abort in HOLD, RELEASE begins on A_s, the wrappers, ``lbist_part_iso`` and
 ``lbist_part_macro_wblock`` (in an MBIST session also ``lbist_clu_pe_clk_force``) are
@@ -1933,9 +1947,11 @@ included, and also these rules of stored-pattern sessions:
   clusters that capture alike.
 
 ``STATUS.STORED_ALLOWED`` shows the conjunction. Like the other rules, these are decided
-on the values of the start's own cycle: a start in the cycle whose ending edge accepts
-the last beat owed is refused, and one in the next cycle is accepted. A ``CTRL`` write
-whose stored-pattern start is refused fails with ``apb_pslverr`` (TAP status ERROR).
+on the values of the start's own cycle. ``DRAIN`` falls two cycles late (section "Image
+registers"), so a start is refused in the cycle whose ending edge accepts the last beat
+owed and in the two cycles after it, and one in the third cycle after it is accepted. A
+``CTRL`` write whose stored-pattern start is refused fails with ``apb_pslverr`` (TAP
+status ERROR).
 
 A start accepted in cycle t shows ``BUSY`` and the phase HEADER from cycle t + 1,
 increments ``COUNT_RUN`` and sets ``STATUS.STORED``, which stays set until an LBIST or an
@@ -1979,9 +1995,12 @@ that caused the first image error, as given for each cause in section "Image err
 and 0 when there was none. ``SKIP_PERIODS`` counts the skipped periods of the current or
 last stored-pattern session (section "Skipped periods") and saturates at 0xFFFFFFFF.
 ``CAUSE``, ``HEADER_OK``, the bad address and ``SKIP_PERIODS`` change only in a
-stored-pattern session and are cleared when one starts. ``DRAIN`` and ``BUS_RESET``
-show the drain stage in every cycle. ``STORED_SCHED.EVERY`` sets how often the scheduler
-runs a stored-pattern session (section "Scheduler").
+stored-pattern session and are cleared when one starts. ``DRAIN`` and ``BUS_RESET`` show
+the drain stage through two-flop synchronizers. Outside a bus reset, ``DRAIN`` reads 1
+in every cycle in which an address is offered or a beat is owed and in the two cycles
+after such a cycle. In a bus reset it reads 0 from edge F + 2 at the latest, and
+``BUS_RESET`` follows the timing of section "Resets". ``STORED_SCHED.EVERY`` sets how
+often the scheduler runs a stored-pattern session (section "Scheduler").
 
 Image format
 ~~~~~~~~~~~~
@@ -2135,7 +2154,7 @@ stays high with ``lbist_axi_araddr``, ``lbist_axi_arlen``, ``lbist_axi_arcache``
 reset. The count goes up by ``arlen`` + 1 on every address handshake and down by one on
 every beat accepted, in every cycle, including the cycle of an abort and the cycles of a
 core reset. ``IMAGE_STATUS.DRAIN`` is high while an address is offered or the count is
-not 0.
+not 0, and for two cycles after (section "Image registers").
 
 An abort, from any source, stops new bursts, but an address already offered stays until
 its handshake (section "Abort of a stored-pattern session" gives the edges). AXI cannot
@@ -2376,6 +2395,11 @@ The outcome depends on where the error is found:
   cluster failures seen before are fenced.
 * A CRC mismatch completes the session with result fail (section "Trailer and result").
 
+A bus reset is found in the first cycle in which ``IMAGE_STATUS.BUS_RESET`` reads 1,
+which begins at edge F + 1 or F + 2 (section "Resets"). Cause BUS_RESET is set from the
+next edge, and the sequencer takes the abort one edge after that, on edge A_s of section
+"Abort", at most four edges after F.
+
 The functional-safe state is reached within the bound of section "Abort", counted from
 the edge that accepts a beat with an error response, the edge on which a bad record is
 taken as an abort (section "Record check"), or the first rising edge of ``clk_core``
@@ -2402,9 +2426,9 @@ address rises on ``lbist_axi_arvalid`` after edge A + 4. An address that was off
 then stays offered with the same payload until its handshake, however long
 ``axi_lbist_arready`` stays low, and a handshake in the abort cycle makes its burst owed
 like any other (design review P-05). The beats of every owed burst are accepted and
-dropped. ``IMAGE_STATUS.DRAIN`` falls in the cycle after the last of them is accepted,
-and a stored-pattern start is accepted from that cycle on. Restore does not wait for the
-drain.
+dropped. ``IMAGE_STATUS.DRAIN`` reads 0 from the second edge after the one that accepts
+the last of them, and a stored-pattern start is accepted from the cycle that begins
+there. Restore does not wait for the drain.
 
 Resets of a stored-pattern session
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2421,11 +2445,12 @@ dropped, and the header read of the next stored-pattern session, which can start
 after ``DRAIN`` falls, receives its own beats only.
 
 A bus reset alone resets the drain stage. While ``rst_axi_n`` is low and until the drain
-stage leaves reset, ``lbist_axi_arvalid`` and ``lbist_axi_rready`` are low and
-``IMAGE_STATUS.BUS_RESET`` is high, so no transfer is accepted on either channel. The
-count of beats owed returns to 0, since the interconnect is reset too and owes nothing.
-An address that was offered is withdrawn, which is legal only because the interconnect
-is in reset with it. A stored-pattern session in any phase from HEADER to CHECK is
+stage leaves reset, ``lbist_axi_arvalid`` and ``lbist_axi_rready`` are low, so no
+transfer is accepted on either channel. ``IMAGE_STATUS.BUS_RESET`` follows two edges
+later (section "Resets"). The count of beats owed returns to 0, since the interconnect
+is reset too and owes nothing. An address that was offered is withdrawn, which is legal
+only because the interconnect is in reset with it. A stored-pattern session whose phase
+on the bus reset's abort edge A_s (section "Abort") is any phase from HEADER to CHECK is
 aborted with cause BUS_RESET (section "Image errors"). An LBIST or MBIST session, the
 registers and the rest of the block are not affected, and a stored-pattern start is
 refused while ``BUS_RESET`` is high.
@@ -2459,10 +2484,10 @@ or resource.
   set.
 * An LBIST or MBIST session may start and run while beats are still owed. The drain
   stage drops them meanwhile, and nothing of that session depends on them.
-* A stored-pattern start that is accepted while ``rst_axi_n`` is falling is aborted from
-  HEADER with cause BUS_RESET, as is every stored-pattern session that a bus reset
-  meets. A bus reset and a core reset that overlap reset both parts, each as it does
-  alone.
+* A stored-pattern start that is accepted after ``rst_axi_n`` falls but before
+  ``IMAGE_STATUS.BUS_RESET`` reads 1 is aborted from HEADER with cause BUS_RESET, as is
+  every stored-pattern session that a bus reset meets. A bus reset and a core reset that
+  overlap reset both parts, each as it does alone.
 
 Stored-pattern sessions in the hybrid build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -247,14 +247,14 @@ M49   wkl_mbist_collar.sv:469   control   replace 1'b0 with 1'b1    unit_collar 
 M50   wkl_mbist_collar.sv:156   control   replace 1'b0 with 1'b1    unit_collar                   killed
 M51   wkl_mbist_collar.sv:280   datapath  replace 1'b0 with 1'b1    unit_collar_icarus            killed
 M52   wkl_mbist_collar.sv:561   datapath  index + 1                 unit_collar                   killed
-M53   wkl_fetch_issue.sv:199    control   swap + and -              unit_fetch                    killed
+M53   wkl_fetch_issue.sv:205    control   swap + and -              unit_fetch                    killed
 M54   wkl_fetch_check.sv:530    control   drop an XOR term          unit_fetch                    killed
-M55   wkl_fetch_drain.sv:185    control   replace 1'b0 with 1'b1    unit_fetch                    killed
+M55   wkl_fetch_drain.sv:195    control   replace 1'b0 with 1'b1    unit_fetch                    killed
 M56   wkl_fetch_check.sv:558    control   replace 1'b0 with 1'b1    unit_fetch                    killed
-M57   wkl_fetch_drain.sv:155    datapath  swap && and ||            unit_fetch                    killed
+M57   wkl_fetch_drain.sv:165    datapath  swap && and ||            unit_fetch                    killed
 M58   wkl_fetch_check.sv:435    datapath  index + 1                 unit_fetch                    killed
 M59   wkl_fetch_check.sv:483    datapath  swap != and ==            unit_fetch                    killed
-M60   wkl_fetch_drain.sv:156    datapath  swap + and -              unit_fetch                    killed
+M60   wkl_fetch_drain.sv:166    datapath  swap + and -              unit_fetch                    killed
 M61   wkl_occ.sv:567            control   swap == and !=            stored_smoke                  killed
 M62   wkl_seq.sv:616            control   swap || and &&            stored_error_response         killed
 M63   wkl_seq.sv:451            datapath  invert if condition       stored_fill_phase_full        killed

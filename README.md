@@ -131,7 +131,7 @@ the image class. The specification (`doc/interface.rst`) has every port of both 
 | `dv/` | the C++ Verilator harness (`tb/`, with APB, TAP, tester-channel and accelerator models, behavioural macros with fault hooks behind real collars in every partition, and a remote_bitbang server for OpenOCD), the transaction-level model (`model/`), top-level tests (`tests/`), unit tests (`unit/`), the reference PE cluster and its fault grading (`ref_cluster/`), fault attribution (`attrib/`) |
 | `doc/` | specification (`interface.rst`), design notes, constant tables, design review, test plan, coverage, formal and mutant reports |
 | `scripts/` | the table generator, the GF(2) checks, the cube encoder, the fault grading and the test and mutant runners |
-| `syn/` | elaboration checks, synthesis configuration and constraints |
+| `syn/` | elaboration and reset-crossing checks, synthesis configuration and constraints |
 
 ## Building and testing
 
@@ -147,7 +147,7 @@ on `PATH`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds and on the reference cluster |
 | `make elab` | Yosys elaboration of both builds with checks for latches, loops, undriven and multiply driven nets |
-| `make test` | GF(2) checks, unit tests, top-level tests of both builds (one of them through OpenOCD), the reference-cluster checks and an attribution sample, the formal proofs, the mutants (one test `mutants_NAME` for each test that the rows name) and the coverage report, ending with `N passed, N failed`. Every top-level test and Verilator unit test runs once, on the coverage build, and gives both its verdict and its coverage data |
+| `make test` | GF(2) checks, the fetch unit's reset-crossing check on its netlist, unit tests, top-level tests of both builds (one of them through OpenOCD), the reference-cluster checks and an attribution sample, the formal proofs, the mutants (one test `mutants_NAME` for each test that the rows name) and the coverage report, ending with `N passed, N failed`. Every top-level test and Verilator unit test runs once, on the coverage build, and gives both its verdict and its coverage data |
 | `make tables` | regenerates the constant tables and the encoded cube test cases |
 | `make encode` | encodes 1,000 random cubes of 1,500 specified bits through the decompressor with galois, checks every cube against the packed elimination, and fails below the target or on a disagreement (outside CI, `ENCODE_JOBS` workers, about 23 CPU minutes) |
 | `make mutants` | runs every row of the mutant table (deliberate test bugs, each applied to a copy) against its test |
@@ -282,7 +282,8 @@ reports them without failing. Missing features, unmet targets and known weakness
   14.9 ps on its first run, and `regs` stops at pin placement, since the stored-pattern
   ports raised its pin count above what its die edge holds at 18% utilisation. `seq`,
   `cmp` and `stimulus` have not been laid out again, and neither has `fetch` since the
-  interval hand-off changed the sequencer's ports. The budgets of the nets between `seq` and `fetch` (1,300 ps for the start,
+  interval hand-off changed the sequencer's ports and its reset crossings gained two
+  synchronizers and a registered burst request. The budgets of the nets between `seq` and `fetch` (1,300 ps for the start,
   abort and clear) were set to match the MBIST start, not measured, and only the fetch
   side has been timed against them.
 - `interval_handoff_full_push` fails on its reference-model pre-check (no vote fail
