@@ -297,7 +297,8 @@ alone (ARLEN + 1 on each address handshake, one less on each beat accepted while
 count is not 0), the words in the buffer, and whether a session has started since the
 last core reset. The last property group is an inductive strengthening that PDR would
 otherwise have to find: the reservations of the burst planner cover the words in the
-buffer and every beat on its way (owed, offered at the port, or planned), and the beats
+buffer and every beat on its way (owed, offered at the port, or planned, which includes
+a plan waiting one edge for its request), and the beats
 that a core reset leaves behind in the drain stage still fit the buffer.
 
 ======================================================================================  ====================================

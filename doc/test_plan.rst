@@ -1395,8 +1395,8 @@ requires 0, ERROR with the image class, the counters and STATUS.STORED.
      - Resets of a stored-pattern session
    * - stored_bus_reset
      - A bus reset in HEADER, FILL, SHIFT and CHECK aborts with cause BUS_RESET, refuses
-       starts while it lasts, and a start in the first cycle out of it passes. In an
-       LBIST session and while idle it changes nothing.
+       starts while it lasts, and a start in the first cycle in which ``BUS_RESET`` reads
+       0 again passes. In an LBIST session and while idle it changes nothing.
      - Resets of a stored-pattern session
    * - stored_scheduler
      - MBIST_SCHED.EVERY 2 and STORED_SCHED.EVERY 4 give LMLMSMLMSM over ten slots, each
@@ -1540,8 +1540,9 @@ fails a test at the first rule that the master breaks: ARVALID withdrawn or its 
 changed before ARREADY, a burst that crosses 4 KB, leaves the window or is not INCR of
 8-byte beats on ID 0, more than 8 bursts or 128 beats owed, RREADY low while a beat is
 owed, or ARVALID high in the bus reset. The bench also checks after every edge that the
-drain status follows the offered address and the owed beats, and that nothing crosses
-the bus before the drain stage leaves a bus reset.
+drain flag follows the offered address and the owed beats of that edge and the two
+before it, that the bus reset status follows the pin as its synchronizer allows, and
+that nothing crosses the bus before the drain stage leaves a bus reset.
 
 A stand-in for the sequencer and the decompressor control starts the session, waits for
 the header verdict and the fill, and then walks the frame that the accepted header gives:
@@ -1645,7 +1646,8 @@ judge that first edge. They run on every edge after it.
    * - fetch_bus_reset
      - A bus reset alone in the header wait, the fill, the loop and the trailer wait:
        cause BUS_RESET with bad address 0, an abort, nothing on the bus until the
-       drain stage leaves reset, and a session started in its first cycle out of reset.
+       drain stage leaves reset, and a session started as soon as the bus reset status
+       reads 0 again.
        A bus reset while idle with beats owed empties the drain stage and is no error.
      - Resets, Resets of a stored-pattern session
    * - fetch_abort_around_handshake
@@ -1660,7 +1662,8 @@ judge that first edge. They run on every edge after it.
      - Requests that meet, Abort of a stored-pattern session
    * - fetch_first_cycle_after_reset
      - A session started in the first cycle after a core reset, and in the first cycle
-       after the drain stage leaves a bus reset.
+       in which the bus reset status reads 0 again after a bus reset of one to three
+       cycles.
      - Resets, Resets of a stored-pattern session
    * - fetch_levels_after_reset
      - After the power-on reset, and after a core reset that follows a complete
