@@ -1373,9 +1373,10 @@ WKL_TEST(fetch_error_on_abort_edge) {
   }
 
   // An abort that ends HEADER on the acceptance edge of the last header beat leaves
-  // nothing owed, so a sequencer may start again in the next cycle. The old beat is
-  // judged in that cycle and must neither stop the new session nor leave it a cause,
-  // while the old session still counts its error.
+  // nothing owed, so a sequencer may start again as soon as the synchronized drain flag
+  // allows. The old beat is judged in the cycle after the abort edge, and must neither
+  // stop the new session nor leave it a cause, while the old session still counts its
+  // error.
   outcome.run([&] {
     const std::string what = "start in the cycle after the abort edge";
     const uint64_t addr = stored.addr(15);
@@ -1402,8 +1403,6 @@ WKL_TEST(fetch_error_on_abort_edge) {
       if (b.edge() == accept && !restarted) {
         old_set = b.top().cause_set;
         b.slave().clear_all_errors();
-        first = b.offers().size();
-        b.start();
         restarted = true;
       }
     });
@@ -1411,16 +1410,22 @@ WKL_TEST(fetch_error_on_abort_edge) {
     test.check(bench.step_until([&] { return restarted; }, 20000), what + ": abort never placed");
     bench.set_hook(nullptr);
     test.check(old_set, what + ": the old session's error not counted");
-    test.check_eq(bench.log().start_edge, accept + 1, what + ": start edge");
+    test.check(bench.step_until([&] { return !bench.top().drain_busy && !bench.top().bus_reset_status; }, 100),
+               what + ": the start rules never allowed a start");
+    first = bench.offers().size();
+    bench.start();
+    test.check(bench.log().start_edge > accept, what + ": start edge");
     const SessionLog& log = bench.run();
     check_complete(test, bench, stored, log, first, what + ", new session");
   });
   outcome.done();
 }
 
-// A bus reset that the unit sees on the edge on which the session completes, or later,
-// comes after the end and records nothing. One edge earlier it aborts the session with
-// cause BUS_RESET, because its abort is then taken on the edge of the end.
+// The unit sees a bus reset through its synchronizer, two edges after the first edge
+// for which the reset pin is low. A bus reset that the unit sees on the edge on which the
+// session completes, or later, comes after the end and records nothing. One edge earlier
+// it aborts the session with cause BUS_RESET, because its abort is then taken on the edge
+// of the end.
 WKL_TEST(fetch_bus_reset_at_end) {
   Outcome outcome(test);
   std::mt19937_64 random(test.seed() * 0x9E3779B97F4A7C15ULL + 18);
@@ -1443,7 +1448,7 @@ WKL_TEST(fetch_bus_reset_at_end) {
       place(bench, stored);
       const uint64_t seen = end + uint64_t(int64_t(offset));
       bench.set_hook([&](Bench& b) {
-        if (b.edge() + 1 == seen) b.bus_reset(true);
+        if (b.edge() + 3 == seen) b.bus_reset(true);
       });
       const SessionLog& log = run_session(bench);
       bench.set_hook(nullptr);
