@@ -208,7 +208,7 @@ M10   wkl_cmp.sv:105            control   swap == and !=            unit_cmp    
 M11   wkl_fifo.sv:43            control   swap && and ||            unit_fifo_64x8                killed
 M12   wkl_regs.sv:322           control   swap == and !=            unit_regs                     killed
 M13   wkl_seq_history.sv:135    control   swap + and -              unit_seq                      killed
-M14   wkl_report.sv:212         control   remove !                  unit_regs                     killed
+M14   wkl_report.sv:218         control   remove !                  unit_regs                     killed
 M15   wkl_seq_history.sv:88     control   swap && and ||            unit_seq                      killed
 M16   wkl_regs.sv:509           datapath  swap - and +              unit_regs                     killed
 M17   wkl_regs.sv:352           datapath  index + 1                 unit_regs                     does not build

@@ -204,11 +204,17 @@ module wkl_report
   // An APB or TAP start or abort in the same cycle takes precedence. The register file
   // locks on the attempt before that precedence, which keeps its lock off the path from
   // its own decode, and the two differ only in a cycle that serves a CTRL write.
-  logic sched_type_allowed;
+  // The start permissions arrive late from the sequencer, so each one meets a select
+  // decoded from flops in a single AND-OR level.
+  logic attempt_mbist;
+  logic attempt_stored;
+  logic attempt_lbist;
 
-  assign sched_type_allowed = report_seq_sched_mbist ? seq_mbist_start_allowed :
-      report_seq_sched_stored ? seq_stored_start_allowed : seq_start_allowed;
-  assign report_regs_sched_allowed = attempt_q && sched_type_allowed;
+  assign attempt_mbist = attempt_q && report_seq_sched_mbist;
+  assign attempt_stored = attempt_q && report_seq_sched_stored;
+  assign attempt_lbist = attempt_q && !report_seq_sched_mbist && !report_seq_sched_stored;
+  assign report_regs_sched_allowed = (attempt_mbist && seq_mbist_start_allowed) ||
+      (attempt_stored && seq_stored_start_allowed) || (attempt_lbist && seq_start_allowed);
   assign report_seq_sched_start = report_regs_sched_allowed && !regs_seq_start && !regs_seq_abort;
   assign sched_skip = attempt_q && !report_seq_sched_start;
 
