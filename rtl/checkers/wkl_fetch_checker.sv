@@ -136,9 +136,20 @@ module wkl_fetch_checker
 
   // Bus reset
   // The drain stage's flops clear as the pin falls. A simulation that starts with the pin
-  // low clears them on its first edge, so the check starts one edge into the reset.
+  // low clears them on its first edge, and $past has no history before that edge, so the
+  // check starts on the second edge.
+  // A checker flop that must not depend on either reset, so it starts from its
+  // declaration
+  /* verilator lint_off PROCASSINIT */
+  logic past_valid_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    past_valid_q <= 1'b1;
+  end
+  /* verilator lint_on PROCASSINIT */
+
   bus_reset_quiet_a :
-  assert property (@(posedge clk) !rst_axi_n && $past(
+  assert property (@(posedge clk) past_valid_q && !rst_axi_n && $past(
       !rst_axi_n
   ) |-> !lbist_axi_ar.valid && !lbist_axi_rready && lbist_axi_ar.addr == '0 &&
       lbist_axi_ar.len == '0 && lbist_axi_ar.cache == '0 && lbist_axi_ar.prot == '0);
