@@ -229,6 +229,14 @@ dict set unit_arrival regs_report_mbist_counter_clear 1000
 dict set unit_arrival regs_report_memory_clear 900
 dict set unit_arrival regs_report_irq_memory 1050
 
+# The stored-pattern decodes of the register file follow the same request as the
+# memory BIST ones.
+dict set unit_arrival regs_seq_stored 850
+dict set unit_arrival regs_report_stored_sched 1050
+dict set unit_arrival regs_report_stored_sched_write 900
+dict set unit_arrival regs_report_image_clear 900
+dict set unit_arrival regs_report_irq_image 1050
+
 # The scheduler start follows a register start or abort of the same cycle. The
 # attempt that locks the register file follows the start permission only.
 dict set unit_arrival report_seq_sched_start 1130
