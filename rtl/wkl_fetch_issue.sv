@@ -220,16 +220,22 @@ module wkl_fetch_issue
   logic [AXI_CACHE_WIDTH-1:0] request_cache_q;
   logic [AXI_PROT_WIDTH-1:0] request_prot_q;
 
+  // The synchronous clear comes from a local flop that the core reset sets, because the
+  // reset net itself fans out to the whole block and has no place on a data path.
+  logic reset_hold_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      take_q <= 1'b0;
+      take_q       <= 1'b0;
+      reset_hold_q <= 1'b1;
     end else begin
-      take_q <= take;
+      take_q       <= take;
+      reset_hold_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (reset_hold_q) begin
       request_q <= 1'b0;
     end else if (take_q || stop || issue_taken) begin
       request_q <= take_q && !stop;
