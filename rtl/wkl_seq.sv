@@ -146,6 +146,30 @@ module wkl_seq
       (start_mbist ? mbist_start_allowed : start_stored ? stored_start_allowed : start_allowed) &&
       !regs_seq_abort;
 
+  // Start decodes for the ports
+  // The scheduler's start arrives late in the cycle and start_accept fans out across the
+  // unit, so the starts that leave the unit are decoded again, with each request meeting
+  // terms that do not depend on it.
+  logic regs_start_ok;
+  logic sched_start_ok;
+  logic regs_stored_ok;
+  logic sched_stored_ok;
+  logic port_start;
+  logic port_fetch_start;
+
+  assign regs_start_ok = !regs_seq_abort && (regs_seq_mbist ? mbist_start_allowed :
+      regs_seq_stored ? stored_start_allowed : start_allowed);
+  assign sched_start_ok = !regs_seq_start && !regs_seq_abort && (report_seq_sched_mbist ?
+      mbist_start_allowed : report_seq_sched_stored ? stored_start_allowed : start_allowed);
+  assign regs_stored_ok = !regs_seq_abort && regs_seq_stored && !regs_seq_mbist &&
+      stored_start_allowed;
+  assign sched_stored_ok = !regs_seq_start && !regs_seq_abort && report_seq_sched_stored &&
+      !report_seq_sched_mbist && stored_start_allowed;
+  assign port_start = (regs_seq_start && regs_start_ok) ||
+      (report_seq_sched_start && sched_start_ok);
+  assign port_fetch_start = (regs_seq_start && regs_stored_ok) ||
+      (report_seq_sched_start && sched_stored_ok);
+
   // Session type, kept after the session for STATUS.MBIST and STATUS.STORED
   logic mbist_q;
 
@@ -693,7 +717,7 @@ module wkl_seq
 
   always_comb begin
     seq_report_event                 = '0;
-    seq_report_event.start           = start_accept;
+    seq_report_event.start           = port_start;
     seq_report_event.done            = done_q;
     seq_report_event.result          = result_q;
     seq_report_event.errors          = event_errors_q;
@@ -710,9 +734,14 @@ module wkl_seq
   // The start goes out with the edge that enters HEADER. The abort follows the accepted
   // abort and the quiesce timeout, and the end of the session stops the unit in every
   // other case.
-  assign seq_fetch_start = start_accept && start_stored && !start_mbist;
+  // The clear is decoded from the causes of each end rather than from phase_next, which
+  // also carries the late start decode of IDLE.
+  assign seq_fetch_start = port_fetch_start;
   assign seq_fetch_abort = stored_q && (abort_accept || quiesce_timeout);
-  assign seq_fetch_clear = stored_q && (session_done || (in_check && (phase_next == PHASE_RESTORE)));
+  assign seq_fetch_clear = stored_q &&
+      (((phase_q == PHASE_RELEASE) && (quiesce_seq.released || release_timeout)) ||
+       (in_header && (abort_request || header_refused)) ||
+       (in_check && (abort_request || check_complete)));
   assign seq_report_mbist_start = start_accept && start_mbist;
 
   // Snapshots and history

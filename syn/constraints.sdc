@@ -286,7 +286,7 @@ dict set unit_arrival decomp_xctl_stream 600
 # Pattern fetch
 # The sequencer's start, abort and clear of the fetch unit follow the start and
 # abort decodes of the same cycle, as the MBIST pulses do. The fill level and the
-# drain flag are compares over flops of the unit, and the word on offer is
+# drain flag is an OR of three flops of the unit, and the word on offer is
 # qualified with the running flag.
 dict set unit_arrival seq_fetch_start 1300
 dict set unit_arrival seq_fetch_abort 1300
@@ -296,8 +296,8 @@ dict set unit_arrival seq_fetch_clear 1300
 # stop, all from flops of the fetch unit.
 dict set unit_arrival fetch_seq_filled 650
 dict set unit_arrival fetch_occ_filled 650
-dict set unit_arrival fetch_drain_busy 550
-dict set unit_arrival fetch_seq_drain_busy 550
+dict set unit_arrival fetch_drain_busy 450
+dict set unit_arrival fetch_seq_drain_busy 450
 dict set unit_arrival fetch_regs_drain 550
 dict set unit_arrival fetch_seq_cause_set 450
 dict set unit_arrival fetch_decomp_available 450
