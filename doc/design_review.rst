@@ -6,8 +6,9 @@ concrete cases through it and reported the faults they could show. A second read
 the plan added cases R2-1 to R2-5, and a review of the hybrid build added the H cases,
 and a review of the memory BIST plan the M cases. The S cases are eight points of the
 memory BIST rules that the architecture settles, each given as the case it decides. The
-V cases were found while closing releases 1.0.0, 1.0.1 and 1.1.0, by the proofs, by new
-tests, by the layout runs, by reading the synthesized netlists and by reading the RTL.
+V cases were found while closing releases 1.0.0, 1.0.1 and 1.1.0 and the stored-pattern
+version, by the proofs, by new tests, by the layout runs, by reading the synthesized
+netlists and by reading the RTL.
 A review of the stored-pattern plan added the P cases.
 Each row gives the failing case, its severity, the fix now in the specification, and the
 test or run that covers it. Test names refer to the tests of ``make test``.
@@ -538,6 +539,25 @@ test or run that covers it. Test names refer to the tests of ``make test``.
        (ARVALID and its payload hold until the handshake across a core reset).
        ``unit_fetch`` (``fetch_core_reset_owed``) and ``stored_core_reset_drain`` run
        on the fixed design.
+   * - V-26
+     - The netlist reset check sized the alarm port at five bits, left ``rst_axi_n``
+       and every AXI4 port of the read master unconnected, and so passed a netlist whose
+       ``lbist_axi_arvalid`` was unknown.
+     - medium
+     - The check drives ``rst_axi_n`` with its own release and once alone, holds the
+       AXI4 inputs idle, and checks every AXI4 output and all six alarm bits.
+     - ``make gls`` (``gls_reset_wkl_lbist_insys``, ``gls_reset_wkl_lbist_hybrid``)
+   * - V-27
+     - The layout of the stored-pattern version found port budgets that no unit could
+       meet. The register file's stored-pattern decodes had the default budget of a
+       flop-launched net (about 330 ps short), and the sequencer's fetch start and
+       clear followed the wide start decode and the phase decode (about 250 ps short).
+     - medium
+     - The decodes take the budgets of their memory BIST counterparts. The sequencer
+       decodes its start and fetch-clear ports on their own, from terms that do not
+       depend on the late scheduler start, and the drain flag, a gate over flops of the
+       fetch unit, is due 100 ps earlier.
+     - ``make pnr-regs``, ``make pnr-seq``, ``make pnr-fetch``
    * - M-01
      - Cluster 3's collar has three failing addresses and two spares, and cluster 5's
        collar fails at one address and takes a spare. An all-or-nothing commit keeps
