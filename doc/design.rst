@@ -1490,8 +1490,8 @@ controller and quiesce output copies are kept, 17 of 17 each in both builds.
 ===========  =======  ========  ========  =======
 build        cells    area um2  setup ps  hold ps
 ===========  =======  ========  ========  =======
-in-system    106,294  16,049.3  +544.1    -21.9
-hybrid       109,696  16,505.4  +491.3    -21.9
+in-system    106,863  16,069.9  +529.8    -21.9
+hybrid       109,846  16,542.5  +570.6    -21.9
 ===========  =======  ========  ========  =======
 
 Before the bus reset reached the core side through a flop of its own (now the
@@ -1507,5 +1507,5 @@ layout unit ``fetch``, those counter paths missed by up to 165.3 ps before place
 ``make gls`` runs ``stored_smoke`` on each build's netlist (``gls_stored_wkl_lbist_insys``
 and ``gls_stored_wkl_lbist_hybrid``), beside ``compare_one_fault``, ``mbist_stuck_at``
 and the reset check from unknown values. In the run that measured the figures above,
-all eight checks passed, and the stored-pattern session took 816 cycles on both
+all eight checks passed, and the stored-pattern session took 817 cycles on both
 netlists, as in RTL simulation.

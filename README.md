@@ -3,8 +3,8 @@
 Version 1.1.0
 
 This is release 1.1.0 with stored-pattern sessions added. They work in both builds
-and pass their tests, but their release checks are not all done, so they are not part
-of a release yet (see the known issues).
+and pass their tests, but one layout unit misses its timing, so they are not part of a
+release yet (see the known issues).
 
 Wakatipu-LBIST is a logic BIST and scan-compression subsystem for the PE array of an
 edge inference accelerator. It drives 1,024 scan chains (16 identical PE clusters of 60
@@ -173,11 +173,11 @@ measured it.
 | the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
 | stored-pattern sessions at a read latency of 1, 256 and 1,024 core cycles with one beat per core cycle, the 1,024 case with the acknowledge on the first cycle | no skipped period | none skipped, every signature as predicted | `make test` (`stored_latency_1`, `stored_latency_256`, `stored_latency_1024`, `stored_hybrid_latency_1024`) |
 | the same at 4,000 cycles | signatures unchanged by skipped periods | periods skipped, signatures equal to the unstalled run's | `make test` (`stored_latency_4000`) |
-| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +544.1 ps in-system, +491.3 ps hybrid (+730.2 ps and +685.1 ps in release 1.1.0) | `make synth` (run by `make gls`) |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +529.8 ps in-system, +570.6 ps hybrid (+730.2 ps and +685.1 ps in release 1.1.0) | `make synth` (run by `make gls`) |
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` (run by `make gls`) |
-| cells and area after synthesis | | 106,294 cells, 16,049.3 um2 in-system; 109,696 cells, 16,505.4 um2 hybrid (96,198 and 100,857 cells in release 1.1.0 without stored-pattern sessions, 63,156 and 67,589 in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
+| cells and area after synthesis | | 106,863 cells, 16,069.9 um2 in-system; 109,846 cells, 16,542.5 um2 hybrid (96,198 and 100,857 cells in release 1.1.0 without stored-pattern sessions, 63,156 and 67,589 in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
 | replicated stimulus and MBIST command output registers, the clock controller's scan-enable and PE clock-force output stages, and the quiesce unit's isolation and macro write-block copies, kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` (run by `make gls`) |
-| RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 99.9% of lines, 99.8% of branches | `make test` (`coverage`) |
+| RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.8% of branches | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 28 of 28 | `make coverage` |
 | formal proofs (unbounded, at small sizes) | | 12 of 12 proved | `make formal` |
 | mutants killed | every one, at most two waived | 60 of 62 live rows killed, M22 and M40 waived as equivalent by written arguments | `make test` (`mutants_NAME`), `make mutants` |
@@ -187,7 +187,7 @@ measured it.
 | cubes of 1,500 specified bits that encode for 16 channels, 4 init cycles, solved by galois | at least 95% | 100.0% (1,000 of 1,000; the packed elimination agrees on 1,000 of 1,000) | `make encode` |
 | detected faults attributed to the right cluster and interval | at least 98% | 100.00% (2,000 of a fixed random sample of 2,000 of the 119,489 detected faults) | `make attribution` |
 | the same, faults first detected in intervals 0 to 3 | at least 98% | 12 of 12 | `make test` (`attrib_sample`) |
-| block and collar netlists started from unknown values in Icarus, every block output and every collar's fail bit, chain output and macro enables known after reset, then one APB read | every output | with the bench before it took the AXI4 read master, `rst_axi_n` and the sixth alarm bit: all known and at their reset values (MBIST-active levels, command valid bits, collar fail bits and macro enables 0), and the read of `ID` completes in three cycles, both builds. The bench now also drives `rst_axi_n` (with a bus reset alone) and checks every AXI4 output and all six alarm bits, but it has been run only on the RTL in Verilator, not on a netlist | `make gls` |
+| block and collar netlists started from unknown values in Icarus, `rst_axi_n` released on its own and then asserted alone, every block output (the AXI4 read master and all six alarm bits included) and every collar's fail bit, chain output and macro enables known after reset, then one APB read | every output | all known and at their reset values in 176 samples (MBIST-active levels, command valid bits, collar fail bits, macro enables, `lbist_axi_arvalid` and `lbist_axi_rready` 0), and the read of `ID` completes in three cycles, both builds | `make gls` |
 | synthesized netlist in the harness top with collar netlists passes `compare_one_fault`, a memory BIST session with repairs (`mbist_stuck_at`) and a stored-pattern session (`stored_smoke`) | pass | all three pass on both builds | `make gls` |
 | collar at the harness's five sizes, slow corner, before placement | 0 or more | 477 to 3,553 cells, setup +574.1 ps or more | `make gls-collars` (run by `make gls`) |
 | March C- over 4,096 words, one background and one pass | 40,960 core cycles | 40,960, checked cycle by cycle | `make test` (`unit_mbist`) |
@@ -195,10 +195,10 @@ measured it.
 | collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,866 cells, 694.6 um2, setup +598.5 ps | `make synth-collar` |
 
 `.ci/run` on a clean clone of this version's RTL and tests (before the later changes to
-the documents and the netlist reset bench) with an empty HOME (lint, elab and the 299
-tests of `make test`), six tests at a time (`TEST_JOBS=6`) on an eight-core machine
-beside other builds, took 1,340 s: 298 passed, 0 failed, and the known issue
-`interval_handoff_full_push` failed and was not counted. The previous version's run, two
+the README) with an empty HOME (lint, elab and the 313 tests of `make test`), four tests
+at a time (`TEST_JOBS=4`) on an eight-core machine beside two layout runs and a
+`make gls`, took 1,191 s: 313 passed, 0 failed. Its longest tests were `attrib_sample`
+(267 s) and the two full-size sessions (210 s and 211 s). The previous version's run, two
 tests at a time on an otherwise idle eight-core machine, took 913 s. Its longest tests
 were `attrib_sample` (352 s), the two full-size sessions (278 s and 283 s),
 `ref_cluster_netlist` (139 s) and `formal` (101 s). For release 1.1.0, `.ci/run`
@@ -240,61 +240,47 @@ of its 33 scan-enable and PE clock-force copies drives its port straight from it
 flop and needs hold delay against its partition's clock, which arrives after the clock
 gate. Its run stopped in clock-tree synthesis at the default allowance.
 
-The runs below were made on a loaded machine, two to six cores each. `mbist`,
-`quiesce`, `regs`, `collar`, `slice`, `slice_shared` and `stimulus` ran on the RTL and
-constraints of this version, since the minimum delay of block inputs changed for all of
-them and the RTL of `quiesce`, `regs` and `collar` changed too. `tap`, `occ`, `seq`,
-`cmp` and `tester_io` have no block input with the changed minimum delay, and `tap`,
-`occ` and `seq` ran on the RTL of this version's previous closure (`tester_io` and `cmp`
-for release 1.0.0), in which nothing that those units contain or face has changed since.
-`mbist` routed on its first run under the new input budget, with no violation left
-after five passes of the router. These are the figures of release 1.1.0, except
-for `fetch`, `tap`, `occ`, `quiesce`, `regs`, `slice` and `slice_shared`. `fetch` was laid
-out when it was added. The other six ran on the RTL of the stored-pattern version with the
-clock uncertainty set on every clock, `tck` included, at two cores each beside each
-other. `seq`, `cmp` and `stimulus` have not been laid out since the stored-pattern changes
-(see the known issues).
+The runs below were made on a loaded machine, two cores each. `seq`, `regs`, `cmp`,
+`stimulus`, `fetch` and `quiesce` ran on the RTL and constraints of this version, and
+`tap`, `occ`, `slice` and `slice_shared` on the stored-pattern RTL with the clock
+uncertainty set on every clock, in which nothing that those four units contain or face
+has changed since. `cmp` and `stimulus` ran before the last changes to the constraints,
+which touch none of their ports. `mbist`, `collar` and `tester_io` keep the figures of
+release 1.1.0, since neither their RTL nor their constraints have changed. `quiesce`
+passed on its second attempt, after its scheduler permission was decoded in one AND-OR
+level, and `regs` on its second, at 16% utilisation and with budgets for its
+stored-pattern decodes. `seq` misses setup on its second attempt (see the known issues).
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result (`make pnr-UNIT`) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tap` | 1,674 | 237.5 | 44.7% | +113.2 / +216.4 | +26.4 / +17.2 | 0 | 0 | pass |
 | `occ` | 2,218 | 274.7 | 18.9% | +42.0 / +127.5 | +23.8 / +8.3 | 0 | 0 | pass |
-| `quiesce` | 3,955 | 458.7 | 49.1% | -14.9 / +69.9 | +23.2 / +18.6 | 0 | 0 | fail, setup at WC (first attempt on this version) |
+| `quiesce` | 3,959 | 458.5 | 49.7% | +2.9 / +81.1 | +24.4 / +16.9 | 0 | 0 | pass |
 | `tester_io` | 1,436 | 181.4 | 10.0% | +797.8 / +901.1 | +36.4 / +18.2 | 0 | 0 | pass |
-| `stimulus` | 7,886 | 1,043.6 | 20.2% | +16.6 / +112.3 | +29.7 / +17.6 | 0 | 0 | pass |
-| `seq` | 9,676 | 1,431.8 | 24.1% | +8.4 / +108.2 | +38.8 / +11.2 | 0 | 0 | pass |
-| `regs` | | | | | | | | fail, pin placement (4,506 pins for 4,444 places at utilisation 18%) |
-| `cmp` | 27,129 | 3,923.6 | 42.0% | +12.0 / +213.0 | +24.7 / +15.1 | 0 | 0 | pass |
+| `stimulus` | 8,059 | 1,065.3 | 20.3% | +2.8 / +28.4 | +33.0 / +18.3 | 0 | 0 | pass |
+| `seq` | 9,918 | 1,450.7 | 24.1% | -213.3 / -5.8 | +37.6 / +9.6 | 0 | 0 | fail, setup at WC and BC (second attempt) |
+| `regs` | 23,370 | 2,566.0 | 20.3% | +12.8 / +140.9 | +25.0 / +15.3 | 0 | 0 | pass |
+| `cmp` | 27,337 | 3,946.0 | 42.4% | +21.0 / +213.9 | +25.5 / +18.2 | 0 | 0 | pass |
 | `slice` | 6,074 | 708.3 | 29.2% | +194.0 / +306.9 | +32.6 / +17.6 | 0 | 0 | pass |
 | `collar` | 5,634 | 761.7 | 27.6% | +392.7 / +588.2 | +37.0 / +18.2 | 0 | 0 | pass |
 | `slice_shared` | 6,190 | 717.2 | 29.6% | +211.0 / +318.3 | +23.0 / +18.1 | 0 | 0 | pass |
 | `mbist` | 43,047 | 5,346.0 | 49.7% | +23.3 / +247.9 | +28.4 / +16.5 | 0 | 0 | pass |
-| `fetch` | 13,297 | 1,991.6 | 28.3% | +33.0 / +283.3 | +47.1 / +5.7 | 0 | 0 | pass |
+| `fetch` | 13,515 | 2,032.6 | 28.4% | +25.0 / +273.2 | +31.3 / +4.6 | 0 | 0 | pass |
 
 ## Known issues
 
 Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make test`
 reports them without failing. Missing features, unmet targets and known weaknesses:
 
-- Stored-pattern sessions are not yet released. Their specification, RTL, tests,
-  proof, mutants, synthesis and netlist run are in place. `fetch`, `tap`, `occ`, `slice`
-  and `slice_shared` pass `make pnr` on this version. `quiesce` misses setup at WC by
-  14.9 ps on its first run, and `regs` stops at pin placement, since the stored-pattern
-  ports raised its pin count above what its die edge holds at 18% utilisation. `seq`,
-  `cmp` and `stimulus` have not been laid out again, and neither has `fetch` since the
-  interval hand-off changed the sequencer's ports and its reset crossings gained two
-  synchronizers and a registered burst request. The budgets of the nets between `seq` and `fetch` (1,300 ps for the start,
-  abort and clear) were set to match the MBIST start, not measured, and only the fetch
-  side has been timed against them.
-- Found against this version and not yet mended:
-  - The bus reset reaches core flops of the fetch unit and the sequencer's start
-    permission without a synchronizer, so a bus reset near a core edge can stop the
-    fetch unit without an abort and leave the session to the watchdog.
-  - A core reset on the edge that hands a burst to the drain stage can offer it with
-    `ARCACHE` and `ARPROT` cleared, because the drain stage loads them straight from
-    flops that the core reset clears.
-  - The netlist reset check of `make gls` now drives `rst_axi_n` and checks the AXI4
-    outputs and all six alarm bits, but `make gls` has not been run with it.
+- Stored-pattern sessions are not yet released, because `seq` misses setup after two
+  layout attempts on this version: -213.3 ps at WC and -5.8 ps at BC (`make pnr-seq`).
+  The failing path runs from the scheduler's start (`report_seq_sched_start`, due at
+  1,130 ps) to `seq_fetch_clear` (due at 1,300 ps). In the elaborated RTL the clear's
+  input cone holds no path from the start, so the path comes from logic that synthesis
+  shares between the clear and the phase decode. It has not been traced further. The
+  first attempt also missed on `seq_fetch_start` (-242.3 ps), `seq_stored_start_allowed`
+  and the start event. The second met those but for `seq_fetch_start`, now 0.9 ps short.
+  Every other unit passes, as do synthesis, `make gls` and `make test`.
 - The tests of an error response, a silent memory, a bus reset or an abort in a
   stored-pattern session check the result, classes, cause, bad address, counters, fence
   and fail log, but not the partial signatures, because the model cannot tell at which
@@ -303,9 +289,6 @@ reports them without failing. Missing features, unmet targets and known weakness
 - The specification says that bits 63 to 32 of the trailer's CRC word are 0 but not what
   happens when they are not. The fetch unit counts a nonzero value as a CRC mismatch, and
   no test sets one.
-- `IMAGE_STATUS.BUS_RESET` falls one edge after the drain stage leaves the bus reset,
-  through a flop that keeps the reset fan-out off the core's paths. The specification
-  gives that edge as a latest edge only.
 - One branch of `wkl_fetch_issue.sv` (a clamp that an accepted header cannot reach) is
   not covered and not waived.
 - The memory BIST controller (`mbist`) still carries 8,672 hold buffers in its layout,
@@ -348,9 +331,18 @@ reports them without failing. Missing features, unmet targets and known weakness
   otherwise idle eight-core machine at two tests at a time, and the CI's two-core run
   of release 1.0.1 took 1,493 s.
 - The thinnest setup margins after detailed routing among the passing units are in
-  `seq` (+8.4 ps, from the controller's chain busy to STATUS.START_ALLOWED) and `cmp`
-  (+12.0 ps, from the fail FIFO's count through its empty decode to the status). The
-  thinnest hold margins at the fast corner are in `occ` (+8.3 ps) and `seq` (+11.2 ps).
+  `stimulus` (+2.8 ps) and `quiesce` (+2.9 ps). The thinnest hold margins at the fast
+  corner are in `fetch` (+4.6 ps) and `occ` (+8.3 ps).
+- The reset-crossing check (`reset_crossing`) finds the drain stage and the two
+  synchronizers of the fetch unit by their instance names, elaborates the fetch unit
+  alone, and counts the drain stage's flops without reset (the registered beat and the
+  take acknowledge) as part of the drain stage, which the core reads after one cycle to
+  settle rather than through a two-flop synchronizer.
+- A stored-pattern start now waits two more cycles after the drain stage empties, and
+  `lbist_axi_arvalid` of the first burst rises one edge later than before the burst
+  request was registered. The specification gives the new edges.
+- The fetch unit's late start, abort and clear inputs from the sequencer also drive the
+  enables of its cause, bad-address and abort flops. `make pnr-fetch` meets them.
 - With some random power-up values (Verilator `+verilator+seed+4` and `+7`, not the seed
   that CI uses) the TAP crossing's bound checker fires at the first TCK edges of a
   hybrid test, before any TAP access. The TCK side's core-reset synchronizer can power
