@@ -1262,33 +1262,19 @@ WKL_TEST(fetch_error_on_abort_edge) {
     uint64_t word;
     uint8_t resp;
   };
-  const std::vector<Case> cases{{"SLVERR on header word 15", 15, kAxiSlverr},
-                                {"DECERR on a record 2 word", stored.record_word(2) + 1, kAxiDecerr}};
-  for (const Case& entry : cases) {
-    const uint64_t addr = stored.addr(entry.word);
-    const uint32_t cause = entry.resp == kAxiSlverr ? kCauseSlverr : kCauseDecerr;
-
-    // The reference run gives the acceptance edge, which repeats exactly below
-    uint64_t accept = 0;
-    {
-      Bench bench(test, config);
-      place(bench, stored);
-      bench.slave().set_error(addr, entry.resp);
-      run_session(bench);
-      for (const AxiBeatRecord& beat : bench.slave().beats())
-        if (beat.addr == addr && beat.resp == entry.resp) accept = beat.edge;
-      test.check(accept != 0, entry.name + ": reference run: error beat never accepted");
-    }
+  // An abort from one edge before to one edge after the edge on which an error is found.
+  // The sequencer posts ERROR.IMAGE from the cause-set level of the cycle after the end,
+  // which is the cycle after the abort edge when the abort ends HEADER.
+  const auto sweep_abort = [&](const std::string& name, const Stored& image,
+                               const std::function<void(Bench&)>& prepare, uint64_t found, uint32_t cause,
+                               uint64_t addr) {
     for (int offset = -1; offset <= 1; ++offset) {
       try {
-        const std::string what =
-            entry.name + ", abort on acceptance edge " + (offset >= 0 ? "+" : "") + std::to_string(offset);
+        const std::string what = name + " " + (offset >= 0 ? "+" : "") + std::to_string(offset);
         Bench bench(test, config);
-        place(bench, stored);
-        bench.slave().set_error(addr, entry.resp);
-        const uint64_t abort_edge = accept + uint64_t(int64_t(offset));
-        // The sequencer posts ERROR.IMAGE from the cause-set level of the cycle after the
-        // end, which is the cycle after the abort edge when the abort ends HEADER
+        place(bench, image);
+        prepare(bench);
+        const uint64_t abort_edge = found + uint64_t(int64_t(offset));
         bool set_after_abort = false;
         bench.set_hook([&](Bench& b) {
           if (b.edge() + 1 == abort_edge) b.abort();
@@ -1310,7 +1296,7 @@ WKL_TEST(fetch_error_on_abort_edge) {
           expect.addr = addr;
           expect.abort_pulse = -1;
           check_error(test, bench, log, expect, what);
-          test.check_eq(log.error_edge, accept + 1, what + ": edge of the image error");
+          test.check_eq(log.error_edge, found + 1, what + ": edge of the image error");
         }
         test.check(bench.drain(5000), what + ": the drain stage never emptied");
         bench.check_bus();
@@ -1318,6 +1304,27 @@ WKL_TEST(fetch_error_on_abort_edge) {
         outcome.add(failure.what());
       }
     }
+  };
+
+  const std::vector<Case> cases{{"SLVERR on header word 15", 15, kAxiSlverr},
+                                {"DECERR on a record 2 word", stored.record_word(2) + 1, kAxiDecerr}};
+  for (const Case& entry : cases) {
+    const uint64_t addr = stored.addr(entry.word);
+    const uint32_t cause = entry.resp == kAxiSlverr ? kCauseSlverr : kCauseDecerr;
+
+    // The reference run gives the acceptance edge, which repeats exactly below
+    uint64_t accept = 0;
+    {
+      Bench bench(test, config);
+      place(bench, stored);
+      bench.slave().set_error(addr, entry.resp);
+      run_session(bench);
+      for (const AxiBeatRecord& beat : bench.slave().beats())
+        if (beat.addr == addr && beat.resp == entry.resp) accept = beat.edge;
+      test.check(accept != 0, entry.name + ": reference run: error beat never accepted");
+    }
+    sweep_abort(entry.name + ", abort on acceptance edge", stored,
+                [&](Bench& bench) { bench.slave().set_error(addr, entry.resp); }, accept, cause, addr);
   }
 
   // A bad record found on the edge of the abort counts the same way. The record's
@@ -1335,42 +1342,8 @@ WKL_TEST(fetch_error_on_abort_edge) {
     run_session(bench);
     test.check(found != 0, "bad record: reference run: record never found bad");
   }
-  for (int offset = -1; offset <= 1; ++offset) {
-    try {
-      const std::string what = "bad record, abort on the edge it is found " + std::string(offset >= 0 ? "+" : "") +
-                               std::to_string(offset);
-      Bench bench(test, config);
-      place(bench, bad);
-      const uint64_t abort_edge = found + uint64_t(int64_t(offset));
-      bool set_after_abort = false;
-      bench.set_hook([&](Bench& b) {
-        if (b.edge() + 1 == abort_edge) b.abort();
-        if (b.edge() == abort_edge) set_after_abort = b.top().cause_set;
-      });
-      const SessionLog& log = run_session(bench);
-      bench.set_hook(nullptr);
-      test.check_eq(log.abort_edge, abort_edge, what + ": abort edge");
-      test.check(set_after_abort == (offset >= 0), what + ": cause set in the cycle after the abort edge");
-      if (offset < 0) {
-        Checks checks(test, what);
-        checks.equal(log.errors, 0, "image error pulses");
-        checks.equal(uint32_t(bench.top().regs_cause), uint32_t(kCauseNone), "cause");
-        check_stopped(checks, log);
-        checks.done();
-      } else {
-        ErrorExpect expect;
-        expect.cause = kCauseNumber;
-        expect.addr = bad.addr(bad.record_word(2));
-        expect.abort_pulse = -1;
-        check_error(test, bench, log, expect, what);
-        test.check_eq(log.error_edge, found + 1, what + ": edge of the image error");
-      }
-      test.check(bench.drain(5000), what + ": the drain stage never emptied");
-      bench.check_bus();
-    } catch (const TestFailure& failure) {
-      outcome.add(failure.what());
-    }
-  }
+  sweep_abort("bad record, abort on the edge it is found", bad, [](Bench&) {}, found, kCauseNumber,
+              bad.addr(bad.record_word(2)));
 
   // An abort that ends HEADER on the acceptance edge of the last header beat leaves
   // nothing owed, so a sequencer may start again as soon as the synchronized drain flag
