@@ -256,7 +256,7 @@ M58   wkl_fetch_check.sv:435    datapath  index + 1                 unit_fetch  
 M59   wkl_fetch_check.sv:483    datapath  swap != and ==            unit_fetch                    killed
 M60   wkl_fetch_drain.sv:166    datapath  swap + and -              unit_fetch                    killed
 M61   wkl_occ.sv:567            control   swap == and !=            stored_smoke                  killed
-M62   wkl_seq.sv:640            control   swap || and &&            stored_error_response         killed
+M62   wkl_seq.sv:642            control   swap || and &&            stored_error_response         killed
 M63   wkl_seq.sv:475            datapath  invert if condition       stored_fill_phase_full        killed
 M64   wkl_decomp.sv:126         datapath  swap && and ||            stored_latency_4000           killed
 ====  ========================  ========  ========================  ============================  ===============

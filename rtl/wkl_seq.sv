@@ -567,8 +567,10 @@ module wkl_seq
   logic aborted;
   error_t errors;
 
-  assign session_done = ((phase_q == PHASE_RELEASE) && (quiesce_seq.released || release_timeout)) ||
-      (in_header && (phase_next == PHASE_IDLE));
+  logic release_done;
+
+  assign release_done = (phase_q == PHASE_RELEASE) && (quiesce_seq.released || release_timeout);
+  assign session_done = release_done || (in_header && (phase_next == PHASE_IDLE));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -738,10 +740,8 @@ module wkl_seq
   // also carries the late start decode of IDLE.
   assign seq_fetch_start = port_fetch_start;
   assign seq_fetch_abort = stored_q && (abort_accept || quiesce_timeout);
-  assign seq_fetch_clear = stored_q &&
-      (((phase_q == PHASE_RELEASE) && (quiesce_seq.released || release_timeout)) ||
-       (in_header && (abort_request || header_refused)) ||
-       (in_check && (abort_request || check_complete)));
+  assign seq_fetch_clear = stored_q && (release_done ||
+      (in_header && (abort_request || header_refused)) || (in_check && (abort_request || check_complete)));
   assign seq_report_mbist_start = start_accept && start_mbist;
 
   // Snapshots and history
