@@ -549,12 +549,13 @@ RESTORE and RELEASE, and returns to IDLE. A stored-pattern session adds HEADER b
 QUIESCE and FILL after SEED (section "Phases of a stored-pattern session").
 
 QUIESCE raises ``lbist_acc_quiesce_req`` on edge Q and waits for
-``acc_lbist_quiesce_ack``. Q is the edge on which ``BUSY`` rises after a start from APB
-or the TAP, one edge later after a scheduler start, and the edge after the one that
-accepts the header in a stored-pattern session. The acknowledge must be sampled high by
+``acc_lbist_quiesce_ack``. Q is the edge after the one on which ``BUSY`` rises, whether
+the start came from APB, the TAP or the scheduler, and in a stored-pattern session the
+edge after the one that accepts the header. The acknowledge must be sampled high by
 edge Q + T - 2, where T is ``QUIESCE_TIMEOUT``, so a value below 3 times out every
 session in QUIESCE. The timeout is taken on edge Q + T - 1, where HOLD would have begun,
-so RELEASE begins there and the request falls on Q + T. Nothing else has been switched.
+so RELEASE begins there and the request falls on Q + T (on Q, with the request falling
+on Q + 1, when T is 0). Nothing else has been switched.
 The session has result aborted, sets ``ERROR.WATCHDOG`` and ``ERROR.ABORT`` and
 increments ``COUNT_ABORT``, as after a release timeout. HOLD engages the wrappers, sets ``lbist_part_iso`` and
 ``lbist_part_macro_wblock`` on every partition. SWITCH stops the functional clocks and
@@ -757,12 +758,12 @@ failed session sets ``ERROR.SIGNATURE`` and increments ``COUNT_FAIL``. Every clu
 that failed is set in ``FENCE``, also when the session is aborted after the failure was
 seen. ``FENCE`` drives ``lbist_soc_fence`` and is cleared only by software.
 
-CHECK waits until the last interval has been voted and written to the history. Let D be
+CHECK waits until the last interval has been voted and written to the history. Let G be
 the edge on which the block first sees that done, and in a stored-pattern session also
 the trailer checked (section "Trailer and result"). With the golden check, which takes
 one partition a cycle, clusters first and the shared partition last, RESTORE begins on
-edge D + 19. Without it (``GOLDEN_ENABLE`` clear, or a trailer CRC mismatch) RESTORE
-begins on D + 1.
+edge G + 19. Without it (``GOLDEN_ENABLE`` clear, or a trailer CRC mismatch) RESTORE
+begins on G + 1.
 
 Let P be the edge of the last shift pulse of pass N. CHECK begins on edge P + S, and the
 watchdog count restarts there for the last time before RESTORE, so a ``WATCHDOG_LIMIT``
@@ -770,19 +771,19 @@ below the number of edges from P + S to the start of RESTORE aborts the session 
 CHECK. The last interval's vote starts once its snapshot has left the MISRs and the vote
 of the interval before it has finished, so in an LBIST session
 
-  D = V = max(P + 39, P' + 74)
+  G = V = max(P + 39, P' + 74)
 
 where P' is the edge of the last shift pulse of pass 64 floor((N - 1) / 64), which ends
 the interval before the last. With N of 64 or less there is no such interval and
-D = P + 39. The second term only wins when the passes after P' take fewer than 35 cycles
+G = P + 39. The second term only wins when the passes after P' take fewer than 35 cycles
 in all. An LBIST pass takes 4L + 2S - 1 cycles (4L + 2S - 2 with a single pulse), so for
-example N = 65 at L = 1 and S = 1 with a single pulse has P' = P - 4 and D = P + 70.
-Nothing else moves D. The number of failing clusters and the fail pushes, the compare
+example N = 65 at L = 1 and S = 1 with a single pulse has P' = P - 4 and G = P + 70.
+Nothing else moves G. The number of failing clusters and the fail pushes, the compare
 enables and the reseeding leave it alone.
 
 Scan enable is already low in CHECK, so no port changes on the edge on which RESTORE
 begins. The resets are asserted three edges later (edge E of section "Phases"), on
-D + 22 with the golden check and on D + 4 without it. For example, a session of 10
+G + 22 with the golden check and on G + 4 without it. For example, a session of 10
 patterns at L = 4 asserts its resets on P + 61 with the golden check and on P + 43
 without it.
 
@@ -792,11 +793,11 @@ the number of image words after the one that holds record N's check word (R, E a
 in section "Image format"). These words leave the prefetch buffer in order, at most two
 in every three cycles, so
 
-  max(V, h + 7) <= D <= max(V, h + 7 + floor((K - 1) / 2))
+  max(V, h + 7) <= G <= max(V, h + 7 + floor((K - 1) / 2))
 
-D takes the lower value when trailer word T + 1 arrives ceil(K / 2) or more edges after
+G takes the lower value when trailer word T + 1 arrives ceil(K / 2) or more edges after
 trailer word T, and the upper one when all K words arrive on consecutive edges. For
-example, a trailer word T + 1 that arrives alone on P + 60 gives D = P + 67, and the
+example, a trailer word T + 1 that arrives alone on P + 60 gives G = P + 67, and the
 resets follow on P + 71 without the golden check. A trailer that never arrives holds the
 session in CHECK until the watchdog or another abort ends it.
 

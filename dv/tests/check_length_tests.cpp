@@ -45,7 +45,7 @@ WKL_TEST(check_length_abort) {
   }
 }
 
-// A memory that has the trailer in the buffer early leaves the vote to set D, and a
+// A memory that has the trailer in the buffer early leaves the vote to set G, and a
 // trailer held back past the last pass sets it, whether its words come one at a time or
 // back to back. A CRC mismatch skips the golden check.
 WKL_TEST(check_length_stored) {

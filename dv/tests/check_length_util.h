@@ -59,7 +59,7 @@ inline uint64_t last_pulse_of_pass(TestContext& test, const CheckEdges& edges, u
   return edges.shift_pulses[index];
 }
 
-// D from the last interval's vote
+// G from the last interval's vote
 inline uint64_t vote_done(TestContext& test, const CheckEdges& edges, uint32_t patterns, uint32_t length,
                           const std::string& what) {
   uint64_t done = last_pulse_of_pass(test, edges, patterns, length, what) + kVoteAfterPulse;
