@@ -185,7 +185,7 @@ ordered reset, isolation and macro write block at every test pulse).
      - Intervals and history, Result
    * - interval_handoff_full_push
      - Four clusters with chain 9 inverted fail every shift cycle of a two-interval
-     session at L = 4, and both interval snapshots still reach the vote and the history.
+       session at L = 4, and both interval snapshots still reach the vote and the history.
      - Intervals and history
    * - check_length_lbist, hybrid_check_length_lbist (hybrid)
      - Sessions with N from 6 to 200, L from 1 to 256, settle 1 and 3, launch-capture
