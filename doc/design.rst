@@ -1484,8 +1484,8 @@ Synthesis and netlist runs
 
 With the fetch unit, ``make synth`` (run by ``make gls``) gives the figures below for
 the two builds on ASAP7 at 480 MHz, before placement. The hold slack is before
-clock-tree synthesis, as in every earlier run, and the stimulus, MBIST command, clock
-controller and quiesce output copies are kept, 17 of 17 each in both builds.
+clock-tree synthesis, and the stimulus, MBIST command, clock controller and quiesce
+output copies are kept, 17 of 17 each in both builds.
 
 ===========  =======  ========  ========  =======
 build        cells    area um2  setup ps  hold ps
@@ -1494,15 +1494,10 @@ in-system    106,863  16,069.9  +529.8    -21.9
 hybrid       109,846  16,542.5  +570.6    -21.9
 ===========  =======  ========  ========  =======
 
-Before the bus reset reached the core side through a flop of its own (now the
-synchronizer of section "Reset crossings"), the first runs missed setup
-by 216.3 ps (in-system) and 183.9 ps (hybrid). Every failing path started at the bus
-reset synchronizer and ran through the drain stage's unbuffered reset net to the
-reporting counters. The port refill rule of section "Word stream" keeps the clock
-controller's word request out of the unpacker. The burst plan on flops alone and the
-registered record number keep a late stop or start out of the counters' carry chains,
-because synthesis moves the enable of a counter into its adder. At the budgets of
-layout unit ``fetch``, those counter paths missed by up to 165.3 ps before placement.
+The port refill rule of section "Word stream" keeps the clock controller's word
+request out of the unpacker. The burst plan on flops alone and the registered record
+number keep a late stop or start out of the counters' carry chains, because synthesis
+moves the enable of a counter into its adder.
 
 ``make gls`` runs ``stored_smoke`` on each build's netlist (``gls_stored_wkl_lbist_insys``
 and ``gls_stored_wkl_lbist_hybrid``), beside ``compare_one_fault``, ``mbist_stuck_at``

@@ -277,9 +277,8 @@ reports them without failing. Missing features, unmet targets and known weakness
   The failing path runs from the scheduler's start (`report_seq_sched_start`, due at
   1,130 ps) to `seq_fetch_clear` (due at 1,300 ps). In the elaborated RTL the clear's
   input cone holds no path from the start, so the path comes from logic that synthesis
-  shares between the clear and the phase decode. It has not been traced further. The
-  first attempt also missed on `seq_fetch_start` (-242.3 ps), `seq_stored_start_allowed`
-  and the start event. The second met those but for `seq_fetch_start`, now 0.9 ps short.
+  shares between the clear and the phase decode. It has not been traced further.
+  `seq_fetch_start` is 0.9 ps short as well.
   Every other unit passes, as do synthesis, `make gls` and `make test`.
 - The tests of an error response, a silent memory, a bus reset or an abort in a
   stored-pattern session check the result, classes, cause, bad address, counters, fence
@@ -293,10 +292,10 @@ reports them without failing. Missing features, unmet targets and known weakness
   not covered and not waived.
 - The memory BIST controller (`mbist`) still carries 8,672 hold buffers in its layout,
   inserted at clock-tree synthesis on its 561 collar fail and chain inputs. The input
-  minimum delay now includes the smallest clock insertion delay measured among the
-  layout units (38.9 ps, in `tester_io`), but the controller's own clock tree reaches
-  its flops 91 to 100 ps after the clock pin at the fast corner, so each of those inputs
-  still needs about 75 ps of delay, against about 105 ps before.
+  minimum delay includes the smallest clock insertion delay measured among the layout
+  units (38.9 ps, in `tester_io`), but the controller's own clock tree reaches its flops
+  91 to 100 ps after the clock pin at the fast corner, so each of those inputs still
+  needs about 75 ps of delay.
 - The memory fail FIFO of the controller is 64 entries of 31 bits in flops with a 64-to-1
   read multiplexer, the largest single item of the controller. The platform's 64 x 64
   register-file macro behind `wkl_regfile_1r1w` would hold it, but `wkl_fifo` would need a
@@ -338,9 +337,6 @@ reports them without failing. Missing features, unmet targets and known weakness
   alone, and counts the drain stage's flops without reset (the registered beat and the
   take acknowledge) as part of the drain stage, which the core reads after one cycle to
   settle rather than through a two-flop synchronizer.
-- A stored-pattern start now waits two more cycles after the drain stage empties, and
-  `lbist_axi_arvalid` of the first burst rises one edge later than before the burst
-  request was registered. The specification gives the new edges.
 - The fetch unit's late start, abort and clear inputs from the sequencer also drive the
   enables of its cause, bad-address and abort flops. `make pnr-fetch` meets them.
 - With some random power-up values (Verilator `+verilator+seed+4` and `+7`, not the seed
