@@ -287,6 +287,23 @@ ordered reset, isolation and macro write block at every test pulse).
        it low again. Only the starts served after that edge are accepted, and their
        sessions pass.
      - Starting a session, Phases
+   * - quiesce_edge_start_sources
+     - The quiesce request rises on the edge after BUSY for a CTRL.START and for a
+       scheduler attempt, with the acknowledge 1, 2, 5 and 24 edges after it. The
+       request stays high until the acknowledge, isolation rises two edges after the
+       first edge that samples it, and every session matches the model.
+     - Phases, Starting a session
+   * - quiesce_edge_timeout
+     - An acknowledge that never comes, at QUIESCE_TIMEOUT 0, 1, 2, 3, 5 and 4,096. The
+       request rises on Q = BUSY + 1 and falls on Q + T (Q + 1 at 0), nothing else
+       moves, BUSY falls two edges after the acknowledge is sampled low, and the
+       session ends aborted with ERROR.WATCHDOG, ERROR.ABORT and one COUNT_ABORT.
+     - Phases, Session end
+   * - quiesce_edge_ack_deadline
+     - At QUIESCE_TIMEOUT 3, 4, 7 and 20, an acknowledge first sampled on Q + T - 2
+       gets into HOLD and the session passes as the model predicts, and one first
+       sampled on Q + T - 1 times out with the request falling on Q + T.
+     - Phases
    * - reset_every_phase
      - A core reset at every cycle of a short session returns every partition-facing
        output to its reset value, an access in the first cycle after reset works, and
@@ -682,6 +699,11 @@ require the defined one before and after it.
        start decides it, and one that meets the start is served after it and is locked
        once the session has started.
      - Starting a session, Register access from the TAP, Locking
+   * - quiesce_edge_tap_start
+     - REG_ACCESS writes of CTRL.START with acknowledge delays from 1 to 24 edges. The
+       quiesce request rises on the edge after BUSY and stays high until the
+       acknowledge, and every session matches the model.
+     - Phases, Register access from the TAP
    * - tap_fifo_two_masters
      - H-03: the case of the review and 200 random LO and HI reads by the two masters
        in turn against the two-master rules, then 160 pairs of reads that meet (the
@@ -1347,6 +1369,12 @@ requires 0, ERROR with the image class, the counters and STATUS.STORED.
        to end with every register, counter and signature the model predicts, no skipped
        period, and every memory word of the image read once.
      - Stored-pattern sessions
+   * - quiesce_edge_stored
+     - The quiesce request of a passing session rises after the edge that takes the
+       last header word and no later than the edge after the first data address, and
+       stays high until the acknowledge. The specification ties the edge that accepts
+       the header to no port event, so the test bounds Q and does not pin it.
+     - Phases, Phases of a stored-pattern session, AXI4 read master
    * - stored_latency_1, stored_latency_256, stored_latency_1024
      - A full session of 64, 128 and 192 patterns from a memory of that latency, with
        random windows, static masks, stream entries, IMAGE_CFG and a window larger than
