@@ -292,7 +292,10 @@ in the cycle after an abort stopped it, which it records only on the edge that e
 cycle of the event (section "Pattern fetch"). ``seq_fetch_abort`` follows every accepted
 abort of a stored-pattern session and the quiesce timeout, and ``seq_fetch_clear`` the
 end of CHECK and the end of the session, so no beat or check changes anything after
-either. ``IMAGE_STATUS.HEADER_OK`` is the sequencer's own flop,
+either. The ends of HEADER and CHECK are named terms that the phase register, the
+session end and the clear all read, so that synthesis takes the clear from them. Built
+from the next-phase logic, which carries the scheduler's late start, the clear would
+miss its budget. ``IMAGE_STATUS.HEADER_OK`` is the sequencer's own flop,
 set on the HEADER to QUIESCE step, so that an abort that meets the verdict leaves it
 clear.
 

@@ -197,7 +197,7 @@ id    line                      class     operator                  test        
 ====  ========================  ========  ========================  ============================  ===============
 M01   wkl_regs.sv:320           control   swap && and ||            unit_regs                     killed
 M02   wkl_occ.sv:238            control   swap != and ==            unit_occ                      killed
-M03   wkl_seq.sv:535            control   swap == and !=            unit_seq                      killed
+M03   wkl_seq.sv:545            control   swap == and !=            unit_seq                      killed
 M04   wkl_fifo.sv:48            control   invert if condition       unit_fifo_64x8                killed
 M05   wkl_cmp_vote.sv:146       control   replace 1'b0 with 1'b1    unit_cmp                      killed
 M06   wkl_occ.sv:630            control   swap == and !=            unit_occ                      killed
@@ -256,8 +256,8 @@ M58   wkl_fetch_check.sv:435    datapath  index + 1                 unit_fetch  
 M59   wkl_fetch_check.sv:483    datapath  swap != and ==            unit_fetch                    killed
 M60   wkl_fetch_drain.sv:166    datapath  swap + and -              unit_fetch                    killed
 M61   wkl_occ.sv:567            control   swap == and !=            stored_smoke                  killed
-M62   wkl_seq.sv:642            control   swap || and &&            stored_error_response         killed
-M63   wkl_seq.sv:475            datapath  invert if condition       stored_fill_phase_full        killed
+M62   wkl_seq.sv:650            control   swap || and &&            stored_error_response         killed
+M63   wkl_seq.sv:485            datapath  invert if condition       stored_fill_phase_full        killed
 M64   wkl_decomp.sv:126         datapath  swap && and ||            stored_latency_4000           killed
 ====  ========================  ========  ========================  ============================  ===============
 

@@ -416,6 +416,16 @@ module wkl_seq
   assign header_accepted = in_header && fetch_seq_header_done && fetch_seq_header_ok &&
       !abort_request;
 
+  // Ends of HEADER and CHECK
+  // These are named once for the phase register, the session end and the fetch clear,
+  // so that synthesis does not rebuild the clear from phase_next, which also carries the
+  // late start decode of IDLE.
+  logic header_end;
+  logic check_end;
+
+  assign header_end = in_header && (abort_request || header_refused);
+  assign check_end  = in_check && (abort_request || check_complete);
+
   // Phase register
   always_comb begin
     phase_next = phase_q;
@@ -427,7 +437,7 @@ module wkl_seq
       end
       // Nothing has been switched yet, so a refusal or an abort ends the session here
       PHASE_HEADER: begin
-        if (abort_request || header_refused) begin
+        if (header_end) begin
           phase_next = PHASE_IDLE;
         end else if (header_accepted) begin
           phase_next = PHASE_QUIESCE;
@@ -493,7 +503,7 @@ module wkl_seq
         end
       end
       PHASE_CHECK: begin
-        if (abort_request || check_complete) begin
+        if (check_end) begin
           phase_next = PHASE_RESTORE;
         end
       end
@@ -570,7 +580,7 @@ module wkl_seq
   logic release_done;
 
   assign release_done = (phase_q == PHASE_RELEASE) && (quiesce_seq.released || release_timeout);
-  assign session_done = release_done || (in_header && (phase_next == PHASE_IDLE));
+  assign session_done = release_done || header_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -634,9 +644,7 @@ module wkl_seq
   // set. An abort that met the MBIST commit on its way out was ignored by the controller,
   // which then reports a completed session.
   logic abort_ignored;
-  logic header_end;
 
-  assign header_end = in_header && (abort_accept || header_refused);
   assign abort_ignored = mbist_q &&
       (mbist_result_q inside {MBIST_RESULT_PASS, MBIST_RESULT_REPAIRED, MBIST_RESULT_FAIL});
   assign aborted = (aborted_q && !abort_ignored) || release_timeout || header_end;
@@ -736,12 +744,9 @@ module wkl_seq
   // The start goes out with the edge that enters HEADER. The abort follows the accepted
   // abort and the quiesce timeout, and the end of the session stops the unit in every
   // other case.
-  // The clear is decoded from the causes of each end rather than from phase_next, which
-  // also carries the late start decode of IDLE.
   assign seq_fetch_start = port_fetch_start;
   assign seq_fetch_abort = stored_q && (abort_accept || quiesce_timeout);
-  assign seq_fetch_clear = stored_q && (release_done ||
-      (in_header && (abort_request || header_refused)) || (in_check && (abort_request || check_complete)));
+  assign seq_fetch_clear = stored_q && (release_done || header_end || check_end);
   assign seq_report_mbist_start = start_accept && start_mbist;
 
   // Snapshots and history

@@ -13,8 +13,8 @@ coverage_off -file "*rtl/wkl_regs_mbist.sv" -lines 41-43
 
 // phase_q never holds COLLECT or COMMIT, which only the shown phase of a memory BIST
 // session takes, and the default arm covers those two codes of the 4-bit field.
-// at 510: default: phase_next = PHASE_IDLE;
-coverage_off -file "*rtl/wkl_seq.sv" -lines 510
+// at 520: default: phase_next = PHASE_IDLE;
+coverage_off -file "*rtl/wkl_seq.sv" -lines 520
 
 // The sixteen TAP states fill the 4-bit state code, so the default arm has no code
 // left to decode.
