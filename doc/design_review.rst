@@ -556,7 +556,9 @@ test or run that covers it. Test names refer to the tests of ``make test``.
      - The decodes take the budgets of their memory BIST counterparts. The sequencer
        decodes its start and fetch-clear ports on their own, from terms that do not
        depend on the late scheduler start, and the drain flag, a gate over flops of the
-       fetch unit, is due 100 ps earlier.
+       fetch unit, is due 100 ps earlier. The ends of HEADER and CHECK are named terms
+       that the phase register, the session end and the fetch clear share, so that
+       synthesis does not rebuild the clear from the next-phase logic.
      - ``make pnr-regs``, ``make pnr-seq``, ``make pnr-fetch``
    * - M-01
      - Cluster 3's collar has three failing addresses and two spares, and cluster 5's

@@ -592,6 +592,8 @@ then waits until the acknowledge is low. The result is then posted, ``BUSY`` fal
 ``IRQ_STATUS.DONE`` is set. Let RELEASE begin on edge B. The wrappers and
 ``lbist_part_iso`` are released on edge B + 1, and the request falls on edge R = B + 2.
 (An MBIST session drops all of them on edge B, section "Phases of an MBIST session".)
+A session that enters RELEASE from QUIESCE, after an abort or the quiesce timeout, has
+engaged no wrapper, and its request falls on R = B + 1.
 Let F_a be the edge on which the acknowledge falls, or R when it is already low. The
 block first samples it low on edge L = max(R, F_a) + 1, and the session ends on edge
 L + 1 (section "Session end"). So ``BUSY`` falls exactly two edges after the
