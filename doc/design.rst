@@ -1493,8 +1493,8 @@ output copies are kept, 17 of 17 each in both builds.
 ===========  =======  ========  ========  =======
 build        cells    area um2  setup ps  hold ps
 ===========  =======  ========  ========  =======
-in-system    106,863  16,069.9  +529.8    -21.9
-hybrid       109,846  16,542.5  +570.6    -21.9
+in-system    107,040  16,103.8  +516.0    -21.9
+hybrid       109,732  16,538.9  +563.0    -21.9
 ===========  =======  ========  ========  =======
 
 The port refill rule of section "Word stream" keeps the clock controller's word

@@ -2,9 +2,10 @@
 
 Version 1.1.0
 
-This is release 1.1.0 with stored-pattern sessions added. They work in both builds
-and pass their tests, but one layout unit misses its timing, so they are not part of a
-release yet (see the known issues).
+This is release 1.1.0 with stored-pattern sessions added. They work in both builds and
+pass their tests, synthesis, the netlist runs and the layout of every unit that has run
+on this version. The memory BIST controller (`mbist`) has not yet been laid out on this
+version, so stored-pattern sessions are not part of a release yet (see the known issues).
 
 Wakatipu-LBIST is a logic BIST and scan-compression subsystem for the PE array of an
 edge inference accelerator. It drives 1,024 scan chains (16 identical PE clusters of 60
@@ -173,9 +174,9 @@ measured it.
 | the same at the maximum settle of 20 | at most 4,400,000 core cycles | 4,355,254 | `make test` (`session_full_settle20`) |
 | stored-pattern sessions at a read latency of 1, 256 and 1,024 core cycles with one beat per core cycle, the 1,024 case with the acknowledge on the first cycle | no skipped period | none skipped, every signature as predicted | `make test` (`stored_latency_1`, `stored_latency_256`, `stored_latency_1024`, `stored_hybrid_latency_1024`) |
 | the same at 4,000 cycles | signatures unchanged by skipped periods | periods skipped, signatures equal to the unstalled run's | `make test` (`stored_latency_4000`) |
-| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +529.8 ps in-system, +570.6 ps hybrid (+730.2 ps and +685.1 ps in release 1.1.0) | `make synth` (run by `make gls`) |
+| worst setup slack at the slow corner, 480 MHz, before placement | 0 or more | +516.0 ps in-system, +563.0 ps hybrid (+730.2 ps and +685.1 ps in release 1.1.0) | `make synth` (run by `make gls`) |
 | worst hold slack at the fast corner, before clock-tree synthesis | 0 or more | -21.9 ps in both builds (not met before clock-tree synthesis; see the layout units below) | `make synth` (run by `make gls`) |
-| cells and area after synthesis | | 106,863 cells, 16,069.9 um2 in-system; 109,846 cells, 16,542.5 um2 hybrid (96,198 and 100,857 cells in release 1.1.0 without stored-pattern sessions, 63,156 and 67,589 in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
+| cells and area after synthesis | | 107,040 cells, 16,103.8 um2 in-system; 109,732 cells, 16,538.9 um2 hybrid (96,198 and 100,857 cells in release 1.1.0 without stored-pattern sessions, 63,156 and 67,589 in release 1.0.1 without memory BIST) | `make synth` (run by `make gls`) |
 | replicated stimulus and MBIST command output registers, the clock controller's scan-enable and PE clock-force output stages, and the quiesce unit's isolation and macro write-block copies, kept by synthesis | 17 of 17 each | 17 of 17 each in both builds | `make synth` (run by `make gls`) |
 | RTL line and branch coverage of both builds, top-level and unit tests | at least 90% each | 100.0% of lines, 99.8% of branches | `make test` (`coverage`) |
 | test-plan cover points hit | every one | 28 of 28 | `make coverage` |
@@ -194,20 +195,12 @@ measured it.
 | MBIST abort to the functional-safe state | within the specification's abort bound | exact drain checked at 0, 2 and 8 register stages | `make test` (`unit_mbist_k0`, `unit_mbist`, `unit_mbist_k8`, `mbist_abort_every_phase`, `mbist_stages_k0`, `mbist_stages_k8`) |
 | collar alone at 4,096 words of 64 bits with 4 spares, slow corner, before placement | 0 or more | 4,866 cells, 694.6 um2, setup +598.5 ps | `make synth-collar` |
 
-`.ci/run` on a clean clone of this version's RTL and tests (before the later changes to
-the README) with an empty HOME (lint, elab and the 313 tests of `make test`), four tests
-at a time (`TEST_JOBS=4`) on an eight-core machine beside two layout runs and a
-`make gls`, took 1,191 s: 313 passed, 0 failed. Its longest tests were `attrib_sample`
-(267 s) and the two full-size sessions (210 s and 211 s). The previous version's run, two
-tests at a time on an otherwise idle eight-core machine, took 913 s. Its longest tests
-were `attrib_sample` (352 s), the two full-size sessions (278 s and 283 s),
-`ref_cluster_netlist` (139 s) and `formal` (101 s). For release 1.1.0, `.ci/run`
-on a clean clone of its RTL and tests with an empty HOME (lint, elab and the 258 tests of
-`make test`), two tests at a time (`TEST_JOBS=2`) on an eight-core machine beside
-three layout runs and a `make gls`, took 1,022 s (17 minutes): 258 passed, 0 failed. Its longest tests were `attrib_sample`
-(589 s), the two full-size sessions (437 s and 456 s), `ref_cluster_netlist` (207 s)
-and `formal` (133 s, under its 900 s time-out). The project's CI ran release 1.0.1's
-`.ci/run` on its two cores in 1,493 s.
+`.ci/run` on a clean clone of this release's RTL and tests (before the README's figures
+were added) with an empty HOME (lint, elab and the 318 tests of `make test`), two tests
+at a time (`TEST_JOBS=2`) on an eight-core machine beside three layout runs, took
+1,699 s: 318 passed, 0 failed. Its longest tests were `attrib_sample` (192 s) and the two
+full-size sessions (158 s and 161 s). The project's CI ran the previous version's
+`.ci/run` in 859 s.
 
 Synthesis runs the stock OpenROAD flow's Yosys step on ASAP7 and times the netlist with
 OpenROAD at the slow and fast corners with ideal clocks.
@@ -240,25 +233,20 @@ of its 33 scan-enable and PE clock-force copies drives its port straight from it
 flop and needs hold delay against its partition's clock, which arrives after the clock
 gate. Its run stopped in clock-tree synthesis at the default allowance.
 
-The runs below were made on a loaded machine, two cores each. `seq`, `regs`, `cmp`,
-`stimulus`, `fetch` and `quiesce` ran on the RTL and constraints of this version, and
-`tap`, `occ`, `slice` and `slice_shared` on the stored-pattern RTL with the clock
-uncertainty set on every clock, in which nothing that those four units contain or face
-has changed since. `cmp` and `stimulus` ran before the last changes to the constraints,
-which touch none of their ports. `mbist`, `collar` and `tester_io` keep the figures of
-release 1.1.0, since neither their RTL nor their constraints have changed. `quiesce`
-passed on its second attempt, after its scheduler permission was decoded in one AND-OR
-level, and `regs` on its second, at 16% utilisation and with budgets for its
-stored-pattern decodes. `seq` misses setup on its second attempt (see the known issues).
+The runs below were made on a loaded machine, two cores each. Every unit but `mbist`
+ran on the RTL and constraints of this version, and every one that had passed before on
+the same RTL and constraints gave exactly its earlier figures. `mbist` shows the figures
+of release 1.1.0. Its own RTL has not changed since, but the package and the constraints
+have, and `tester_io`, whose RTL has not changed either, moved by 37 ps of setup margin.
 
 | unit | cells | area (um2) | utilisation | setup WC / BC (ps) | hold WC / BC (ps) | DRC | unrouted | result (`make pnr-UNIT`) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `tap` | 1,674 | 237.5 | 44.7% | +113.2 / +216.4 | +26.4 / +17.2 | 0 | 0 | pass |
 | `occ` | 2,218 | 274.7 | 18.9% | +42.0 / +127.5 | +23.8 / +8.3 | 0 | 0 | pass |
 | `quiesce` | 3,959 | 458.5 | 49.7% | +2.9 / +81.1 | +24.4 / +16.9 | 0 | 0 | pass |
-| `tester_io` | 1,436 | 181.4 | 10.0% | +797.8 / +901.1 | +36.4 / +18.2 | 0 | 0 | pass |
+| `tester_io` | 1,451 | 182.5 | 10.0% | +760.5 / +874.5 | +40.6 / +18.2 | 0 | 0 | pass |
 | `stimulus` | 8,059 | 1,065.3 | 20.3% | +2.8 / +28.4 | +33.0 / +18.3 | 0 | 0 | pass |
-| `seq` | 9,918 | 1,450.7 | 24.1% | -213.3 / -5.8 | +37.6 / +9.6 | 0 | 0 | fail, setup at WC and BC (second attempt) |
+| `seq` | 9,708 | 1,436.2 | 23.9% | +9.4 / +57.9 | +23.2 / +9.8 | 0 | 0 | pass |
 | `regs` | 23,370 | 2,566.0 | 20.3% | +12.8 / +140.9 | +25.0 / +15.3 | 0 | 0 | pass |
 | `cmp` | 27,337 | 3,946.0 | 42.4% | +21.0 / +213.9 | +25.5 / +18.2 | 0 | 0 | pass |
 | `slice` | 6,074 | 708.3 | 29.2% | +194.0 / +306.9 | +32.6 / +17.6 | 0 | 0 | pass |
@@ -272,14 +260,15 @@ stored-pattern decodes. `seq` misses setup on its second attempt (see the known 
 Failing tests are listed in `dv/known_issues.txt` with their reasons, and `make test`
 reports them without failing. Missing features, unmet targets and known weaknesses:
 
-- Stored-pattern sessions are not yet released, because `seq` misses setup after two
-  layout attempts on this version: -213.3 ps at WC and -5.8 ps at BC (`make pnr-seq`).
-  The failing path runs from the scheduler's start (`report_seq_sched_start`, due at
-  1,130 ps) to `seq_fetch_clear` (due at 1,300 ps). In the elaborated RTL the clear's
-  input cone holds no path from the start, so the path comes from logic that synthesis
-  shares between the clear and the phase decode. It has not been traced further.
-  `seq_fetch_start` is 0.9 ps short as well.
-  Every other unit passes, as do synthesis, `make gls` and `make test`.
+- `mbist` has not been laid out on this version (`make pnr-mbist`), so its figures
+  are those of release 1.1.0. Its route needs about 12 GB, and one attempt beside two
+  other routes was stopped when the machine ran out of memory.
+- The specification ties the edge that accepts a stored-pattern header to no port
+  event, and says only that the data reads begin from the cycle after it. The block
+  offers the first data address some edges later (five in the session of
+  `quiesce_edge_stored`), so that test bounds the quiesce request edge Q of a
+  stored-pattern session between the last header beat and the first data address
+  instead of checking it exactly.
 - The tests of an error response, a silent memory, a bus reset or an abort in a
   stored-pattern session check the result, classes, cause, bad address, counters, fence
   and fail log, but not the partial signatures, because the model cannot tell at which
@@ -326,9 +315,6 @@ reports them without failing. Missing features, unmet targets and known weakness
   and 8 by `mbist_hybrid_stages_k0` and `mbist_hybrid_stages_k8` (a TAP-started session
   aborted in MARCH, and the drain). The other top-level abort, chain and reset tests
   were run at 0 and 8 by hand only.
-- `.ci/run` has not been measured on an idle two-core machine. It took 913 s on an
-  otherwise idle eight-core machine at two tests at a time, and the CI's two-core run
-  of release 1.0.1 took 1,493 s.
 - The thinnest setup margins after detailed routing among the passing units are in
   `stimulus` (+2.8 ps) and `quiesce` (+2.9 ps). The thinnest hold margins at the fast
   corner are in `fetch` (+4.6 ps) and `occ` (+8.3 ps).
