@@ -6,9 +6,9 @@ concrete cases through it and reported the faults they could show. A second read
 the plan added cases R2-1 to R2-5, and a review of the hybrid build added the H cases,
 and a review of the memory BIST plan the M cases. The S cases are eight points of the
 memory BIST rules that the architecture settles, each given as the case it decides. The
-V cases were found while closing releases 1.0.0, 1.0.1 and 1.1.0 and the stored-pattern
-version, by the proofs, by new tests, by the layout runs, by reading the synthesized
-netlists and by reading the RTL.
+V cases were found while closing releases 1.0.0, 1.0.1, 1.1.0 and 1.2.0, by the proofs,
+by new tests, by the layout runs, by reading the synthesized netlists and by reading the
+RTL.
 A review of the stored-pattern plan added the P cases.
 Each row gives the failing case, its severity, the fix now in the specification, and the
 test or run that covers it. Test names refer to the tests of ``make test``.
