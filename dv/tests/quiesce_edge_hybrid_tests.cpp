@@ -27,7 +27,7 @@ WKL_HYBRID_TEST(quiesce_edge_tap_start) {
   std::string offsets;
   for (int delay : {1, 3, 6, 13, 2, 24}) {
     const std::string what = "TAP start, acknowledge after " + std::to_string(delay);
-    harness.accel().configure(ack_after(delay, 3));
+    harness.accel().configure(fixed_accel(delay, 3));
     write_ok(test, harness, WKL_REG_ERROR, WKL_ERROR_ALL_MASK);
     write_ok(test, harness, WKL_REG_COUNTER_CLEAR, 0xF);
 

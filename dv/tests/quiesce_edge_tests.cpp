@@ -69,7 +69,7 @@ WKL_TEST(quiesce_edge_start_sources) {
     for (int delay : {1, 2, 5, 24}) {
       const std::string what = std::string(source == 0 ? "APB start" : "scheduler start") + ", acknowledge after " +
                                std::to_string(delay);
-      harness.accel().configure(ack_after(delay, 3));
+      harness.accel().configure(fixed_accel(delay, 3));
       clear_outcome_and_counters(test, harness);
       watch.clear();
 
@@ -164,7 +164,7 @@ WKL_TEST(quiesce_edge_ack_deadline) {
       const int delay = int(timeout) - (late ? 1 : 2);
       const std::string what = "QUIESCE_TIMEOUT " + std::to_string(timeout) + ", acknowledge first sampled on Q + " +
                                std::to_string(delay);
-      harness.accel().configure(ack_after(delay, 2));
+      harness.accel().configure(fixed_accel(delay, 2));
       clear_outcome_and_counters(test, harness);
       watch.clear();
       const uint64_t start_edge = start_session(test, harness);
@@ -205,7 +205,7 @@ WKL_TEST(quiesce_edge_stored) {
   harness.set_apb_max_gap(0);
   harness.reset();
   constexpr int kDelay = 4;
-  harness.accel().configure(ack_after(kDelay, 3));
+  harness.accel().configure(fixed_accel(kDelay, 3));
 
   Config config = stored_registers(random(), 3, length);
   StoredCase run = passing_case(test, setup, config, 4, 1, random());

@@ -4,6 +4,7 @@
 
 #include <string>
 
+#include "release_util.h"
 #include "start_edge_util.h"
 
 namespace wkl::tests {
@@ -51,23 +52,12 @@ struct QuiesceWatch {
     // Test controls and wrappers
     if (ports.part_iso != 0 && iso_rise == 0) iso_rise = edge;
     test_controls |= ports.part_se | ports.part_iso | ports.part_macro_wblock | ports.part_macro_hold |
-                     ports.pe_clk_force | (~ports.part_rst_n & 0x1FFFFu);
+                     ports.pe_clk_force | (~ports.part_rst_n & kAllPartitions);
     if (ports.wrap_soc_out != ports.acc_wrap_out || ports.wrap_acc_in != ports.soc_wrap_in) wrappers_held = true;
   }
 };
 
 inline std::string edge_text(uint64_t edge) { return edge == 0 ? "never" : "edge " + std::to_string(edge); }
-
-// An accelerator whose acknowledge is first sampled high exactly delay edges after the
-// edge on which the request rose
-inline AccelConfig ack_after(int delay, int hold) {
-  AccelConfig accel;
-  accel.ack_delay_min = delay;
-  accel.ack_delay_max = delay;
-  accel.ack_hold_min = hold;
-  accel.ack_hold_max = hold;
-  return accel;
-}
 
 // A request that rises on Q = BUSY + 1 and stays high until the acknowledge, with HOLD
 // one edge after that and isolation one edge later still
